@@ -1,0 +1,546 @@
+Valetudinary-RX specification
+=============================
+
+Valetudinary-RX receives up to eight narrowband channels that arrive interleaved
+on one AXI4-Stream input. Every packet starts with a chirp spread spectrum (CSS)
+preamble and header and continues with an OFDM payload on the same channel. The
+block finds each packet, solves its frequency and timing offset from the chirps,
+decodes the header, demodulates the OFDM symbols and sends max-log LLRs out on
+one AXI4-Stream output. Everything runs on one 600 MHz clock. One FFT engine
+and one earliest-deadline-first scheduler serve all channels, the block holds
+exactly four general multipliers, and its SRAM fits in 1.25 Mbit.
+
+This document defines the waveform, the receive algorithm with its numeric
+formats, the scheduling rules and the error behaviour. What is seen at the
+ports and registers is in the interface document, and the unit boundaries are
+in the unit document. Where this document and the code disagree, this document
+decides which is fixed.
+
+Notation
+--------
+
+``N = 2^SF`` is the number of chips (and samples) of one CSS symbol, SF is 7 to
+12. The sample rate of a channel equals its bandwidth B (125, 250 or 500 kHz).
+M is the OFDM subcarrier count, 64, 128 or 256. Phases are given in turns, and
+a 32-bit phase word counts 2^-32 turn. ``x mod N`` is always taken into
+``[0, N)``, and "signed modulo N" means the representative in ``[-N/2, N/2)``.
+
+Waveform
+--------
+
+A packet is the following sequence of samples, all at one sample per chip.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Samples
+     - Content
+   * - Preamble
+     - 8N
+     - eight up-chirps
+   * - Sync word
+     - 2N
+     - two up-chirps at cyclic shifts s1 and s2
+   * - Down-chirps
+     - 2N
+     - two down-chirps
+   * - Header
+     - 8N
+     - eight CSS symbols, value v at cyclic shift 4v
+   * - Training
+     - 2 x 9M/8
+     - two identical OFDM training symbols
+   * - Payload
+     - n x 9M/8
+     - n OFDM data symbols, n from 1 to 1,024
+
+Chirps
+~~~~~~
+
+The base up-chirp is ``c(n) = exp(j 2 pi (n^2/(2N) - n/2))`` for ``n = 0 .. N-1``.
+Because N is even, c is periodic in N. The up-chirp at cyclic shift k is
+``c(n) exp(j 2 pi k n / N)``, and the down-chirp is ``conj(c(n))``. The
+transmitter sends chirps with unit amplitude.
+
+A receiver window that starts tau samples before a chirp boundary sees the
+shifted chirp, so dechirping with ``conj(c)`` puts the peak of an up-chirp at bin
+``f + t`` and dechirping a down-chirp with ``c`` puts it at bin ``f - t``, modulo N,
+where f is the carrier offset in bins (``B/N`` Hz) and ``t = -tau`` is the timing
+offset in samples. A positive t means that the symbol boundary lies t samples
+before the window start.
+
+Header
+~~~~~~
+
+Each header symbol carries ``SF - 2`` bits. The 8 (SF - 2)-bit header word H is
+sent least significant bit first: symbol h carries the word
+``w_h = H[(SF-2) h + SF - 3 : (SF-2) h]``. The transmitter sends the symbol value
+``v_h = G^-1(w_h)``, the inverse Gray code (bit i of v is the XOR of bits i and
+above of w), at cyclic shift ``4 v_h``. The receiver rounds the peak bin to the
+nearest multiple of four, ``v = ((bin + 2) >> 2) mod 2^(SF-2)``, and takes
+``w = v ^ (v >> 1)``. A one-step error in v therefore flips exactly one bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits of H
+     - Field
+     - Values
+   * - 1:0
+     - MOD
+     - 0 BPSK, 1 QPSK, 2 16-QAM; 3 is invalid
+   * - 3:2
+     - M_CODE
+     - 0 for M = 64, 1 for 128, 2 for 256; 3 is invalid
+   * - 13:4
+     - NSYM_M1
+     - payload symbol count minus one
+   * - 17:14
+     - reserved
+     - zero
+   * - 25:18
+     - CRC
+     - ``H[18+i] = crc[7-i]``
+   * - 8(SF-2)-1:26
+     - padding
+     - zero
+
+The CRC-8 has the polynomial ``x^8 + x^2 + x + 1`` (0x07) and starts at 0xFF. It
+runs over bits 0 to 17 of H in that order: for each bit b,
+``fb = crc[7] ^ b``, ``crc = (crc << 1) & 0xFF``, and if fb is set
+``crc ^= 0x07``. Run over bits 0 to 25 the same register ends at zero, which is
+how the receiver checks it. A header passes when the CRC checks, MOD and M_CODE
+are valid, and the reserved and padding bits are zero.
+
+OFDM symbols
+~~~~~~~~~~~~
+
+Subcarrier k runs from ``-M/2`` to ``M/2 - 1`` and sits in FFT bin ``k mod M``.
+The used subcarriers are ``1 <= |k| <= 3M/8``. Pilots are the used subcarriers
+with ``|k| mod 8 = 4``, and the others are data. DC and the guard band
+``|k| > 3M/8`` are null.
+
+.. list-table::
+   :header-rows: 1
+
+   * - M
+     - Used
+     - Pilots
+     - Data
+     - Prefix
+   * - 64
+     - 48
+     - 6
+     - 42
+     - 8
+   * - 128
+     - 96
+     - 12
+     - 84
+     - 16
+   * - 256
+     - 192
+     - 24
+     - 168
+     - 32
+
+A symbol is ``s(n) = (1/sqrt(U)) sum X_k exp(j 2 pi k n / M)`` over the U used
+subcarriers, for ``n = -M/8 .. M-1``, so the first M/8 samples are the cyclic
+prefix and the mean power is one, like the chirps.
+
+Training symbols carry ``X_k = 1 - 2 o`` on every used subcarrier, in increasing
+k, where o is the output of a 9-bit LFSR with polynomial ``x^9 + x^5 + 1``. The
+state starts at 0x1FF for each training symbol, the output bit is ``s[8]``, and
+each step shifts ``s = {s[7:0], s[8] ^ s[4]}``. Both training symbols are
+identical.
+
+Payload symbols carry pilots ``X_k = +1`` and data subcarriers in increasing k.
+Each data subcarrier takes ``b`` bits (1, 2 or 4 for BPSK, QPSK, 16-QAM) from the
+payload bit stream, first bit b0. The mapping is Gray, with per-axis levels
+``A(u0, u1) = (1 - 2 u0)(1 + 2 u1)``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Modulation
+     - X
+   * - BPSK
+     - ``1 - 2 b0``
+   * - QPSK
+     - ``((1 - 2 b0) + j (1 - 2 b1)) / sqrt(2)``
+   * - 16-QAM
+     - ``(A(b0, b1) + j A(b2, b3)) / sqrt(10)``
+
+Channel impairments
+~~~~~~~~~~~~~~~~~~~
+
+The receiver tolerates a carrier offset of up to ``B/4`` (N/4 CSS bins) either
+way and a sample clock offset of up to 20 ppm. The frequency offset is expressed
+in CSS bins throughout.
+
+Sample ingest
+-------------
+
+Input samples are 24-bit signed I and Q. Each enabled channel has a 32-bit
+phase accumulator p and a 32-bit signed frequency word nu from its NCO_FREQ
+register. A sample is first derotated by ``exp(-j 2 pi p 2^-32)`` and p then
+advances by nu. The accumulator is cleared when the channel becomes active.
+
+The NCO phasor uses ``i = p[31:22]``, one of 1,024 phases, and a table of 257
+values ``Q[m] = round(32767 sin(2 pi m / 1024))`` for m = 0 .. 256, giving
+``cos = Q(256 - i)`` and ``sin = Q(i)`` with the usual quadrant folding (cos and
+sin are exactly ``round(32767 cos(2 pi i/1024))`` and
+``round(32767 sin(2 pi i/1024))``). With x the input sample,
+
+- ``r_I = (x_I cos + x_Q sin + 2^14) >>> 15``
+- ``r_Q = (x_Q cos - x_I sin + 2^14) >>> 15``
+- ``y = sat10((r g + 2^21) >>> 22)`` for each of I and Q, with g the 16-bit
+  unsigned GAIN (256 is unity) and sat10 the clamp to ``[-512, 511]``.
+
+A sample is counted as saturated when either component was clamped. The ring
+word is ``{y_Q[9:0], y_I[9:0]}``. Full scale in (``2^23``) maps to full scale in
+the ring (``2^9``) at unity gain. We recommend a gain that puts the chirps near
+one quarter of full scale, so that OFDM peaks do not clip.
+
+Sample indices and the ring
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every channel counts its accepted samples in a write count W, modulo
+``INDEX_MOD = 3 x 2^30``. W is set to INDEX_START (0 in a product build) when the
+channel becomes active, so the first sample after an enable has that index. Sample i is stored in ring slot
+``i mod RING_LEN`` of its channel, where
+
+``RING_LEN = 1.5 x 2^R``, ``R = max(MAX_SF, 9)``
+
+(6,144 samples in the default build, 768 at MAX_SF 8). The floor of 768 keeps
+both training symbols at M = 256 in the ring. INDEX_MOD is a multiple of every
+RING_LEN and of the 256-sample capture grid, so slots never jump when W wraps.
+Every difference of indices is taken modulo INDEX_MOD and read as a signed
+number, so that a window start ahead of W is not mistaken for an old one.
+
+A window ``[S, S + L)`` is ready when ``W - S >= L``. Sample S is about to be
+overwritten when ``W - S >= RING_LEN``, and a job whose operand load has not
+ended at that point is aborted.
+
+Timestamp capture
+~~~~~~~~~~~~~~~~~
+
+The 64-bit timestamp counter counts clock cycles. It is zero in the first cycle
+after reset, counts every cycle and can be loaded by software. Whenever a sample of a channel
+is accepted whose index is a multiple of 256, the ingest keeps the counter value
+and that index as the channel's newest capture. The receiver copies the capture
+into the packet at the offset solution and reports it with the signed offset
+from the captured sample to the header start.
+
+FFT engine
+----------
+
+The engine computes an in-place radix-2 decimation-in-time transform of
+``L = 2^l`` points, l from 6 to 12, over 16-bit I and Q words in a one-port RAM
+of 4,096 words. Its operand load reads ring samples x and multiplies each by a
+generator phasor g. The first stage pairs ``x[n]`` with ``x[n + L/2]``, has unit
+twiddles and is fused into the load, so the load reads two samples, forms eight
+real products in eight cycles, and writes ``u = x[n] g[n] + x[n+L/2] g[n+L/2]``
+and ``v = x[n] g[n] - x[n+L/2] g[n+L/2]`` to word addresses ``rev(n)`` and
+``rev(n) + 1`` (rev is the l-bit bit reversal). The load stores
+``(u + 2^10) >>> 11`` per component with g in Q1.15, which is 16 times the
+product in ring units. Later stages do one butterfly every four cycles on the
+one multiplier, and the output leaves in natural order.
+
+Twiddles and generator phasors come from one quarter-wave table of 1,024
+entries, ``T[i] = round(32767 sin(2 pi i / 4096))``, with ``sin(pi/2)`` taken as
+32767. Twiddle ``exp(-j 2 pi k / L)`` is table phase ``k 4096 / L``.
+
+Generator
+~~~~~~~~~
+
+The generator phase for sample n of the window is
+
+``phi(n) = sigma (n^2 / (2L) - n/2) + nu n + phi0``
+
+in turns, where sigma is -1 for an up-dechirp (multiply by ``conj(c)``), +1 for a
+down-dechirp (multiply by c) and 0 for a plain rotation, nu is the job's 32-bit
+signed frequency word and phi0 its start phase. The quadratic term is exact in
+32-bit arithmetic, and the engine forms phi by second-order recurrences for n
+and ``n + L/2`` (additions only). The table phase is
+``(phi_word + 2^19) >> 20``, modulo 4,096.
+
+Conditional block floating point
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Stage s (2 to l) scales its outputs by one half, rounding half up, exactly when
+some component written by stage s-1 has a magnitude of 2^13 or more. The
+decision is made after the last output of stage s-1 has been written, because
+the pipeline is drained between stages. This keeps every stored magnitude below
+``2^14 sqrt(2)``, so no stage can overflow. The exponent e is the number of
+scaled stages, and the transform result is
+
+``X[k] = mant[k] 2^(e-4) = sum_n x[n] g[n] exp(-j 2 pi n k / L)``
+
+in ring units. Every consumer applies e. Powers compare mantissa and exponent
+together (power exponent ``2e - 8``).
+
+Error bound
+~~~~~~~~~~~
+
+Against NumPy's double-precision FFT of the same ring samples times the exact
+generator phasors, the error of ``mant[k] 2^(e-4)``, in units of ``2^(e-4)`` (one
+output LSB), must meet, for every transform:
+
+- RMS over all bins at most ``sqrt(l) (1 + 2^((l - 1 - e)/2))``, and
+- every bin at most four times that.
+
+The first term covers rounding in scaled stages, and the second covers growth of
+earlier rounding through unscaled stages, which is what a small input sees.
+Gross faults such as a wrong twiddle, address or scale exceed this by orders of
+magnitude.
+
+Cycle count
+~~~~~~~~~~~
+
+From dispatch to the hand-over to the consumer, a transform takes at most
+``4L + 2L (l - 1) + 24 l + 64`` cycles plus one cycle for every ring write that
+meets a load read. The consumer's read-out follows and counts as FFT
+occupancy.
+
+Peak search
+-----------
+
+For CSS jobs the peak unit reads every bin once, in order, and forms
+``P[k] = mant_I^2 + mant_Q^2``. It reports the peak bin (the lowest index on a
+tie), ``P`` at the peak and its two neighbours ``k - 1`` and ``k + 1`` modulo L,
+the total ``T = sum P``, the exponent e, and the PAR flag. The flag is set when
+``16 L P_peak > THR T``, with THR the channel's PAR threshold (Q8.4) and T
+rounded to its 17 most significant bits before the product.
+
+The fractional estimate, the RMS error target and its bias correction are not
+built yet.
+
+Receive algorithm
+-----------------
+
+One shared state machine processes one FFT result at a time for the channel it
+belongs to, and writes that channel's next job. Each channel has at most one job
+outstanding. The states are SEARCH, ALIGN, SYNC, DOWN, HEADER, TRAINING and
+PAYLOAD, plus IDLE while disabled.
+
+Search and detection
+~~~~~~~~~~~~~~~~~~~~
+
+Search windows of N samples sit on the grid ``S = INDEX_START + m N``, counted
+from the enable.
+Each is up-dechirped. A run starts at a window whose PAR flag is set, and its
+first peak bin is ``b0``. A later window continues the run when its PAR flag is
+set and its peak is within one bin of b0 modulo N. A window with the flag clear
+ends the run, and one with the flag set at another bin starts a new run. A
+preamble is detected when a run reaches K windows (``K = 2^DET_LOG2K``).
+
+The up-chirp peak is ``U = b0 + round(sum_i d_i / K)`` modulo N, where ``d_i`` is
+the signed offset of window i from b0 modulo N and round is half up. This
+averages a peak that wraps across bin 0 correctly. RSSI and SNR are taken from
+the same K windows:
+
+- ``RSSI = 10 log10(sum T / (K N^2))`` in dB relative to one ring LSB squared,
+- ``SNR = 10 log10(sum P_peak / sum (T - P_peak))`` in dB,
+
+each sum with the windows brought to one exponent. Both are reported in Q8.8
+with an error of at most 0.1 dB.
+
+Alignment
+~~~~~~~~~
+
+With ``R = round(U)`` and the detecting window at ``S_d``, the aligned grid
+starts at ``A_0 = S_d + N + ((N - R) mod N)``, which only ever moves forward. On
+it the up-chirp peak is ``U' = U - R``, within half a bin of 0, and the timing is
+``t' = U' - f``.
+
+Sync word
+~~~~~~~~~
+
+Aligned windows ``A_m = A_0 + m N`` are up-dechirped. A window whose peak is within
+one bin of ``U'`` is still preamble, and at most ``9 - K`` such windows may follow
+detection. The first window that is not preamble must peak at ``s1 + U'`` and the
+next at ``s2 + U'``, each within one bin modulo N. Anything else counts a sync
+failure and returns the channel to SEARCH with a fresh grid that starts at the
+next window start on the aligned grid. s1 and s2 must be more than one bin away
+from 0 and from each other, modulo N.
+
+Offset solution
+~~~~~~~~~~~~~~~
+
+The two aligned windows after the sync word are down-dechirped, giving peaks
+``D1`` and ``D2`` with powers. The stronger one gives D'. With
+``s = (U' + D') mod N``, the candidate is ``f = s/2`` when ``s/2 <= N/4`` and
+``f = s/2 - N/2`` otherwise. When s is within one bin of N/2 the peaks cannot
+tell f from ``f - N/2``, and the sign is taken from which window was stronger:
+``f > 0`` when D2 was stronger, ``f < 0`` when D1 was. Then ``t' = U' - f`` and, for
+the report, ``t = (U - f)`` signed modulo N. In this release f and t are
+integers (the fractional estimate is not built yet).
+
+Header
+~~~~~~
+
+Header symbol h starts at ``H_h = A_{j+h} - t'``, where ``A_j`` is the aligned
+window after the second down window. Header windows are up-dechirped with the
+frequency offset removed (``nu = -f 2^32 / N``). After eight symbols the header is
+checked. A good header sends the metadata burst and moves to TRAINING. A bad
+header counts a header error and returns the channel to SEARCH, starting a fresh
+grid at ``H_7 + N``.
+
+OFDM windows
+~~~~~~~~~~~~
+
+Symbol j of the OFDM part (j = 0 and 1 are training) has its window at
+
+``O_j = H_0 + 8N + j 9M/8 + M/8 - b``, with ``b = 2`` samples,
+
+so every window starts b samples inside its prefix and the channel estimate
+absorbs the resulting phase ramp. OFDM windows are transformed with the
+frequency offset removed, and the generator phase is continuous from window to
+window: ``phi0(j+1) = phi0(j) + nu 9M/8``, formed with shifts and adds.
+
+Training and channel estimate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two training windows give ``Y1`` and ``Y2``. The estimate on every used
+subcarrier is ``H_k = X_k (Y1_k + Y2_k) / 2``, in ring units at the training
+exponent, so that ``Y = H X`` for a unit constellation point. The unit keeps
+``H_k`` and ``1/|H_k|^2`` per channel and subcarrier. The reciprocal saturates to
+its largest value for ``H_k = 0``, and the LLRs of that subcarrier are then zero.
+
+Fine frequency estimation from the training pair, the repeated training
+transforms, pilot tracking and sample slip are not built yet.
+
+After the last payload symbol the end-status burst closes the packet, and the
+channel returns to SEARCH with a fresh grid starting at
+``H_0 + 8N + (n + 2) 9M/8``, the first sample after the packet.
+
+Equalizer and LLRs
+~~~~~~~~~~~~~~~~~~
+
+Each data subcarrier of a payload symbol is equalized with one tap,
+``z = Y conj(H) / |H|^2``, and ``g = |H|^2``. With ``a`` the axis unit (1 for BPSK,
+``1/sqrt(2)`` for QPSK, ``1/sqrt(10)`` for 16-QAM) and ``u = z / a``, the max-log
+metrics are
+
+- BPSK: ``m0 = Re u``
+- QPSK: ``m0 = Re u``, ``m1 = Im u``
+- 16-QAM: ``m0 = Re u`` when ``|Re u| <= 2``, else ``2 Re u - 2 sgn(Re u)``;
+  ``m1 = 2 - |Re u|``; m2 and m3 the same with ``Im u``.
+
+A positive value favours bit 0. The LLR of bit i is
+``sat127(round(g m_i 2^-LLR_SHIFT))``, where g and ``Y`` are in ring units
+squared as defined above, round is half away from zero and sat127 clamps to
+``[-127, 127]``. LLRs leave in subcarrier order, b0 first. For verification an
+LLR matches when it is within ``2 + |expected|/16`` of the model's value.
+
+Scheduling
+----------
+
+A job is one FFT over one window of one channel. Its descriptor and the records
+that follow it are defined in the unit document.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Window
+     - Load mode
+     - Preemption
+   * - SEARCH
+     - N on the grid
+     - up-dechirp
+     - can be preempted once
+   * - SYNC
+     - N aligned
+     - up- or down-dechirp
+     - none
+   * - HEADER
+     - N aligned and corrected
+     - up-dechirp, f removed
+     - preempts search
+   * - TRAINING
+     - M
+     - f removed
+     - none
+   * - PAYLOAD
+     - M
+     - f removed
+     - preempts search
+
+A job is ready when its window is in the ring. Its deadline, in base ticks, is
+``tick + ((RING_LEN - (W - S)) << rate)``, where the tick counts TICK_CYCLES clock
+cycles (1,200 after reset, 2 us) and rate is 0, 1 or 2 for 500, 250 or 125 kHz.
+Deadlines are compared modulo 2^16. The queue dispatches the ready job with the
+earliest deadline, the lowest channel first on a tie. A HEADER or PAYLOAD job
+preempts a running SEARCH job when its deadline is earlier, the SEARCH job has
+not been preempted before and its transform has not ended. The preempted job
+returns to the queue with its old deadline.
+
+A job that writes output (the first HEADER job of a packet, and every PAYLOAD
+job) is dispatched only when the LLR FIFO has room for all of it. The first
+HEADER job reserves the 4 metadata beats and the 1 end-status beat of its
+packet. The reservation is returned when a header fails. A PAYLOAD job reserves
+``ceil(D b / 8)`` beats, D data subcarriers of b bits. A job still waiting for
+room when its window is about to be overwritten is aborted with output overrun.
+
+Start bound
+~~~~~~~~~~~
+
+Let ``T_max = 2 L_max (l_max + 2) + 24 l_max + 64 + L_max/2`` be the longest job
+including its read-out and write stalls (L_max = 2^MAX_SF), 117,088 cycles at
+MAX_SF 12. A ready job of a channel at rate code r starts within
+
+``B_start = 2 NUM_CHANNELS T_max 2^r``
+
+cycles, 1,873,408 for a 500 kHz channel in the default build, against the
+smallest deadline slack of 2,048 samples at 500 kHz (2,457,600 cycles). The
+argument: a job passes a waiting job only with an earlier overwrite time. Every
+other channel holds at most ``2^r`` rings' worth of such windows, which is at most
+``2^(r+1) T_max`` of work, the running job finishes first, and a preempted search
+job is repeated at most once. An assertion checks the bound on every ready job.
+
+Errors and mode changes
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - Header CRC or field check fails
+     - no metadata, header error counter, interrupt, back to search
+   * - Sync word mismatch
+     - sync failure counter, back to search
+   * - Window about to be overwritten before its load ends
+     - job aborted, overflow flag; a search window is skipped, a packet ends
+       with OVERFLOW
+   * - LLR FIFO without room until the deadline
+     - job aborted; a packet ends with OUTPUT_OVERRUN
+   * - Channel disabled
+     - at a job boundary: a queued job or one in its load is cancelled, a job past
+       its load finishes, an open packet ends with DISABLED
+   * - Channel enabled while its disable is still in progress
+     - held pending (CH_STATUS.PENDING) until the old job has retired and the end
+       status is queued
+   * - Sample for a disabled or absent channel
+     - accepted, dropped and counted
+   * - Reciprocal of zero
+     - saturates, that subcarrier's LLRs are zero
+   * - APB access to an unmapped address
+     - PSLVERR, read data zero, no effect
+
+Mode fields of a channel (SF, BW, sync word, K) are sampled when the channel
+becomes active. NCO frequency and gain take effect at the channel's next
+sample. Jobs, results and context write-backs carry the channel's generation
+bit, and any that carry an old generation are dropped.
+
+Reset
+-----
+
+``rst_n`` is a synchronous active-low reset. While it is asserted,
+``s_axis_tready``, ``m_axis_tvalid``, ``s_apb_pready`` and ``irq`` are low, and
+every context, queue, FIFO and counter returns to its reset value. RAM contents
+are not cleared, and nothing reads a RAM word before it has been written. Each
+channel's ENABLE bit is that channel's own reset as described above.

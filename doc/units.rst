@@ -1,0 +1,367 @@
+Valetudinary-RX units
+=====================
+
+The block is split into seven units and a few shared leaf modules. A sample
+enters ``vrx_ingest``, is derotated, scaled and written to the channel's ring.
+``vrx_sync`` keeps one context per channel and writes the channel's next job
+into ``vrx_sched``, which dispatches ready jobs in deadline order to ``vrx_fft``.
+The FFT reads the window from the ring, transforms it and hands the buffer to
+``vrx_peak`` (CSS jobs) or ``vrx_ofdm`` (OFDM jobs). Their records go back to
+``vrx_sync``, and ``vrx_ofdm`` writes LLR bursts to ``vrx_regs``, which also
+takes the metadata and end-status bursts of ``vrx_sync`` and drives the output
+stream.
+
+::
+
+  s_axis -> vrx_ingest -> ring RAM -----------------+
+               | write counts, captures              v
+               v                                  vrx_fft --+-- vrx_peak --+
+  vrx_regs <-> vrx_sync <-> vrx_sched -- dispatch -^        |              |
+     ^  ^        ^   ^                                       +-- vrx_ofdm --+
+     |  |        |   +--------- peak records ------------------------------+
+     |  |        +------------- symbol records ----------------------------+
+     |  +-- metadata, end status (vrx_sync)
+     +----- LLR bursts (vrx_ofdm)
+
+Shared definitions are in ``rtl/vrx_defs.vh``. Every unit takes ``clk`` and
+``rst_n`` and the parameters NUM_CHANNELS (NC below) and MAX_SF where it needs
+them. A per-channel vector packs channel c at bits ``[c W +: W]``.
+
+Leaf modules
+------------
+
+``vrx_mult`` (parameters A_W, B_W): signed product ``out_p = in_a * in_b``,
+registered twice, so the product of operands presented in cycle k appears in
+cycle k + 2. It is the only place where two signals are multiplied and is
+instantiated exactly four times: in vrx_ingest (25 x 17), vrx_fft, vrx_peak and
+vrx_ofdm.
+
+``vrx_ram_sp`` (DEPTH, WIDTH): one port, ``en``, ``we``, ``addr``, ``wdata``,
+``rdata``; rdata is valid the cycle after a read with ``en`` high and holds until
+the next read. ``vrx_ram_1r1w`` (DEPTH, WIDTH): ``wr_en``, ``wr_addr``, ``wr_data``,
+``rd_en``, ``rd_addr``, ``rd_data`` with the same one-cycle read latency; a read
+and a write of one address in one cycle return the old word. Arrays over 4,096
+bits map onto the asap7 fakeram macros when ``VRX_ASAP7_MACROS`` is defined,
+and onto a register array otherwise.
+
+Job descriptor
+--------------
+
+One job is described by a ``VRX_JOB_W``-bit word that vrx_sync writes, vrx_sched
+holds and dispatches, and vrx_fft passes on to the consumer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - CH
+     - 3
+     - channel
+   * - GEN
+     - 1
+     - channel generation when the job was written
+   * - TYPE
+     - 3
+     - SEARCH, SYNC, HEADER, TRAINING, PAYLOAD
+   * - MODE
+     - 2
+     - ROTATE, UP (multiply by conj(c)), DOWN (multiply by c)
+   * - LOG2N
+     - 4
+     - transform size, 6 to 12
+   * - RATE
+     - 2
+     - channel rate code for the deadline
+   * - START
+     - 32
+     - window start index modulo INDEX_MOD
+   * - SLOT
+     - 13
+     - ring slot of START
+   * - FREQ
+     - 32
+     - generator frequency nu, signed, 2^-32 turn per sample
+   * - PHASE
+     - 32
+     - generator start phase, 2^-32 turn
+   * - AUX
+     - 16
+     - OFDM jobs: MOD, LAST, EQ_CAPTURE, TRAIN_INDEX, LLR_SHIFT
+   * - RESERVE
+     - 8
+     - LLR FIFO beats to reserve before dispatch
+
+Peak record
+-----------
+
+vrx_peak sends one ``VRX_PK_W``-bit record per CSS job: CH, GEN, TYPE, MODE,
+LOG2N, the block exponent EXP, the peak BIN, the PAR flag, the powers P_PEAK,
+P_LEFT and P_RIGHT (mantissa squares, 32 bits), and the TOTAL over all bins
+(44 bits).
+
+Symbol record
+-------------
+
+vrx_ofdm sends one ``VRX_OF_W``-bit record per OFDM job after its output burst
+has been written completely: CH, GEN, TYPE, AUX, ZERO_H (some subcarrier had a
+zero channel estimate) and BEATS (beats written).
+
+Unit ports
+----------
+
+vrx_ingest:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - s_axis_tvalid, s_axis_tready, s_axis_tdata, s_axis_tuser
+     - in/out
+     - 1, 1, 48, 3
+     - sample input, as at the top
+   * - ch_active
+     - in
+     - NC
+     - effective channel enable; a rising bit clears W, the slot and the NCO phase
+   * - cfg_nco_freq, cfg_gain
+     - in
+     - 32 NC, 16 NC
+     - per-channel settings
+   * - timestamp
+     - in
+     - 64
+     - free-running counter
+   * - ring_rd_valid, ring_rd_ready
+     - in, out
+     - 1
+     - FFT read request; ready is low in a cycle with a ring write
+   * - ring_rd_ch, ring_rd_slot
+     - in
+     - 3, 13
+     - read address
+   * - ring_rd_data_valid, ring_rd_data
+     - out
+     - 1, 20
+     - read data, exactly two cycles after the accepted request
+   * - write_count
+     - out
+     - 32 NC
+     - W per channel
+   * - cap_timestamp, cap_index
+     - out
+     - 64 NC, 32 NC
+     - newest capture per channel
+   * - ev_dropped, ev_saturated
+     - out
+     - NC
+     - one-cycle event pulses
+   * - ev_absent
+     - out
+     - 1
+     - a sample for a channel at or above NC was dropped
+
+vrx_sched:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - job_valid, job_ready, job_desc
+     - in, out, in
+     - 1, 1, JOB_W
+     - new job from vrx_sync; ready when the channel's slot is free
+   * - ch_active, ch_cancel
+     - in
+     - NC
+     - cancel: drop the queued or loading job of that channel and take no new one
+   * - write_count
+     - in
+     - 32 NC
+     - from vrx_ingest
+   * - cfg_tick_cycles
+     - in
+     - 16
+     - base tick period
+   * - disp_valid, disp_ready, disp_desc
+     - out, in, out
+     - 1, 1, JOB_W
+     - dispatch to vrx_fft
+   * - fft_abort
+     - out
+     - 1
+     - pulse: abandon the running job (overwrite, cancel, preemption)
+   * - fft_load_done, fft_xform_done, fft_done
+     - in
+     - 1
+     - pulses: load ended, transform ended, consumer released the buffer
+   * - abort_valid, abort_ready
+     - out, in
+     - 1
+     - a job ended without a result
+   * - abort_ch, abort_gen, abort_cause
+     - out
+     - 3, 1, 2
+     - its channel, generation and cause (OVERWRITE, OVERRUN, CANCEL)
+   * - fifo_pop
+     - in
+     - 1
+     - one beat left the output, one credit back
+   * - credit_release_valid, credit_release_count
+     - in
+     - 1, 8
+     - credits handed back by vrx_sync
+   * - ev_search_skip, ev_overflow
+     - out
+     - NC
+     - event pulses
+   * - fft_owned
+     - out
+     - 1
+     - the FFT is owned by a job this cycle
+
+vrx_fft:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - disp_valid, disp_ready, disp_desc, abort
+     - in, out, in, in
+     - 1, 1, JOB_W, 1
+     - from vrx_sched; ready only when idle
+   * - load_done, xform_done, done
+     - out
+     - 1
+     - pulses as above; an aborted job gives none of them
+   * - ring_rd_valid, ring_rd_ready, ring_rd_ch, ring_rd_slot
+     - out, in, out, out
+     - 1, 1, 3, 13
+     - ring read port
+   * - ring_rd_data_valid, ring_rd_data
+     - in
+     - 1, 20
+     - ring data
+   * - pk_res_valid, of_res_valid
+     - out
+     - 1
+     - the buffer is handed to vrx_peak (CSS types) or vrx_ofdm (OFDM types)
+   * - res_desc, res_exp
+     - out
+     - JOB_W, 4
+     - descriptor of the job and block exponent, valid with res_valid
+   * - pk_res_done, of_res_done
+     - in
+     - 1
+     - pulse: the consumer has finished reading
+   * - pk_rd_en, pk_rd_addr, of_rd_en, of_rd_addr
+     - in
+     - 1, 12
+     - buffer read by bin number, natural order
+   * - buf_rd_data
+     - out
+     - 32
+     - ``{Q[15:0], I[15:0]}``, exactly two cycles after the read
+
+vrx_peak: ``res_valid`` (from pk_res_valid), ``res_desc``, ``res_exp``,
+``res_done``, ``rd_en``, ``rd_addr``, ``rd_data``, ``cfg_par_thr`` (12 NC), and the
+record output ``pk_valid``, ``pk_ready``, ``pk_record``.
+
+vrx_ofdm: ``res_valid`` (from of_res_valid), ``res_desc``, ``res_exp``,
+``res_done``, ``rd_en``, ``rd_addr``, ``rd_data``; the LLR stream
+``m_llr_valid``, ``m_llr_ready``, ``m_llr_data`` (64), ``m_llr_keep`` (8),
+``m_llr_last``, ``m_llr_ch`` (3), ``m_llr_type`` (2); and the record output
+``of_valid``, ``of_ready``, ``of_record``.
+
+vrx_sync:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - cfg_enable, cfg_eq_capture
+     - in
+     - NC
+     - register bits
+   * - cfg_sf, cfg_bw, cfg_det_log2k, cfg_s1, cfg_s2, cfg_llr_shift
+     - in
+     - 4 NC, 2 NC, 2 NC, 12 NC, 12 NC, 5 NC
+     - register fields
+   * - ch_active, ch_pending, ch_state
+     - out
+     - NC, NC, 3 NC
+     - effective enable, enable held pending, state
+   * - job_valid, job_ready, job_desc, ch_cancel
+     - out, in, out, out
+     - 1, 1, JOB_W, NC
+     - to vrx_sched
+   * - abort_valid, abort_ready, abort_ch, abort_gen, abort_cause
+     - in, out, in, in, in
+     - 1, 1, 3, 1, 2
+     - from vrx_sched
+   * - credit_release_valid, credit_release_count
+     - out
+     - 1, 8
+     - to vrx_sched
+   * - pk_valid, pk_ready, pk_record
+     - in, out, in
+     - 1, 1, PK_W
+     - from vrx_peak
+   * - of_valid, of_ready, of_record
+     - in, out, in
+     - 1, 1, OF_W
+     - from vrx_ofdm
+   * - cap_timestamp, cap_index
+     - in
+     - 64 NC, 32 NC
+     - from vrx_ingest
+   * - m_ctl_valid, m_ctl_ready, m_ctl_data, m_ctl_last, m_ctl_ch, m_ctl_type
+     - out, in, out, out, out, out
+     - 1, 1, 64, 1, 3, 2
+     - metadata and end-status bursts
+   * - ev_detect, ev_sync_fail, ev_header_error, ev_packet, ev_capture,
+       ev_end_overflow, ev_end_overrun, ev_packet_end
+     - out
+     - NC each
+     - event pulses
+   * - st_valid, st_ch, st_header, st_freq, st_time, st_rssi, st_snr
+     - out
+     - 1, 3, 26, 20, 20, 16, 16
+     - status of a good header
+   * - st_end_valid, st_end_ch, st_end_status
+     - out
+     - 1, 3, 8
+     - status of an ended packet
+
+vrx_regs: the APB port and ``irq``; the output stream ``m_axis_*``; the LLR
+stream from vrx_ofdm (``s_llr_*``) and the control stream from vrx_sync
+(``s_ctl_*``), with the same fields as the sending side; ``fifo_pop`` to
+vrx_sched; the configuration outputs ``cfg_enable``, ``cfg_sf``, ``cfg_bw``,
+``cfg_eq_capture``, ``cfg_det_log2k``, ``cfg_cap_k`` (3 NC), ``cfg_s1``,
+``cfg_s2``, ``cfg_par_thr``, ``cfg_cap_thr`` (12 NC), ``cfg_nco_freq``,
+``cfg_gain``, ``cfg_llr_shift``, ``cfg_tick_cycles``; ``timestamp``; and every
+event, state and status input listed above, plus ``fft_owned``.
+
+Output path
+-----------
+
+vrx_regs stages control beats from vrx_sync in a 64-entry FIFO and merges them
+with the LLR stream of vrx_ofdm into the 256-entry LLR FIFO one whole burst at a
+time. Metadata and end status are reserved by the first header job of the
+packet and payload bursts by their own jobs, so neither FIFO can overflow and
+vrx_sync never waits for room. vrx_sched holds the credit count: 256 after
+reset, less each reservation at dispatch, plus one for every beat that leaves
+the output and every credit that vrx_sync hands back.
