@@ -1,0 +1,36 @@
+// Binds the FFT engine checker
+bind vrx_fft vrx_fft_sva #(
+    .MAX_SF(MAX_SF)
+) u_vrx_fft_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .disp_valid(disp_valid),
+    .disp_ready(disp_ready),
+    .disp_desc(disp_desc),
+    .abort(abort),
+    .load_done(load_done),
+    .xform_done(xform_done),
+    .done(done),
+    .ring_rd_valid(ring_rd_valid),
+    .ring_rd_ready(ring_rd_ready),
+    .ring_rd_slot(ring_rd_slot),
+    .ring_rd_data_valid(ring_rd_data_valid),
+    .pk_res_valid(pk_res_valid),
+    .of_res_valid(of_res_valid),
+    .res_desc(res_desc),
+    .res_exp(res_exp),
+    .pk_res_done(pk_res_done),
+    .of_res_done(of_res_done),
+    .log2n(log2n_reg),
+    .exp_now(exp_reg),
+    .ram_consumer_read(consumer_rd_en),
+    .ram_write(path_wr_valid),
+    .ram_read_a(bfly_issue),
+    .ram_read_b(read_b_reg),
+    .out_a_re(u_path.out_a_re_reg),
+    .out_a_im(u_path.out_a_im_reg),
+    .out_b_re(u_path.out_b_re_reg),
+    .out_b_im(u_path.out_b_im_reg),
+    .pack_load(u_path.load_at[u_path.LOAD_PACK]),
+    .pack_unscaled(u_path.bfly_at[u_path.BFLY_PACK] && !u_path.scale)
+);
