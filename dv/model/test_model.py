@@ -1,0 +1,424 @@
+#!/usr/bin/env python3
+"""Self-checks of the transmitter, channel and reference receiver."""
+
+import argparse
+import glob
+import json
+import math
+import os
+import re
+import sys
+import traceback
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import gen_case  # noqa: E402
+import vrx_channel as channel  # noqa: E402
+import vrx_model as model  # noqa: E402
+import vrx_tx as tx  # noqa: E402
+
+CASE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+CYCLE_BUDGET = 30_000_000
+
+results = []
+
+
+def check(name):
+    def register(function):
+        results.append((name, function))
+        return function
+    return register
+
+
+# Header coding
+
+@check("crc of an all-zero field word is 0x55")
+def crc_zero_fields():
+    # Worked by hand from the register rule, 18 zero bits starting at 0xFF
+    assert tx.header_crc(0) == 0x55
+    assert tx.header_word(0, 0, 0) == 0xAA << 18
+
+
+@check("crc register ends at zero over every full header")
+def crc_full_header():
+    rng = np.random.default_rng(5)
+    for _ in range(200):
+        word = tx.header_word(int(rng.integers(3)), int(rng.integers(3)),
+                              int(rng.integers(1024)), sf=12)
+        assert tx.crc8_bits(tx.word_bits(word, tx.HEADER_BITS)) == 0
+        for flip in range(tx.HEADER_BITS):
+            assert tx.crc8_bits(tx.word_bits(word ^ (1 << flip), tx.HEADER_BITS)) != 0
+
+
+@check("gray mapping round trip and single-bit steps")
+def gray_round_trip():
+    assert tx.gray_decode(0b110) == 0b100
+    assert tx.gray_encode(0b100) == 0b110
+    for value in range(1 << 10):
+        assert tx.gray_decode(tx.gray_encode(value)) == value
+        assert tx.gray_encode(tx.gray_decode(value)) == value
+        step = tx.gray_encode(value) ^ tx.gray_encode((value + 1) % (1 << 10))
+        assert bin(step).count("1") == 1
+
+
+@check("header symbols decode back to the word at every SF")
+def header_symbols():
+    for sf in range(7, 13):
+        word = tx.header_word(2, 1, 700, sf=sf)
+        values = tx.header_values(word, sf)
+        back = 0
+        for h, value in enumerate(values):
+            back |= tx.gray_encode(value) << ((sf - 2) * h)
+        assert back == word
+
+
+# Training sequence and constellations
+
+@check("lfsr first bits match the hand-stepped register")
+def lfsr_start():
+    # s = 0x1FF, out = s[8], s = {s[7:0], s[8] ^ s[4]}, stepped by hand
+    expected = [1, 1, 1, 1, 1, 1, 1, 1, 1, 0, 0, 0, 0, 0, 1, 1]
+    assert tx.lfsr_bits(16) == expected
+
+
+@check("lfsr has period 511")
+def lfsr_period():
+    bits = tx.lfsr_bits(1022)
+    assert bits[:511] == bits[511:]
+    assert sum(bits[:511]) == 256
+
+
+@check("subcarrier counts match the table")
+def subcarrier_counts():
+    for m, used, pilots, data in [(64, 48, 6, 42), (128, 96, 12, 84), (256, 192, 24, 168)]:
+        assert len(tx.used_subcarriers(m)) == used
+        assert len(tx.pilot_subcarriers(m)) == pilots
+        assert len(tx.data_subcarriers(m)) == data
+
+
+@check("ofdm symbols have unit power and a cyclic prefix")
+def ofdm_power():
+    rng = np.random.default_rng(9)
+    for m in (64, 128, 256):
+        bits = tx.random_payload(rng, m, tx.MOD_QAM16, 40)
+        symbols = [tx.ofdm_symbol(m, tx.payload_values(m, tx.MOD_QAM16, row)) for row in bits]
+        power = np.mean([np.mean(np.abs(s) ** 2) for s in symbols])
+        assert abs(power - 1) < 0.05, power
+        s = symbols[0]
+        assert np.allclose(s[:m // 8], s[-(m // 8):])
+
+
+@check("llr signs recover the bits of every constellation")
+def llr_signs():
+    rng = np.random.default_rng(3)
+    for mod in (tx.MOD_BPSK, tx.MOD_QPSK, tx.MOD_QAM16):
+        for m in (64, 128, 256):
+            bits = tx.random_payload(rng, m, mod, 1)[0]
+            values = tx.payload_values(m, mod, bits)
+            estimate = np.zeros(m, dtype=np.complex128)
+            spectrum = np.zeros(m, dtype=np.complex128)
+            for k, value in zip(tx.used_subcarriers(m), values):
+                h = 1500 * (0.3 + rng.uniform()) * np.exp(2j * np.pi * rng.uniform())
+                estimate[k % m] = h
+                spectrum[k % m] = h * value
+            got = model.llrs(spectrum, estimate, m, mod, 16)
+            assert np.array_equal((got < 0).astype(np.int64), bits)
+            assert np.all(got != 0)
+
+
+@check("16-QAM metrics at the outer and inner points")
+def qam16_values():
+    m = 64
+    estimate = np.zeros(m, dtype=np.complex128)
+    spectrum = np.zeros(m, dtype=np.complex128)
+    shift = 10
+    # |H|^2 = 2^shift makes each LLR equal its metric
+    h = math.sqrt(1 << shift)
+    for k in tx.data_subcarriers(m):
+        estimate[k % m] = h
+        spectrum[k % m] = h * (3 - 1j) / math.sqrt(10)
+    got = model.llrs(spectrum, estimate, m, tx.MOD_QAM16, shift)
+    assert list(got[:4]) == [4, -1, -1, 1], got[:4]
+
+
+@check("llr rounding is half away from zero and saturates")
+def llr_rounding():
+    assert list(model.round_half_away(np.array([2.5, -2.5, 0.49, -0.5]))) == [3, -3, 0, -1]
+    m = 64
+    estimate = np.zeros(m, dtype=np.complex128)
+    spectrum = np.zeros(m, dtype=np.complex128)
+    estimate[1] = 100.0
+    spectrum[1] = 100.0
+    got = model.llrs(spectrum, estimate, m, tx.MOD_BPSK, 4)
+    # 100 * 100 / 16 = 625 saturates; zero estimates give zero LLRs
+    assert got[list(tx.data_subcarriers(m)).index(1)] == 127
+    assert np.count_nonzero(got) == 1
+
+
+# Ingest
+
+@check("nco table folding equals direct rounding")
+def nco_table():
+    index = np.arange(1024)
+    direct_sin = np.floor(32767 * np.sin(2 * np.pi * index / 1024) + 0.5)
+    direct_cos = np.floor(32767 * np.cos(2 * np.pi * index / 1024) + 0.5)
+    assert np.array_equal(model.nco_sin(index), direct_sin.astype(np.int64))
+    assert np.array_equal(model.nco_cos(index), direct_cos.astype(np.int64))
+
+
+@check("ingest rounding, gain and saturation on worked samples")
+def ingest_values():
+    # Worked by hand at p = 0: cos 32767, sin 0
+    y_i, y_q, saturated = model.ingest([1 << 20, (1 << 23) - 1, -(1 << 23)],
+                                       [0, 0, 0], 0, 256)
+    assert list(y_i) == [64, 511, -512]
+    assert list(y_q) == [0, 0, 0]
+    assert list(saturated) == [False, True, False]
+    y_i, y_q, saturated = model.ingest([1 << 20], [0], 0, 512)
+    assert list(y_i) == [128]
+
+
+@check("ingest rounds half up at both steps")
+def ingest_rounding():
+    # 33 x 32767 / 2^15 = 32.999 rounds to 33, and 33 x 65535 / 2^22 = 0.516 to 1.
+    # At p = 2^30 (quarter turn) the sample 33 derotates to -33j and -0.516 rounds to -1.
+    y_i, y_q, _ = model.ingest([33, 33], [0, 0], 1 << 30, 65535)
+    assert list(y_i) == [1, 0]
+    assert list(y_q) == [0, -1]
+    y_i, _, _ = model.ingest([32], [0], 0, 65535)
+    assert list(y_i) == [0]
+
+
+@check("nco derotation removes its own carrier")
+def ingest_nco():
+    word = 123456789
+    x = channel.nco_offset(np.full(2000, 3e6 + 1e6j), word)
+    x_i, x_q = channel.to_int24(x)
+    y_i, y_q, _ = model.ingest(x_i, x_q, word, 256)
+    y = y_i + 1j * y_q
+    error = np.abs(y - (3e6 + 1e6j) / 16384)
+    assert error.max() < 1.0, error.max()
+
+
+# Channel
+
+@check("fractional delay of a band-limited tone")
+def channel_delay():
+    n = np.arange(4000)
+    tone = np.exp(2j * np.pi * 0.07 * n)
+    delayed = channel.resample(tone, 0.5)
+    middle = slice(500, 3500)
+    expected = np.exp(2j * np.pi * 0.07 * (n - 0.5))
+    assert np.abs(delayed[middle] - expected[middle]).max() < 1e-3
+    shifted = channel.resample(tone, 3)
+    assert np.allclose(shifted[3:3 + 4000], tone)
+
+
+@check("sample clock offset stretches time")
+def channel_ppm():
+    n = np.arange(20000)
+    tone = np.exp(2j * np.pi * 0.01 * n)
+    stretched = channel.resample(tone, 0.0, 50.0)
+    k = 15000
+    expected = np.exp(2j * np.pi * 0.01 * k * (1 + 50e-6))
+    assert abs(stretched[k] - expected) < 1e-3
+
+
+@check("awgn power")
+def channel_noise():
+    rng = np.random.default_rng(4)
+    noise = channel.awgn(rng, 200000, channel.noise_power(4.0, 10.0))
+    assert abs(np.mean(np.abs(noise) ** 2) - 0.4) < 0.01
+
+
+# Receiver pieces
+
+@check("dechirped chirps peak at their shift")
+def dechirp_peak():
+    for sf in (7, 12):
+        n_chips = 1 << sf
+        for shift in (0, 1, n_chips // 3, n_chips - 1):
+            ring = 100 * tx.up_chirp(n_chips, shift)
+            window = model.Window(ring, 0, n_chips, model.SIGMA_UP)
+            assert window.peak == shift
+            assert window.par_ratio() > n_chips * 0.999
+        ring = 100 * tx.down_chirp(n_chips)
+        assert model.Window(ring, 0, n_chips, model.SIGMA_DOWN).peak == 0
+
+
+@check("header peaks round to the nearest multiple of four")
+def header_rounding():
+    assert [model.header_value(k, 7) for k in (39, 40, 41, 42, 38)] == [10, 10, 10, 11, 10]
+    assert model.header_value(127, 7) == 0
+    assert model.header_value(126, 7) == 0
+    assert model.header_value(125, 7) == 31
+
+
+@check("a peak wrapping across bin 0 averages correctly")
+def peak_average():
+    n = 128
+    assert model.average_peak([n - 1, 0, 0, n - 1], n) == 0
+    assert model.average_peak([n - 1, n - 1, 0, n - 1], n) == n - 1
+    assert model.average_peak([0, n - 1, n - 1, n - 1], n) == n - 1
+    assert model.average_peak([0, n - 1, 0, n - 1], n) == 0
+    assert model.average_peak([n - 1, n - 2, n - 1, 0], n) == n - 1
+    assert model.average_peak([5, 6, 6, 6], n) == 6
+
+
+@check("block exponent of a full-scale tone")
+def exponent_estimate():
+    # A unit tone of 512 ring units fills one bin with 512 L, so the stored
+    # mantissa 16 x 512 x 2^(l-e) must stay below 2^14 sqrt(2)
+    for sf in (7, 12):
+        length = 1 << sf
+        product = 511 * np.ones(length, dtype=np.complex128)
+        exponent = model.block_exponent(product)
+        assert 16 * 511 * length / 2 ** exponent < 2 ** 14 * math.sqrt(2)
+        assert exponent <= sf
+
+
+def single_packet(sf, foff, lead_in, mod="BPSK", m=64, nsym=1, seed=1, **extra):
+    packet = {"lead_in": lead_in, "mod": mod, "m": m, "nsym": nsym, "foff": foff}
+    packet.update(extra)
+    spec = {"name": "sweep", "build": "default", "max_cycles": 0, "sink_ready_pct": 100,
+            "seed": seed, "sf": sf, "gap": 40, "gain": 256, "llr_shift": 15,
+            "amplitude": 1 << 21, "tail": 2 * (1 << sf) + 100, "packets": [packet]}
+    return gen_case.Case(spec)
+
+
+@check("f and t recovered for integer offsets")
+def offset_sweep():
+    n_chips = 128
+    for foff in (-31, -17, -1, 0, 1, 9, 31):
+        for lead_in in (130, 201, 317, 383):
+            case = single_packet(7, foff, lead_in, seed=foff + 100)
+            packets = [p for p in case.receiver.packets if p["good"]]
+            assert len(packets) == 1, (foff, lead_in)
+            assert packets[0]["f"] == foff, (foff, lead_in, packets[0]["f"])
+            assert packets[0]["t"] == model.signed_mod(-lead_in, n_chips), (foff, lead_in)
+            assert packets[0]["header_start"] == lead_in + 12 * n_chips
+            assert not case.check_intent()
+
+
+@check("f = +N/4 and -N/4 resolve with the edge rule")
+def offset_edge():
+    for sf in (7, 9):
+        quarter = (1 << sf) // 4
+        for foff in (quarter, -quarter):
+            case = single_packet(sf, foff, 3 * (1 << sf) // 2 + 11, seed=sf)
+            packets = [p for p in case.receiver.packets if p["good"]]
+            assert len(packets) == 1
+            assert packets[0]["f"] == foff
+            assert packets[0]["edge"]
+            assert not case.check_intent()
+
+
+@check("marginal PAR is refused")
+def marginal_par():
+    # Ten chirp samples in the first window give a PAR of exactly 10
+    try:
+        single_packet(7, 0, 128 - 10)
+    except model.MarginalDecision:
+        return
+    raise AssertionError("no MarginalDecision")
+
+
+# Test cases
+
+STIM_PATTERNS = [r"# .*", r"C \d+", r"W [0-9a-f]{3} [0-9a-f]{8}",
+                 r"R [0-9a-f]{3} [0-9a-f]{8} [0-9a-f]{8}", r"S \d+ [0-7] [0-9a-f]{6} [0-9a-f]{6}",
+                 r"F \d+", r"Q \d+"]
+
+
+def check_files(stim, expect):
+    assert stim[-1] == "END"
+    for line in stim[:-1]:
+        assert any(re.fullmatch(pattern, line) for pattern in STIM_PATTERNS), line
+    for line in expect:
+        fields = line.split()
+        if fields[0] == "M":
+            assert len(fields) == 15 and re.fullmatch(r"[0-9a-f]{7}", fields[3]), line
+            assert all(re.fullmatch(r"-?\d+", f) for f in fields[1:3] + fields[4:]), line
+        elif fields[0] == "L":
+            values = [int(f) for f in fields[1:]]
+            assert values[2] == len(values) - 3 and all(abs(v) <= 127 for v in values[3:])
+        else:
+            assert fields[0] == "E" and len(fields) == 5, line
+
+
+def case_check(path):
+    def run():
+        with open(path) as handle:
+            spec = json.load(handle)
+        case = gen_case.Case(spec)
+        problems = case.check_intent()
+        assert not problems, problems
+        check_files(case.stim_lines(), case.expect_lines())
+        assert spec["max_cycles"] >= case.required_cycles, case.required_cycles
+        assert case.length * case.gap <= CYCLE_BUDGET
+        assert 0 < spec["sink_ready_pct"] <= 100
+
+        # Chirps near a quarter of full scale in the ring
+        first = case.sent[0]["start"]
+        level = np.sqrt(np.mean(np.abs(case.ring[first:first + 8 * case.n_chips]) ** 2))
+        assert 96 <= level <= 160, level
+
+        llr_values = [np.abs(b["llrs"]) for b in case.bursts if b["type"] == "L"]
+        assert llr_values
+        typical = float(np.median(np.concatenate(llr_values)))
+        assert 15 <= typical <= 70, typical
+
+        good_sent = [p for p in case.sent if p["expect"] == "good"]
+        good_received = [p for p in case.receiver.packets if p["good"]]
+        for sent, got in zip(good_sent, good_received):
+            if spec.get("snr_db") is not None:
+                hard = (np.concatenate(got["llrs"]) < 0).astype(np.int64)
+                errors = np.mean(hard != sent["bits"].reshape(-1))
+                assert errors < 0.1, errors
+            if spec["packets"][sent["number"]].get("wrap_run"):
+                peaks = set(got["detection"]["peaks"])
+                assert {0, case.n_chips - 1} <= peaks, peaks
+    return run
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default="build/model", help="folder for the log")
+    args = parser.parse_args()
+    if not __debug__:
+        print("0 passed, 1 failed: assertions are disabled (python -O)")
+        return 1
+
+    paths = sorted(glob.glob(os.path.join(CASE_DIR, "*.json")))
+
+    def cases_present():
+        assert paths, "no test case files"
+
+    results.append(("test cases present", cases_present))
+    for path in paths:
+        results.append((f"case {os.path.basename(path)}", case_check(path)))
+
+    passed = 0
+    failed = 0
+    os.makedirs(args.build, exist_ok=True)
+    with open(os.path.join(args.build, "test_model.log"), "w") as log:
+        for name, function in results:
+            try:
+                function()
+                passed += 1
+                line = f"PASS {name}"
+            except Exception:
+                failed += 1
+                line = f"FAIL {name}\n{traceback.format_exc()}"
+            print(line)
+            log.write(line + "\n")
+        summary = f"{passed} passed, {failed} failed"
+        print(summary)
+        log.write(summary + "\n")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
