@@ -304,7 +304,7 @@ Channel registers, at ``0x400 + 0x80 c``:
      - RW
      - 0x000220C0
      - [0] ENABLE, [7:4] SF (7 to 12), [9:8] BW (0 500 kHz, 1 250 kHz,
-       2 125 kHz), [10] EQ_CAPTURE, [13:12] DET_LOG2K (1 to 3), [18:16] CAP_K
+       2 125 kHz), [10] EQ_CAPTURE, [13:12] DET_LOG2K (1 or 2), [18:16] CAP_K
    * - 0x04
      - CH_SYNC_WORD
      - RW

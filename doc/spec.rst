@@ -207,8 +207,11 @@ Sample indices and the ring
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every channel counts its accepted samples in a write count W, modulo
-``INDEX_MOD = 3 x 2^30``. W is set to INDEX_START (0 in a product build) when the
-channel becomes active, so the first sample after an enable has that index. Sample i is stored in ring slot
+``INDEX_MOD = 3 x 2^30``. W is set to INDEX_START (0 in a product build, always below INDEX_MOD) when
+the channel becomes active, so the first sample after an enable has that index,
+and the channel's write slot is set to ``INDEX_START mod RING_LEN``. A sample
+still in the ingest pipeline when its channel is deactivated is dropped, and it
+never updates the phase accumulator or W of a later activation. Sample i is stored in ring slot
 ``i mod RING_LEN`` of its channel, where
 
 ``RING_LEN = 1.5 x 2^R``, ``R = max(MAX_SF, 9)``
@@ -312,7 +315,7 @@ For CSS jobs the peak unit reads every bin once, in order, and forms
 tie), ``P`` at the peak and its two neighbours ``k - 1`` and ``k + 1`` modulo L,
 the total ``T = sum P``, the exponent e, and the PAR flag. The flag is set when
 ``16 L P_peak > THR T``, with THR the channel's PAR threshold (Q8.4) and T
-rounded to its 17 most significant bits before the product.
+truncated to its 17 most significant bits before the product.
 
 The fractional estimate, the RMS error target and its bias correction are not
 built yet.
@@ -345,7 +348,9 @@ the same K windows:
 - ``SNR = 10 log10(sum P_peak / sum (T - P_peak))`` in dB,
 
 each sum with the windows brought to one exponent. Both are reported in Q8.8
-with an error of at most 0.1 dB.
+with an error of at most 0.1 dB. The sums include every window of the
+detecting run, also a first window that holds only part of a chirp. When the
+noise sum is zero, SNR reads 0x7FFF.
 
 Alignment
 ~~~~~~~~~
@@ -376,7 +381,23 @@ The two aligned windows after the sync word are down-dechirped, giving peaks
 tell f from ``f - N/2``, and the sign is taken from which window was stronger:
 ``f > 0`` when D2 was stronger, ``f < 0`` when D1 was. Then ``t' = U' - f`` and, for
 the report, ``t = (U - f)`` signed modulo N. In this release f and t are
-integers (the fractional estimate is not built yet).
+integers (the fractional estimate is not built yet). s is even for integer
+offsets, and an odd s is rounded down.
+
+Two effects matter once f and t carry fractions, and the fractional solution
+must handle both. A chirp's frequency wrap, sampled with a fractional delay
+``delta``, becomes a phase step of ``2 pi delta`` at the wrap. In the sync-word
+windows the wraps sit at known positions (from s1, s2 and the integer t'), so
+the fractional solution models that step, solving f and t jointly, instead of
+taking the raw peak fraction. For example f = 0, t' = 0.25 and s1 = s2 = N/2
+move the raw sync peaks to about -0.13 bin, which would make f wrong by 0.19
+bin. Near the edges the stronger down window is no longer a safe sign test,
+because a window holding parts of two down-chirps with a half-sample step can
+be weaker than one holding three quarters of a single chirp. The fractional
+solution therefore decides the sign from two windows placed N/4 before the
+first and N/4 after the second down window. The one that lies wholly inside
+the down-chirps holds an unbroken chirp, and the other holds only half of
+one.
 
 Header
 ~~~~~~
@@ -396,9 +417,19 @@ Symbol j of the OFDM part (j = 0 and 1 are training) has its window at
 ``O_j = H_0 + 8N + j 9M/8 + M/8 - b``, with ``b = 2`` samples,
 
 so every window starts b samples inside its prefix and the channel estimate
-absorbs the resulting phase ramp. OFDM windows are transformed with the
+absorbs the resulting phase ramp. The timing here follows the strongest path,
+which is wrong for a channel whose earliest path is weaker (taps 0.7 at delay
+0 and 1.0 at delay 6 at M = 64 put 4 samples of the next symbol into the
+window). The multipath placement, not built yet, moves ``H_0`` back to the
+earliest path within one prefix length of the strongest, taken from the
+down-chirp spectrum as the lowest bin within M/8 below the peak whose power
+exceeds 1/16 of the peak power. OFDM windows are transformed with the
 frequency offset removed, and the generator phase is continuous from window to
-window: ``phi0(j+1) = phi0(j) + nu 9M/8``, formed with shifts and adds.
+window: ``phi0(j+1) = phi0(j) + nu 9M/8``, formed with shifts and adds. The
+first training window starts with ``phi0 = 0``.
+
+Capture of a stronger preamble during the header (CAP_K, CAP_THR, the CAPTURE
+status) is not built yet, and no packet is ever dropped for it in this release.
 
 Training and channel estimate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -470,10 +501,14 @@ that follow it are defined in the unit document.
      - preempts search
 
 A job is ready when its window is in the ring. Its deadline, in base ticks, is
-``tick + ((RING_LEN - (W - S)) << rate)``, where the tick counts TICK_CYCLES clock
-cycles (1,200 after reset, 2 us) and rate is 0, 1 or 2 for 500, 250 or 125 kHz.
-Deadlines are compared modulo 2^16. The queue dispatches the ready job with the
-earliest deadline, the lowest channel first on a tie. A HEADER or PAYLOAD job
+``tick + ((RING_LEN - (W - S)) << rate)``, computed when the job becomes ready,
+where the tick counts TICK_CYCLES clock cycles and rate is 0, 1 or 2 for 500,
+250 or 125 kHz. TICK_CYCLES must be the clock cycles of one sample at 500 kHz
+(1,200 at 600 MHz, the reset value), so that a tick is one sample at rate 0.
+Deadlines are compared modulo 2^16. A ready job is eligible when it needs no
+output room or the room is there. The queue dispatches the eligible job with
+the earliest deadline, the lowest channel first on a tie, so a job waiting for
+room never holds up another channel. A HEADER or PAYLOAD job
 preempts a running SEARCH job when its deadline is earlier, the SEARCH job has
 not been preempted before and its transform has not ended. The preempted job
 returns to the queue with its old deadline.
@@ -482,24 +517,32 @@ A job that writes output (the first HEADER job of a packet, and every PAYLOAD
 job) is dispatched only when the LLR FIFO has room for all of it. The first
 HEADER job reserves the 4 metadata beats and the 1 end-status beat of its
 packet. The reservation is returned when a header fails. A PAYLOAD job reserves
-``ceil(D b / 8)`` beats, D data subcarriers of b bits. A job still waiting for
-room when its window is about to be overwritten is aborted with output overrun.
+``ceil(D b / 8)`` beats, D data subcarriers of b bits (D/2 beats in capture
+mode). A job still waiting for room when its window is about to be overwritten
+is aborted with output overrun. Reservations are never lost: the scheduler
+returns the reservation of every dispatched job that is aborted or cancelled,
+and the state machine returns the 5 beats of a packet whose header does not
+end in a good header, whatever the cause (CRC, field check, abort or disable).
+A packet is open from its metadata burst, and only an open packet gets an end
+status. At every cycle the free credits, the reserved beats not yet written
+and the beats in the two FIFOs add up to 256.
 
 Start bound
 ~~~~~~~~~~~
 
-Let ``T_max = 2 L_max (l_max + 2) + 24 l_max + 64 + L_max/2`` be the longest job
-including its read-out and write stalls (L_max = 2^MAX_SF), 117,088 cycles at
-MAX_SF 12. A ready job of a channel at rate code r starts within
+Let ``T_max = 2 L_max (l_max + 2) + 24 l_max + 64 + ceil(4 L_max / 7)`` be the
+longest job including its read-out and the ring-write stalls of its load
+(L_max = 2^MAX_SF), 117,381 cycles at MAX_SF 12. A ready job of a channel at rate code r starts within
 
 ``B_start = 2 NUM_CHANNELS T_max 2^r``
 
-cycles, 1,873,408 for a 500 kHz channel in the default build, against the
+cycles, 1,878,096 for a 500 kHz channel in the default build, against the
 smallest deadline slack of 2,048 samples at 500 kHz (2,457,600 cycles). The
 argument: a job passes a waiting job only with an earlier overwrite time. Every
 other channel holds at most ``2^r`` rings' worth of such windows, which is at most
 ``2^(r+1) T_max`` of work, the running job finishes first, and a preempted search
-job is repeated at most once. An assertion checks the bound on every ready job.
+job is repeated at most once. An assertion checks the bound on every ready job,
+counting only the cycles in which the job was eligible.
 
 Errors and mode changes
 -----------------------
@@ -532,7 +575,10 @@ Errors and mode changes
      - PSLVERR, read data zero, no effect
 
 Mode fields of a channel (SF, BW, sync word, K) are sampled when the channel
-becomes active. NCO frequency and gain take effect at the channel's next
+becomes active. Out-of-range values act as the nearest legal one: SF below 7
+as 7 and above MAX_SF as MAX_SF, BW 3 as 2, DET_LOG2K 0 as 1 and 3 as 2.
+K is at most 4 because a run of 8 windows ends so late in the eight-chirp
+preamble that the aligned grid can start past the first sync-word chirp. NCO frequency and gain take effect at the channel's next
 sample. Jobs, results and context write-backs carry the channel's generation
 bit, and any that carry an old generation are dropped.
 
@@ -543,4 +589,10 @@ Reset
 ``s_axis_tready``, ``m_axis_tvalid``, ``s_apb_pready`` and ``irq`` are low, and
 every context, queue, FIFO and counter returns to its reset value. RAM contents
 are not cleared, and nothing reads a RAM word before it has been written. Each
-channel's ENABLE bit is that channel's own reset as described above.
+channel's ENABLE bit is that channel's own reset as described above. The
+generation bit toggles when the channel becomes active. When ENABLE is cleared,
+a queued job or one in its load is cancelled. A job past its load finishes and
+sends its burst and record. The job has retired once its record or abort has
+been taken by the state machine, and only then is the DISABLED end status of an
+open packet queued, the channel deactivated and a pending enable allowed to
+take effect.

@@ -1,0 +1,205 @@
+Design review
+=============
+
+The plan was reviewed against the requirements before any RTL was written, by
+readers who had no part in it and who worked concrete cases through it. A
+second reading of the plan followed. Each row below is one fault that was shown
+with a failing case, the fix now in the specification, and the test or run
+that covers it. A test marked open does not exist yet, and the row says why.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SF7, f = 10.5, t = 0: the grid moved by the integer part of U, the
+       aligned peak was frac(U), and f came out as 10.25
+     - high
+     - align by R = round(U), solve f = (U' + D')/2 and t' = U' - f on the
+       aligned grid, U' measured again from the sync-word windows
+     - integer part: top-level ``pkt_sf7`` to ``pkt_sf12`` and the sync unit
+       test; the fractional bias sweep is open because the fractional
+       estimator is not built yet
+   * - f = +N/4 aliased to -N/4 because (f, t) and (f - N/2, t + N/2) give the
+       same peaks
+     - high
+     - near the edges, the sign of f comes from the stronger down window
+     - top-level ``foff_edge_*`` at SF7 and SF12, sync unit test
+   * - U = 127.5 at N = 128 averaged as 63.5 when the windows reported 127.5
+       and -0.5
+     - high
+     - average signed offsets from the first detecting peak, modulo N
+     - top-level ``peak_wrap`` (integer), sync unit test (wrap and rounding);
+       the half-bin fraction is open with the fractional estimator
+   * - after 2.4 hours at 500 kHz a 32-bit index wrap moved the ring slot by
+       4,096
+     - high
+     - count indices modulo 3 x 2^30 and take every difference modulo that
+     - top-level ``index_wrap`` (build with INDEX_START just below the wrap),
+       ingest unit test
+   * - at SF12 the capture history no longer held the capture of the header
+       start when the metadata was built
+     - high
+     - keep the newest capture per channel, copy it at the offset solution and
+       report the signed offset to the header start
+     - every top-level packet test checks TIMESTAMP and OFFSET against the
+       testbench's own cycle count; the variant with a loaded FFT is open
+       until the multi-channel tests exist
+   * - LLR FIFO nearly full when a header is accepted: the shared state
+       machine waited for room and stalled every channel
+     - high
+     - room for metadata and end status is a dispatch condition of the first
+       header job
+     - scheduler unit test (reservation and overrun); the top-level test with
+       TREADY held low is open until the multi-channel tests exist
+   * - disable in the middle of an LLR burst, or an immediate re-enable that
+       let a late result land in the fresh context
+     - high
+     - disable acts at a job boundary, jobs and records carry a generation bit
+     - sync and scheduler unit tests; top-level enable tests are open
+   * - SF7, M = 256, a residual of 0.02 bin left about -23 dB of intercarrier
+       interference in H
+     - high
+     - transform both training windows again with the corrected rotation
+     - open, part of the fine frequency work that is not built yet
+   * - M = 64 at 20 ppm over 1,024 symbols: drift and rounding pushed the
+       window into the next symbol
+     - high
+     - every OFDM window starts b = 2 samples inside the prefix
+     - back-off in every top-level packet test; the EVM run at 20 ppm is open
+       with clock tracking
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - f = 0, t' = 0.25, s1 = s2 = N/2: the wrap inside each sync chirp
+       becomes a 90-degree phase step and the sync windows' peak moves to
+       -0.13 bin, so f comes out as -0.19 bin
+     - high
+     - the fractional offset solution models the phase step at the known wrap
+       positions (specification, Offset solution)
+     - open: the fractional estimator is not built yet, and the case is in the
+       test plan
+   * - M = 64, taps 0.7 at delay 0 and 1.0 at delay 6: timing locks to the
+       strong late path and the window takes 4 samples of the next symbol
+     - high
+     - place OFDM windows from the earliest significant path within one prefix
+       of the strongest (specification, OFDM windows)
+     - open: earliest-path search is not built yet, and the case is in the
+       test plan
+   * - f = N/4 - 0.5, U' = 0: the partial down window wins by 3.5 dB because
+       of a half-sample phase step, and the wrong sign of f is chosen
+     - high
+     - with fractional timing, the edge decision compares windows N/4 before
+       the first and N/4 after the second down window (specification, Offset
+       solution)
+     - open: integer offsets are exact with the present rule
+       (``foff_edge_*``); the fractional case is in the test plan
+   * - M = 64: the largest word of stage 5 is written by its last butterfly,
+       stage 6 starts unscaled and bin 15 overflows
+     - high
+     - drain the butterfly pipeline between stages and decide the scale after
+       the last output is checked
+     - FFT unit test, case ``late_max``
+   * - two quick disable and enable pairs bring a one-bit generation back to
+       its old value, and a stale SF12 result is taken by the new SF7 context
+     - high
+     - a re-enable is held pending until the old job has retired
+     - sync unit test, case ``reenable_pending``
+   * - MAX_SF = 8: a 384-sample ring cannot hold both training symbols at
+       M = 256, so every such packet ends with overflow
+     - high
+     - RING_LEN = 1.5 x 2^max(MAX_SF, 9), 768 samples at MAX_SF 8
+     - top-level ``small_m256`` on the NUM_CHANNELS = 1, MAX_SF = 8 build
+
+Review of the changed plan
+--------------------------
+
+The plan changed after the first two reviews (ring floor, pending re-enable,
+drained FFT stages, control FIFO and credits, K as a power of two,
+INDEX_START, the start bound, and the fixed waveform and register details).
+The changed plan was read again against the requirements in the same way.
+Nothing was run for that reading.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - a payload job reserving 84 beats is cancelled in its load, and nothing
+       returns the credits; three such events starve every header
+     - high
+     - the scheduler returns the reservation of every aborted or cancelled
+       job, the state machine returns the packet's 5 beats whenever a header
+       does not end good, and credits, reserved beats and FIFO beats always
+       add up to 256
+     - RESULT_CREDITS
+   * - a DISABLED end status queued at the disable overtakes the LLR burst of
+       the job that is still running
+     - medium
+     - the generation toggles at activation, a job past its load sends its
+       burst and record, and the end status is queued only after the record
+       or abort has been taken
+     - RESULT_DISABLE
+   * - with the sink stalled, a payload job waiting for room holds the queue,
+       and the start-bound assertion fires in a legal test
+     - medium
+     - only eligible jobs (room available or none needed) compete, and the
+       bound counts eligible cycles only
+     - RESULT_ELIGIBLE
+   * - K = 8 at SF7 with f = +20: the aligned grid starts past the first
+       sync-word chirp and every such packet fails
+     - medium
+     - K is 2 or 4 (DET_LOG2K 1 or 2)
+     - RESULT_K
+   * - INDEX_START near the wrap while the ingest clears the slot to 0: the FFT
+       reads slots that hold no sample
+     - medium
+     - the slot starts at INDEX_START mod RING_LEN
+     - RESULT_SLOT
+   * - M = 64, taps 1.0 at 0 and 0.5 at 7: b = 2 leaves an ISI floor of about
+       -22 dB for a channel that fills the prefix
+     - medium
+     - none yet; the delay spread that b = 2 serves is M/8 - 2 samples, and
+       the earliest-path placement with fractional timing is where b is to be
+       derived again
+     - open, with the EVM target (known issue)
+   * - capture mode at M = 256 with BPSK reserves 21 beats and writes 84
+     - medium
+     - a payload job in capture mode reserves D/2 beats
+     - open, capture mode is not built yet
+   * - TICK_CYCLES = 16 breaks the modulo-2^16 deadline compare
+     - low
+     - TICK_CYCLES must be the cycles of one 500 kHz sample
+     - specification only, no test
+   * - SF left at its reset value 12 in a MAX_SF = 8 build aborts every search
+       job; BW = 3 breaks the deadline compare
+     - low
+     - out-of-range mode fields act as the nearest legal value
+     - RESULT_CLAMP
+   * - a fast disable and enable meets a sample still in the ingest pipeline,
+       which then advances the fresh phase accumulator
+     - low
+     - a sample in flight when its channel is deactivated is dropped
+     - RESULT_INFLIGHT
+   * - ring-write stalls lengthen the load, so L/2 understates them
+     - low
+     - T_max uses ceil(4L/7) stalls, B_start is 1,878,096 cycles
+     - scheduler checker constant
