@@ -1,0 +1,37 @@
+// Attach the ingest checker to every vrx_ingest
+bind vrx_ingest vrx_ingest_sva #(
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .MAX_SF(MAX_SF),
+    .INDEX_START(INDEX_START)
+) u_ingest_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .s_axis_tdata(s_axis_tdata),
+    .s_axis_tuser(s_axis_tuser),
+    .ch_active(ch_active),
+    .timestamp(timestamp),
+    .ring_rd_valid(ring_rd_valid),
+    .ring_rd_ready(ring_rd_ready),
+    .ring_rd_ch(ring_rd_ch),
+    .ring_rd_slot(ring_rd_slot),
+    .ring_rd_data_valid(ring_rd_data_valid),
+    .ring_rd_data(ring_rd_data),
+    .write_count_reg(write_count_reg),
+    .slot_reg(slot_reg),
+    .cap_timestamp(cap_timestamp),
+    .cap_index(cap_index),
+    .ev_dropped(ev_dropped),
+    .ev_saturated(ev_saturated),
+    .ev_absent(ev_absent),
+    .write_reg(write_reg),
+    .ch_late_reg(ch_late_reg),
+    .index_reg(index_reg),
+    .slot_sel_reg(slot_sel_reg),
+    .req_valid_reg(req_valid_reg),
+    .req_we_reg(req_we_reg),
+    .req_ch_reg(req_ch_reg),
+    .req_slot_reg(req_slot_reg),
+    .req_wdata_reg(req_wdata_reg)
+);
