@@ -1,0 +1,392 @@
+#!/usr/bin/env python3
+"""Builds the vrx_ofdm unit test cases.
+
+Each channel sends two training symbols and a few payload symbols, built in
+the time domain from the specification (subcarrier map, LFSR, Gray mapping),
+through a multipath channel with noise. The windows start b = 2 samples inside
+the prefix, go through numpy's FFT and are quantized to the mantissas and
+exponent that the FFT buffer would hold. The expected LLRs follow the
+specification's formula in float64 from those mantissas.
+
+Usage: gen_ofdm.py OUTDIR
+"""
+
+import math
+import os
+import sys
+
+import numpy as np
+
+BACKOFF = 2
+MANT_LIMIT = 23170  # 2^14 sqrt(2), the block floating point bound
+MOD_BITS = {0: 1, 1: 2, 2: 4}
+MOD_AXIS = {0: 1.0, 1: 1.0 / math.sqrt(2.0), 2: 1.0 / math.sqrt(10.0)}
+TYPE_TRAINING = 3
+TYPE_PAYLOAD = 4
+
+
+def used_subcarriers(m):
+    edge = 3 * m // 8
+    return [k for k in range(-edge, edge + 1) if k != 0]
+
+
+def is_pilot(k):
+    return abs(k) % 8 == 4
+
+
+def training_values(m):
+    state = 0x1FF
+    values = {}
+    for k in used_subcarriers(m):
+        out = (state >> 8) & 1
+        values[k] = 1 - 2 * out
+        state = ((state << 1) & 0x1FF) | (((state >> 8) ^ (state >> 4)) & 1)
+    return values
+
+
+def gray_level(u0, u1):
+    return (1 - 2 * u0) * (1 + 2 * u1)
+
+
+def map_bits(mod, bits):
+    if mod == 0:
+        return complex(1 - 2 * bits[0], 0)
+    if mod == 1:
+        return complex(1 - 2 * bits[0], 1 - 2 * bits[1]) / math.sqrt(2.0)
+    return complex(gray_level(bits[0], bits[1]), gray_level(bits[2], bits[3])) / math.sqrt(10.0)
+
+
+def time_symbol(m, values):
+    used = used_subcarriers(m)
+    n = np.arange(-m // 8, m)
+    s = np.zeros(len(n), dtype=complex)
+    for k in used:
+        s += values.get(k, 0) * np.exp(2j * np.pi * k * n / m)
+    return s / math.sqrt(len(used))
+
+
+def round_away(x):
+    return np.sign(x) * np.floor(np.abs(x) + 0.5)
+
+
+def expected_llrs(mod, shift, y, h):
+    """Max-log LLRs of one data subcarrier, straight from the specification."""
+    g = abs(h) ** 2
+    nbits = MOD_BITS[mod]
+    if g == 0.0:
+        return [0] * nbits
+    z = y * np.conj(h) / g
+    u = z / MOD_AXIS[mod]
+    if mod == 0:
+        metrics = [u.real]
+    elif mod == 1:
+        metrics = [u.real, u.imag]
+    else:
+        metrics = []
+        for axis in (u.real, u.imag):
+            if abs(axis) <= 2.0:
+                first = axis
+            else:
+                first = 2.0 * axis - 2.0 * np.sign(axis)
+            metrics += [first, 2.0 - abs(axis)]
+    out = []
+    for metric in metrics:
+        value = round_away(g * metric * 2.0 ** (-shift))
+        out.append(int(max(-127, min(127, value))))
+    return out
+
+
+def quantize(spectrum, exp):
+    mant = np.round(spectrum / 2.0 ** (exp - 4))
+    re = np.clip(mant.real, -MANT_LIMIT, MANT_LIMIT).astype(int)
+    im = np.clip(mant.imag, -MANT_LIMIT, MANT_LIMIT).astype(int)
+    return re, im
+
+
+def needed_exp(spectrum):
+    peak = max(np.max(np.abs(spectrum.real)), np.max(np.abs(spectrum.imag)))
+    exp = 0
+    while peak / 2.0 ** (exp - 4) > 0.9 * MANT_LIMIT:
+        exp += 1
+    return exp
+
+
+def build_packet(rng, cfg):
+    """Returns the job list of one packet on one channel."""
+    m = cfg["m"]
+    mod = cfg["mod"]
+    nsym = cfg["nsym"]
+    used = used_subcarriers(m)
+    data = [k for k in used if not is_pilot(k)]
+    train = training_values(m)
+
+    symbols = [train, train]
+    for _ in range(nsym):
+        values = {}
+        for k in used:
+            if is_pilot(k):
+                values[k] = 1.0
+            else:
+                bits = rng.integers(0, 2, MOD_BITS[mod])
+                values[k] = map_bits(mod, bits)
+        symbols.append(values)
+
+    stream = np.concatenate([time_symbol(m, v) for v in symbols]) * cfg["amplitude"]
+    taps = np.array(cfg["taps"], dtype=complex)
+    received = np.convolve(stream, taps)[: len(stream)]
+    noise = cfg.get("noise", 0.0) * cfg["amplitude"]
+    received = received + noise * (
+        rng.standard_normal(len(received)) + 1j * rng.standard_normal(len(received))
+    ) / math.sqrt(2.0)
+
+    spectra = []
+    for j in range(len(symbols)):
+        start = j * 9 * m // 8 + m // 8 - BACKOFF
+        spectra.append(np.fft.fft(received[start:start + m]))
+
+    # A gain per symbol makes the requested exponent the one the transform would report
+    exps = []
+    mants = []
+    for j, spectrum in enumerate(spectra):
+        exp = cfg["exps"][j]
+        spectrum = spectrum * 2.0 ** (exp - needed_exp(spectrum))
+        if needed_exp(spectrum) != exp:
+            raise ValueError("gain did not reach exponent %d" % exp)
+        exps.append(exp)
+        mants.append(quantize(spectrum, exp))
+
+    for k in cfg.get("zero_bins", []):
+        for j in (0, 1):
+            mants[j][0][k % m] = 0
+            mants[j][1][k % m] = 0
+
+    # Directed bins: Y1 = Y2 = X h and fixed payload values, all on integer mantissas
+    for k, h_mant, y_mant in cfg.get("directed", []):
+        for j in range(len(symbols)):
+            value = train[k] * h_mant if j < 2 else y_mant
+            mants[j][0][k % m] = int(value.real)
+            mants[j][1][k % m] = int(value.imag)
+
+    def true_value(j, k):
+        re, im = mants[j]
+        return complex(re[k % m], im[k % m]) * 2.0 ** (exps[j] - 4)
+
+    h = {k: train[k] * (true_value(0, k) + true_value(1, k)) / 2.0 for k in used}
+    train_exp = max(exps[0], exps[1])
+
+    shift = cfg.get("shift")
+    if shift is None:
+        sample = []
+        for j in range(2, len(symbols)):
+            for k in data:
+                g = abs(h[k]) ** 2
+                if g > 0:
+                    sample.append(abs(true_value(j, k) * np.conj(h[k])) / MOD_AXIS[mod])
+        shift = int(round(math.log2(np.percentile(sample, 90) / 60.0)))
+        shift = max(0, min(31, shift + cfg.get("shift_offset", 0)))
+
+    log2n = int(math.log2(m))
+    jobs = []
+    for j in range(len(symbols)):
+        job = {
+            "ch": cfg["ch"],
+            "gen": cfg["gen"],
+            "log2n": log2n,
+            "mod": mod,
+            "shift": shift,
+            "exp": exps[j],
+            "words": [((mants[j][1][b] & 0xFFFF) << 16) | (mants[j][0][b] & 0xFFFF) for b in range(m)],
+        }
+        if j < 2:
+            job["type"] = TYPE_TRAINING
+            job["train_index"] = j
+            job["eq_capture"] = 0
+            job["last"] = 0
+            job["zero_h"] = int(j == 1 and any(abs(h[k]) == 0 for k in used))
+            job["beats"] = 0
+            job["llrs"] = []
+            job["exact"] = []
+            if j == 1:
+                job["h"] = [(k % m, h[k].real / 2.0 ** (train_exp - 4), h[k].imag / 2.0 ** (train_exp - 4))
+                            for k in used]
+        else:
+            llrs = []
+            exact = []
+            zero = 0
+            directed = [entry[0] for entry in cfg.get("directed", [])]
+            for k in data:
+                if abs(h[k]) == 0:
+                    zero = 1
+                if k in directed and mod == 0 and len(set(exps)) == 1:
+                    exact.append(len(llrs))
+                llrs += expected_llrs(mod, shift, true_value(j, k), h[k])
+            job["type"] = TYPE_PAYLOAD
+            job["train_index"] = 0
+            job["eq_capture"] = int(j - 2 in cfg.get("capture_symbols", []))
+            job["last"] = int(j == len(symbols) - 1)
+            job["zero_h"] = zero
+            job["beats"] = (len(llrs) + 7) // 8
+            job["llrs"] = llrs
+            job["exact"] = exact
+        jobs.append(job)
+    return jobs
+
+
+def interleave(rng, packets):
+    """Merges the per-channel job lists in a random order that keeps each list in order."""
+    queues = [list(p) for p in packets]
+    out = []
+    while any(queues):
+        live = [i for i, q in enumerate(queues) if q]
+        pick = live[rng.integers(0, len(live))]
+        out.append(queues[pick].pop(0))
+    return out
+
+
+def write_case(outdir, name, ready_pct, record_pct, stall_max, jobs):
+    path = os.path.join(outdir, name)
+    os.makedirs(path, exist_ok=True)
+    with open(os.path.join(path, "case.txt"), "w") as f:
+        f.write("C %d %d %d %d\n" % (ready_pct, record_pct, stall_max, len(jobs)))
+        for job in jobs:
+            f.write("J %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
+                job["type"], job["ch"], job["gen"], job["log2n"], job["mod"], job["train_index"],
+                job["shift"], job["eq_capture"], job["last"], job["exp"], job["zero_h"],
+                job["beats"], len(job["llrs"])))
+            f.write("B " + " ".join("%08x" % w for w in job["words"]) + "\n")
+            if job["llrs"]:
+                f.write("L " + " ".join(str(v) for v in job["llrs"]) + "\n")
+            if job["exact"]:
+                f.write("X %d " % len(job["exact"]) + " ".join(str(v) for v in job["exact"]) + "\n")
+            if "h" in job:
+                f.write("H %d" % len(job["h"]))
+                for b, re, im in job["h"]:
+                    f.write(" %d %.6f %.6f" % (b, re, im))
+                f.write("\n")
+    saturated = sum(1 for job in jobs for v in job["llrs"] if abs(v) == 127)
+    total = sum(len(job["llrs"]) for job in jobs)
+    print("%-14s %3d jobs %6d LLRs %5d saturated" % (name, len(jobs), total, saturated))
+
+
+def config(ch, m, mod, **kw):
+    cfg = {
+        "ch": ch,
+        "gen": ch & 1,
+        "m": m,
+        "mod": mod,
+        "nsym": 3,
+        "amplitude": 100.0,
+        "taps": [1.0, 0.35 - 0.2j, 0.1j],
+        "noise": 0.05,
+        "exps": [0, 0, 0, 0, 0],
+    }
+    cfg.update(kw)
+    cfg["exps"] = list(cfg["exps"]) + [cfg["exps"][-1]] * (cfg["nsym"] + 2 - len(cfg["exps"]))
+    return cfg
+
+
+def cases():
+    yield "mix_m64", 50, 60, 0, [
+        config(0, 64, 0, exps=[3, 5, 4]),
+        config(1, 64, 1, exps=[5, 3, 2], taps=[0.8, -0.5j, 0.2, 0.1]),
+        config(2, 64, 2, exps=[4, 4, 6, 4], noise=0.02),
+    ]
+    yield "mix_m128", 70, 40, 0, [
+        config(3, 128, 0, exps=[4, 6, 5], gen=1),
+        config(4, 128, 1, exps=[6, 4, 4], taps=[0.6, 0.6, 0.3j, -0.2, 0.1]),
+        config(5, 128, 2, exps=[5, 5, 7, 5], noise=0.01),
+    ]
+    yield "mix_m256", 100, 100, 0, [
+        config(5, 256, 0, exps=[5, 7, 6], taps=[1.0, 0.0, 0.0, 0.4j]),
+        config(6, 256, 1, exps=[7, 5, 5]),
+        config(7, 256, 2, exps=[6, 6, 7, 6], noise=0.01),
+    ]
+    yield "zero_h", 60, 80, 40, [
+        config(2, 64, 2, exps=[4, 5, 4], zero_bins=[3, -12]),
+        config(0, 128, 1, exps=[5, 5, 5], zero_bins=[20]),
+        config(3, 256, 0, exps=[6, 6, 6], zero_bins=[-95, 1]),
+    ]
+    yield "saturate", 40, 50, 150, [
+        config(1, 128, 2, exps=[5, 5, 6], shift_offset=-4, noise=0.08),
+        config(2, 64, 1, exps=[4, 4, 4], shift_offset=-8, noise=0.1),
+        config(3, 64, 2, exps=[4, 4, 4], shift_offset=-8, noise=0.1),
+        config(4, 256, 0, exps=[6, 6, 6], shift=31),
+        config(5, 128, 0, exps=[5, 5, 5], shift=0),
+    ]
+    yield "exponents", 80, 70, 0, [
+        config(0, 64, 2, exps=[0, 7, 3], noise=0.01),
+        config(1, 64, 1, exps=[7, 0, 0], noise=0.01),
+        config(2, 128, 2, exps=[0, 0, 7], noise=0.01),
+        config(3, 256, 1, exps=[2, 0, 7, 1, 4], nsym=4),
+        config(4, 256, 2, exps=[7, 7, 0], noise=0.01),
+    ]
+    yield "retrain", 90, 90, 60, [
+        config(6, 64, 1, nsym=2, exps=[4, 4, 4], capture_symbols=[1]),
+        config(6, 256, 2, nsym=2, exps=[6, 7, 6], gen=1),
+        config(1, 128, 0, nsym=3, exps=[5, 5, 5]),
+    ]
+
+
+def all_channels(rng):
+    configs = []
+    for ch in range(8):
+        m = [64, 128, 256][rng.integers(0, 3)]
+        mod = int(rng.integers(0, 3))
+        base = {64: 4, 128: 5, 256: 6}[m]
+        exps = [base + int(rng.integers(0, 2)), base + int(rng.integers(0, 2)), base + int(rng.integers(0, 2))]
+        configs.append(config(ch, m, mod, nsym=2, exps=exps, gen=int(rng.integers(0, 2))))
+    return configs
+
+
+def extra_cases():
+    # Far past saturation, where only LLRs near a decision boundary stay inside [-127, 127]
+    yield "deep_saturate", 60, 60, 300, [
+        config(0, 128, 2, exps=[5, 5, 5], noise=0.25, shift_offset=-12, nsym=4),
+        config(1, 256, 2, exps=[6, 6, 6], noise=0.3, shift_offset=-10, nsym=3),
+        config(2, 64, 1, exps=[4, 4, 4], noise=0.3, shift_offset=-12, nsym=4),
+    ]
+    # BPSK values that the datapath holds exactly: ties, -128 and the saturation edges
+    yield "sat_edges", 70, 70, 0, [
+        config(3, 64, 0, exps=[4, 4, 4], shift=8, nsym=2, directed=[
+            (1, 256, -128), (2, 255, -128), (3, 256, 127), (5, 255, -127), (6, 128, -1),
+            (7, 128, 1), (9, 128, -3), (10, 256j, -128j), (11, 256, 128), (-1, 200, -164),
+            (-2, 256, 0), (-3, 1, -1), (-5, 32767, -32768), (-6, -32767 + 32767j, 5 - 3j),
+        ]),
+        config(4, 256, 0, exps=[6, 6, 6], shift=12, nsym=1, directed=[
+            (1, 4096, -2048), (2, 4096, 2047), (3, 4096, -2049), (-96, 4096, -8), (96, 4096, 8),
+        ]),
+    ]
+
+
+def main():
+    outdir = sys.argv[1]
+    rng = np.random.default_rng(20240611)
+    built = []
+    for name, ready_pct, record_pct, stall_max, configs in cases():
+        packets = [build_packet(rng, cfg) for cfg in configs]
+        built.append((name, ready_pct, record_pct, stall_max, interleave(rng, packets)))
+    packets = [build_packet(rng, cfg) for cfg in all_channels(rng)]
+    built.append(("all_channels", 30, 50, 300, interleave(rng, packets)))
+
+    # Same channel twice in one case: the second packet must follow the first
+    for name, ready_pct, record_pct, stall_max, jobs in built:
+        if name == "retrain":
+            first = [j for j in jobs if j["ch"] == 6 and j["gen"] == 0]
+            second = [j for j in jobs if j["ch"] == 6 and j["gen"] == 1]
+            rest = [j for j in jobs if j["ch"] != 6]
+            merged = interleave(rng, [first + second, rest])
+            jobs[:] = merged
+
+    for name, ready_pct, record_pct, stall_max, configs in extra_cases():
+        packets = [build_packet(rng, cfg) for cfg in configs]
+        built.append((name, ready_pct, record_pct, stall_max, interleave(rng, packets)))
+
+    for name, ready_pct, record_pct, stall_max, jobs in built:
+        write_case(outdir, name, ready_pct, record_pct, stall_max, jobs)
+    with open(os.path.join(outdir, "list.txt"), "w") as f:
+        for name in [entry[0] for entry in built]:
+            f.write(name + "\n")
+
+
+if __name__ == "__main__":
+    main()

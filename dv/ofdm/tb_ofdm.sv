@@ -1,0 +1,488 @@
+// Unit testbench of vrx_ofdm: plays the FFT hand-off and checks LLRs, records and context words
+`include "vrx_defs.vh"
+
+// Testbench signals start from their declared values, and job numbers are wider than needed
+/* verilator lint_off PROCASSINIT */
+/* verilator lint_off UNUSEDSIGNAL */
+
+module tb_ofdm;
+
+  localparam NUM_CHANNELS = 8;
+  localparam MAX_JOBS = 64;
+  localparam MAX_LLRS = 704;
+  localparam MAX_WORDS = 256;
+  localparam READ_GARBAGE = 32'hDEAD_BEEF;
+
+  logic                       clk = 1'b0;
+  logic                       rst_n = 1'b0;
+  logic                       res_valid = 1'b0;
+  logic [     `VRX_JOB_W-1:0] res_desc = '0;
+  logic [ `VRX_FFT_EXP_W-1:0] res_exp = '0;
+  logic                       res_done;
+  logic                       rd_en;
+  logic [    `VRX_FFT_AW-1:0] rd_addr;
+  logic [`VRX_FFT_WORD_W-1:0] rd_data;
+  logic                       m_llr_valid;
+  logic                       m_llr_ready = 1'b0;
+  logic [               63:0] m_llr_data;
+  logic [                7:0] m_llr_keep;
+  logic                       m_llr_last;
+  logic [                2:0] m_llr_ch;
+  logic [                1:0] m_llr_type;
+  logic                       of_valid;
+  logic                       of_ready = 1'b0;
+  logic [      `VRX_OF_W-1:0] of_record;
+
+  always #1 clk = ~clk;
+
+  vrx_ofdm #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .res_valid  (res_valid),
+      .res_desc   (res_desc),
+      .res_exp    (res_exp),
+      .res_done   (res_done),
+      .rd_en      (rd_en),
+      .rd_addr    (rd_addr),
+      .rd_data    (rd_data),
+      .m_llr_valid(m_llr_valid),
+      .m_llr_ready(m_llr_ready),
+      .m_llr_data (m_llr_data),
+      .m_llr_keep (m_llr_keep),
+      .m_llr_last (m_llr_last),
+      .m_llr_ch   (m_llr_ch),
+      .m_llr_type (m_llr_type),
+      .of_valid   (of_valid),
+      .of_ready   (of_ready),
+      .of_record  (of_record)
+  );
+
+  // Case contents
+  int job_count;
+  int ready_pct;
+  int record_pct;
+  int stall_max;
+  int stall_left = 0;
+  int job_type[MAX_JOBS];
+  int job_ch[MAX_JOBS];
+  int job_gen[MAX_JOBS];
+  int job_log2n[MAX_JOBS];
+  int job_mod[MAX_JOBS];
+  int job_train_index[MAX_JOBS];
+  int job_shift[MAX_JOBS];
+  int job_capture[MAX_JOBS];
+  int job_last[MAX_JOBS];
+  int job_exp[MAX_JOBS];
+  int job_zero_h[MAX_JOBS];
+  int job_beats[MAX_JOBS];
+  int job_llr_count[MAX_JOBS];
+  logic [31:0] job_words[MAX_JOBS][MAX_WORDS];
+  int job_llrs[MAX_JOBS][MAX_LLRS];
+  bit job_exact[MAX_JOBS][MAX_LLRS];
+  int job_h_count[MAX_JOBS];
+  int job_h_bin[MAX_JOBS][MAX_WORDS];
+  real job_h_re[MAX_JOBS][MAX_WORDS];
+  real job_h_im[MAX_JOBS][MAX_WORDS];
+
+  // Run state
+  string case_name;
+  int failures = 0;
+  string first_failure = "";
+  longint cycle = 0;
+  longint max_cycles = 2000000;
+  logic [31:0] buffer[MAX_WORDS];
+  logic handed = 1'b0;
+  int done_count = 0;
+  int hand_job = -1;
+  int burst_job_queue[$];
+  int record_job_queue[$];
+  int burst_beat = 0;
+  int burst_bytes[$];
+  int records_seen = 0;
+  int llrs_checked = 0;
+  int llr_max_error = 0;
+  int llr_off_by_more_than_one = 0;
+  int words_checked = 0;
+  bit burst_complete[MAX_JOBS];
+  int hand_cycles[MAX_JOBS];
+  longint hand_start;
+
+  task automatic fail(input string reason);
+    failures++;
+    if (first_failure == "") first_failure = reason;
+    $display("ERROR %0t: %s", $time, reason);
+  endtask
+
+  // Reads the case file written by gen_ofdm.py
+  task automatic load_case(input string path);
+    int fd;
+    int n;
+    string tag;
+    int job;
+    int count;
+    int index;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("TEST FAILED %s: cannot open %s", case_name, path);
+      $fatal(1);
+    end
+    n = $fscanf(fd, "%s %d %d %d %d", tag, ready_pct, record_pct, stall_max, job_count);
+    if (n != 5 || tag != "C" || job_count > MAX_JOBS) begin
+      $display("TEST FAILED %s: bad case header", case_name);
+      $fatal(1);
+    end
+    job = -1;
+    while (!$feof(fd)) begin
+      n = $fscanf(fd, "%s", tag);
+      if (n != 1) break;
+      if (tag == "J") begin
+        job++;
+        n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d", job_type[job], job_ch[job],
+                    job_gen[job], job_log2n[job], job_mod[job], job_train_index[job],
+                    job_shift[job], job_capture[job], job_last[job], job_exp[job],
+                    job_zero_h[job], job_beats[job], job_llr_count[job]);
+        if (n != 13) begin
+          $display("TEST FAILED %s: bad job line %0d", case_name, job);
+          $fatal(1);
+        end
+        job_h_count[job] = 0;
+        for (int i = 0; i < MAX_LLRS; i++) job_exact[job][i] = 1'b0;
+      end else if (tag == "B") begin
+        for (int w = 0; w < (1 << job_log2n[job]); w++) begin
+          n = $fscanf(fd, "%h", job_words[job][w]);
+          if (n != 1) begin
+            $display("TEST FAILED %s: short buffer in job %0d", case_name, job);
+            $fatal(1);
+          end
+        end
+      end else if (tag == "L") begin
+        for (int i = 0; i < job_llr_count[job]; i++) begin
+          n = $fscanf(fd, "%d", job_llrs[job][i]);
+          if (n != 1) begin
+            $display("TEST FAILED %s: short LLR list in job %0d", case_name, job);
+            $fatal(1);
+          end
+        end
+      end else if (tag == "X") begin
+        n = $fscanf(fd, "%d", count);
+        for (int i = 0; i < count; i++) begin
+          n = $fscanf(fd, "%d", index);
+          if (n != 1 || index >= job_llr_count[job]) begin
+            $display("TEST FAILED %s: bad exact list in job %0d", case_name, job);
+            $fatal(1);
+          end
+          job_exact[job][index] = 1'b1;
+        end
+      end else if (tag == "H") begin
+        n = $fscanf(fd, "%d", job_h_count[job]);
+        for (int i = 0; i < job_h_count[job]; i++) begin
+          n = $fscanf(fd, "%d %f %f", job_h_bin[job][i], job_h_re[job][i], job_h_im[job][i]);
+          if (n != 3) begin
+            $display("TEST FAILED %s: short H list in job %0d", case_name, job);
+            $fatal(1);
+          end
+        end
+      end else begin
+        $display("TEST FAILED %s: unknown line %s", case_name, tag);
+        $fatal(1);
+      end
+    end
+    $fclose(fd);
+    if (job + 1 != job_count) begin
+      $display("TEST FAILED %s: %0d jobs read, %0d announced", case_name, job + 1, job_count);
+      $fatal(1);
+    end
+  endtask
+
+  function automatic logic [15:0] aux_field(input int job);
+    logic [15:0] aux;
+    aux = '0;
+    aux[`VRX_AUX_MOD] = job_mod[job][1:0];
+    aux[`VRX_AUX_LAST] = job_last[job][0];
+    aux[`VRX_AUX_EQ_CAPTURE] = job_capture[job][0];
+    aux[`VRX_AUX_TRAIN_INDEX] = job_train_index[job][0];
+    aux[`VRX_AUX_LLR_SHIFT] = job_shift[job][4:0];
+    return aux;
+  endfunction
+
+  function automatic real magnitude(input real x);
+    return (x < 0.0) ? -x : x;
+  endfunction
+
+  function automatic logic [`VRX_JOB_W-1:0] descriptor(input int job);
+    logic [`VRX_JOB_W-1:0] desc;
+    desc = '0;
+    desc[`VRX_JOB_CH] = job_ch[job][2:0];
+    desc[`VRX_JOB_GEN] = job_gen[job][0];
+    desc[`VRX_JOB_TYPE] = job_type[job][2:0];
+    desc[`VRX_JOB_MODE] = `VRX_MODE_ROTATE;
+    desc[`VRX_JOB_LOG2N] = job_log2n[job][3:0];
+    desc[`VRX_JOB_START] = $urandom;
+    desc[`VRX_JOB_FREQ] = $urandom;
+    desc[`VRX_JOB_PHASE] = $urandom;
+    desc[`VRX_JOB_AUX] = aux_field(job);
+    return desc;
+  endfunction
+
+  // FFT buffer: data exactly two cycles after the read, garbage otherwise
+  logic [31:0] read_d1 = READ_GARBAGE;
+  logic [31:0] read_d2 = READ_GARBAGE;
+  assign rd_data = read_d2;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    read_d1 <= READ_GARBAGE;
+    if (rd_en) begin
+      if (!handed) fail("buffer read while the buffer is not handed over");
+      else if (rd_addr >= (1 << job_log2n[hand_job])) fail($sformatf("read of bin %0d outside M", rd_addr));
+      else read_d1 <= buffer[rd_addr[7:0]];
+    end
+    read_d2 <= read_d1;
+    if (res_done) begin
+      if (!handed) fail("res_done without a hand-off");
+      done_count <= done_count + 1;
+    end
+  end
+
+  // Hand-off driver, one job at a time like the FFT engine
+  task automatic run_jobs();
+    for (int job = 0; job < job_count; job++) begin
+      repeat ($urandom_range(0, 40)) @(posedge clk);
+      for (int w = 0; w < MAX_WORDS; w++) buffer[w] = (w < (1 << job_log2n[job])) ? job_words[job][w] : READ_GARBAGE;
+      if (job_type[job] == int'(`VRX_TYPE_PAYLOAD)) burst_job_queue.push_back(job);
+      record_job_queue.push_back(job);
+      hand_job = job;
+      handed = 1'b1;
+      res_desc <= descriptor(job);
+      res_exp <= job_exp[job][`VRX_FFT_EXP_W-1:0];
+      res_valid <= 1'b1;
+      @(posedge clk);
+      hand_start = cycle;
+      while (!res_done) @(posedge clk);
+      hand_cycles[job] = int'(cycle - hand_start);
+      // The engine may take a few cycles to drop its valid after our done
+      repeat ($urandom_range(0, 3)) @(posedge clk);
+      res_valid <= 1'b0;
+      res_desc <= '0;
+      @(posedge clk);
+      handed = 1'b0;
+      if (done_count != job + 1) fail($sformatf("job %0d: %0d done pulses in all", job, done_count));
+    end
+  endtask
+
+  // LLR sink with random ready
+  logic held_valid = 1'b0;
+  logic [63:0] held_data;
+  logic [7:0] held_keep;
+  logic held_last;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (held_valid && !m_llr_valid) fail("m_llr_valid dropped before ready");
+      if (held_valid && m_llr_valid && (m_llr_data != held_data || m_llr_keep != held_keep || m_llr_last != held_last))
+        fail("LLR beat changed while waiting");
+      held_valid <= m_llr_valid && !m_llr_ready;
+      held_data  <= m_llr_data;
+      held_keep  <= m_llr_keep;
+      held_last  <= m_llr_last;
+      if (m_llr_valid && m_llr_ready) take_beat();
+    end
+    // Random ready, with an occasional long stall when the case asks for it
+    if (stall_left > 0) begin
+      stall_left <= stall_left - 1;
+      m_llr_ready <= 1'b0;
+    end else if (stall_max > 0 && $urandom_range(0, 63) == 0) begin
+      stall_left <= $urandom_range(1, stall_max);
+      m_llr_ready <= 1'b0;
+    end else begin
+      m_llr_ready <= ($urandom_range(0, 99) < ready_pct);
+    end
+  end
+
+  task automatic take_beat();
+    int job;
+    int count;
+    if (burst_job_queue.size() == 0) begin
+      fail("LLR beat without a payload job");
+      return;
+    end
+    job = burst_job_queue[0];
+    if (m_llr_type != `VRX_BURST_LLR) fail($sformatf("job %0d: burst type %0d", job, m_llr_type));
+    if (m_llr_ch != job_ch[job][2:0]) fail($sformatf("job %0d: burst channel %0d", job, m_llr_ch));
+    count = 0;
+    for (int b = 0; b < 8; b++) begin
+      if (m_llr_keep[b]) begin
+        if (count != b) fail($sformatf("job %0d beat %0d: keep %02x not contiguous", job, burst_beat, m_llr_keep));
+        count++;
+        if (m_llr_data[8*b+:8] == 8'h80) fail($sformatf("job %0d beat %0d: LLR -128 outside [-127, 127]", job, burst_beat));
+        burst_bytes.push_back(int'($signed(m_llr_data[8*b+:8])));
+      end else if (m_llr_data[8*b+:8] != 8'd0) begin
+        fail($sformatf("job %0d beat %0d: unused byte %0d not zero", job, burst_beat, b));
+      end
+    end
+    if (!m_llr_last && m_llr_keep != 8'hFF) fail($sformatf("job %0d beat %0d: partial keep before last", job, burst_beat));
+    burst_beat++;
+    if (m_llr_last) begin
+      check_burst(job);
+      burst_complete[job] = 1'b1;
+      void'(burst_job_queue.pop_front());
+      burst_beat = 0;
+      burst_bytes.delete();
+    end
+  endtask
+
+  task automatic check_burst(input int job);
+    int expect_value;
+    int error;
+    int bad;
+    if (burst_beat != job_beats[job]) fail($sformatf("job %0d: %0d beats, expected %0d", job, burst_beat, job_beats[job]));
+    if (burst_bytes.size() != job_llr_count[job]) begin
+      fail($sformatf("job %0d: %0d LLRs, expected %0d", job, burst_bytes.size(), job_llr_count[job]));
+      return;
+    end
+    bad = 0;
+    for (int i = 0; i < job_llr_count[job]; i++) begin
+      expect_value = job_llrs[job][i];
+      error = burst_bytes[i] - expect_value;
+      if (error < 0) error = -error;
+      if (error > llr_max_error) llr_max_error = error;
+      if (error > 1) begin
+        llr_off_by_more_than_one++;
+        $display("NOTE job %0d LLR %0d: got %0d, expected %0d", job, i, burst_bytes[i], expect_value);
+      end
+      llrs_checked++;
+      // Directed bins are exact in the datapath, so they must match to the bit
+      if (job_exact[job][i] && error != 0) begin
+        fail($sformatf("job %0d LLR %0d: got %0d, expected exactly %0d", job, i, burst_bytes[i], expect_value));
+      end else if (error > 2 + (expect_value < 0 ? -expect_value : expect_value) / 16) begin
+        if (bad < 5) fail($sformatf("job %0d LLR %0d: got %0d, expected %0d", job, i, burst_bytes[i], expect_value));
+        bad++;
+      end
+    end
+    if (bad >= 5) fail($sformatf("job %0d: %0d LLRs outside the tolerance", job, bad));
+  endtask
+
+  // Records with random ready
+  always @(posedge clk) begin
+    if (rst_n && of_valid && of_ready) take_record();
+    of_ready <= ($urandom_range(0, 99) < record_pct);
+  end
+
+  task automatic take_record();
+    int job;
+    if (record_job_queue.size() == 0) begin
+      fail("record without a job");
+      return;
+    end
+    job = record_job_queue.pop_front();
+    records_seen++;
+    if (of_record[`VRX_OF_CH] != job_ch[job][2:0]) fail($sformatf("job %0d: record channel", job));
+    if (of_record[`VRX_OF_GEN] != job_gen[job][0]) fail($sformatf("job %0d: record generation", job));
+    if (of_record[`VRX_OF_TYPE] != job_type[job][2:0]) fail($sformatf("job %0d: record type", job));
+    if (of_record[`VRX_OF_AUX] != aux_field(job)) fail($sformatf("job %0d: record AUX", job));
+    if (of_record[`VRX_OF_ZERO_H] != job_zero_h[job][0])
+      fail($sformatf("job %0d: ZERO_H %0d, expected %0d", job, of_record[`VRX_OF_ZERO_H], job_zero_h[job]));
+    if (of_record[`VRX_OF_BEATS] != job_beats[job][7:0])
+      fail($sformatf("job %0d: BEATS %0d, expected %0d", job, of_record[`VRX_OF_BEATS], job_beats[job]));
+    if (job_type[job] == int'(`VRX_TYPE_PAYLOAD) && !burst_complete[job]) fail($sformatf("job %0d: record before its burst", job));
+    if (job_h_count[job] != 0) check_context(job);
+  endtask
+
+  // After the second training job: stored H within half an LSB, 1/|H|^2 within one fraction LSB
+  task automatic check_context(input int job);
+    logic [47:0] word;
+    int addr;
+    int h_re;
+    int h_im;
+    longint power;
+    real value;
+    real error;
+    int bad;
+    bad = 0;
+    for (int i = 0; i < job_h_count[job]; i++) begin
+      addr = job_ch[job] * 256 + job_h_bin[job][i];
+      word = dut.u_ctx_ram.g_regs.mem[addr];
+      h_re = int'($signed(word[15:0]));
+      h_im = int'($signed(word[31:16]));
+      words_checked++;
+      if (magnitude(real'(h_re) - job_h_re[job][i]) > 0.5001 || magnitude(real'(h_im) - job_h_im[job][i]) > 0.5001) begin
+        if (bad < 5)
+          fail($sformatf("job %0d bin %0d: H (%0d, %0d), expected (%f, %f)", job, job_h_bin[job][i], h_re, h_im,
+                         job_h_re[job][i], job_h_im[job][i]));
+        bad++;
+      end
+      power = longint'(h_re) * h_re + longint'(h_im) * h_im;
+      if (power == 0) begin
+        if (word[47:32] != {5'd0, 11'h7FF}) fail($sformatf("job %0d bin %0d: reciprocal of zero not saturated", job, job_h_bin[job][i]));
+      end else begin
+        value = (1.0 + real'(word[42:32]) / 2048.0) / (2.0 ** word[47:43]);
+        error = magnitude(value * real'(power) - 1.0);
+        if (error > 1.0 / 2048.0) begin
+          if (bad < 5) fail($sformatf("job %0d bin %0d: reciprocal %e of %0d off by %e", job, job_h_bin[job][i], value, power, error));
+          bad++;
+        end
+      end
+    end
+    if (bad >= 5) fail($sformatf("job %0d: %0d context words wrong", job, bad));
+  endtask
+
+  // Longest hand-off, from res_valid to res_done, per job kind and size
+  task automatic report_cycles();
+    int longest[3][3];
+    int kind;
+    string names[3] = '{"store", "estimate", "payload"};
+    for (int k = 0; k < 3; k++) for (int m = 0; m < 3; m++) longest[k][m] = 0;
+    for (int job = 0; job < job_count; job++) begin
+      kind = (job_type[job] == int'(`VRX_TYPE_PAYLOAD)) ? 2 : job_train_index[job];
+      if (hand_cycles[job] > longest[kind][job_log2n[job]-6]) longest[kind][job_log2n[job]-6] = hand_cycles[job];
+    end
+    for (int k = 0; k < 3; k++)
+      for (int m = 0; m < 3; m++)
+        if (longest[k][m] != 0) $display("%s: %s M=%0d hand-off %0d cycles", case_name, names[k], 64 << m, longest[k][m]);
+  endtask
+
+  initial begin
+    string dir;
+    if (!$value$plusargs("case=%s", case_name)) case_name = "mix_m64";
+    if (!$value$plusargs("dir=%s", dir)) dir = "build/ofdm/cases";
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($urandom(32'd7331));
+    load_case({dir, "/", case_name, "/case.txt"});
+    for (int j = 0; j < MAX_JOBS; j++) burst_complete[j] = 1'b0;
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    run_jobs();
+    while (records_seen < job_count && cycle < max_cycles) @(posedge clk);
+    repeat (50) @(posedge clk);
+
+    if (records_seen != job_count) fail($sformatf("%0d of %0d records after %0d cycles", records_seen, job_count, cycle));
+    if (burst_job_queue.size() != 0) fail($sformatf("%0d LLR bursts missing", burst_job_queue.size()));
+    if (m_llr_valid || of_valid) fail("output still pending at the end");
+    if (llrs_checked == 0) fail("no LLR was checked");
+
+    report_cycles();
+    $display("%s: %0d jobs, %0d LLRs checked, largest error %0d, %0d off by more than one, %0d context words, %0d cycles",
+             case_name, job_count, llrs_checked, llr_max_error, llr_off_by_more_than_one, words_checked, cycle);
+    if (failures == 0) begin
+      $display("TEST PASSED %s", case_name);
+      $finish;
+    end else begin
+      $display("TEST FAILED %s: %s", case_name, first_failure);
+      $fatal(1);
+    end
+  end
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    if (cycle > max_cycles + 100) begin
+      $display("TEST FAILED %s: watchdog after %0d cycles", case_name, cycle);
+      $fatal(1);
+    end
+  end
+
+endmodule
