@@ -1,0 +1,243 @@
+#!/usr/bin/env python3
+"""Build the top-level testbench and run it over the test cases."""
+
+import argparse
+import concurrent.futures
+import json
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import time
+import zlib
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+CASE_DIR = ROOT / "dv" / "tests" / "cases"
+KNOWN_FAILURES = ROOT / "dv" / "tests" / "known_failures.txt"
+BUILD_DIR = ROOT / "build" / "tb"
+RTL_LIST = ROOT / "rtl" / "vrx.f"
+SVA_LIST = ROOT / "dv" / "sva" / "vrx_sva.f"
+GEN_CASE = ROOT / "dv" / "model" / "gen_case.py"
+
+TB_SOURCES = [
+    "dv/tb/vrx_axis_source.sv",
+    "dv/tb/vrx_apb_master.sv",
+    "dv/tb/vrx_llr_sink.sv",
+    "dv/tb/vrx_scoreboard.sv",
+    "dv/tb/vrx_tb.sv",
+]
+
+# 0xC0000000 - 6000 puts the index wrap 6,000 samples after an enable.
+BUILDS = {
+    "default": {"VRX_TB_NUM_CHANNELS": "8", "VRX_TB_MAX_SF": "12", "VRX_TB_INDEX_START": "32'd0"},
+    "wrap": {"VRX_TB_NUM_CHANNELS": "8", "VRX_TB_MAX_SF": "12", "VRX_TB_INDEX_START": "32'd3221219472"},
+}
+
+SIM_TIMEOUT_S = 3600
+VERDICT = re.compile(r"^TEST (PASSED|FAILED) (\S+?)(?:: (.*))?$")
+
+
+def cpu_count():
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 1
+
+
+def last_error(text, fallback):
+    lines = [line.strip() for line in text.splitlines() if "%Error" in line or "Error" in line]
+    return lines[0] if lines else fallback
+
+
+def build(variant, jobs, rtl_list):
+    """Verilate and compile one build variant, returning an error text or None."""
+    out = BUILD_DIR / variant
+    out.mkdir(parents=True, exist_ok=True)
+    log = out / "build.log"
+    if not rtl_list.exists():
+        log.write_text(f"{rtl_list} not found\n")
+        return f"{rtl_list.name} not found"
+    # Verilator's precompiled headers go stale across RTL edits, so every build starts clean.
+    shutil.rmtree(out / "obj", ignore_errors=True)
+    cmd = [
+        "verilator", "--binary", "--timing", "--assert",
+        "--x-assign", "unique", "--x-initial", "unique",
+        "--timescale", "1ps/1ps", "-Wno-fatal",
+        "--top-module", "vrx_tb", "-Mdir", str(out / "obj"), "-o", "vrx_tb",
+        "--build-jobs", str(jobs),
+    ]
+    cmd += [f"+define+{name}={value}" for name, value in BUILDS[variant].items()]
+    cmd += ["-f", str(rtl_list)]
+    if SVA_LIST.exists():
+        cmd += ["-f", str(SVA_LIST.relative_to(ROOT))]
+    cmd += TB_SOURCES
+    result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+    log.write_text(" ".join(cmd) + "\n" + result.stdout + result.stderr)
+    if result.returncode != 0 or not (out / "obj" / "vrx_tb").exists():
+        return "build failed: " + last_error(result.stdout + result.stderr, f"exit status {result.returncode}")
+    return None
+
+
+def load_case(path):
+    case = json.loads(path.read_text())
+    case.setdefault("name", path.stem)
+    if case["name"] != path.stem:
+        raise ValueError(f"name {case['name']} does not match the file name")
+    if case.get("build") not in BUILDS:
+        raise ValueError(f"unknown build {case.get('build')!r}")
+    return case
+
+
+def case_plan(case):
+    """Return the test mode, the case JSON to generate from, the watchdog and the ready percentage."""
+    mode = case.get("tb_test", "case")
+    if mode == "regs":
+        return mode, None, int(case["max_cycles"]), int(case["sink_ready_pct"])
+    if mode == "reset":
+        source = CASE_DIR / (case["stimulus_case"] + ".json")
+        stimulus = load_case(source)
+        # The packet runs twice, once cut short by the reset and once in full.
+        cycles = int(case.get("max_cycles", 2 * int(stimulus["max_cycles"]) + 20000))
+        return mode, source, cycles, int(case["sink_ready_pct"])
+    if mode != "case":
+        raise ValueError(f"unknown tb_test {mode!r}")
+    return mode, CASE_DIR / (case["name"] + ".json"), int(case["max_cycles"]), int(case["sink_ready_pct"])
+
+
+def run_case(path, build_errors):
+    """Generate and simulate one case, returning (passed, reason, seconds)."""
+    start = time.monotonic()
+    name = path.stem
+    out = BUILD_DIR / "cases" / name
+    out.mkdir(parents=True, exist_ok=True)
+    try:
+        case = load_case(path)
+        mode, source, max_cycles, ready_pct = case_plan(case)
+    except (OSError, ValueError, KeyError, TypeError) as error:
+        return False, f"bad case description: {error}", time.monotonic() - start
+
+    if build_errors.get(case["build"]):
+        return False, build_errors[case["build"]], time.monotonic() - start
+
+    if source is not None:
+        for stale in ("stim.txt", "expect.txt"):
+            (out / stale).unlink(missing_ok=True)
+        gen = subprocess.run([sys.executable, str(GEN_CASE), str(source), str(out)], cwd=ROOT,
+                             capture_output=True, text=True)
+        (out / "gen_case.log").write_text(gen.stdout + gen.stderr)
+        if gen.returncode != 0:
+            tail = (gen.stderr.strip().splitlines() or [f"exit status {gen.returncode}"])[-1]
+            return False, f"gen_case.py failed: {tail}", time.monotonic() - start
+
+    seed = zlib.crc32(name.encode()) % 1000000 + 1
+    cmd = [
+        str(BUILD_DIR / case["build"] / "obj" / "vrx_tb"),
+        f"+test={mode}",
+        f"+case_dir={out}",
+        f"+case_name={name}",
+        f"+max_cycles={max_cycles}",
+        f"+sink_ready_pct={ready_pct}",
+        f"+sink_seed={seed}",
+        "+verilator+rand+reset+2",
+        f"+verilator+seed+{seed}",
+    ]
+    try:
+        sim = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=SIM_TIMEOUT_S)
+    except subprocess.TimeoutExpired:
+        return False, f"wall-clock time-out after {SIM_TIMEOUT_S} s", time.monotonic() - start
+    text = sim.stdout + sim.stderr
+    (out / "sim.log").write_text(" ".join(cmd) + "\n" + text)
+
+    verdicts = [VERDICT.match(line) for line in sim.stdout.splitlines()]
+    verdicts = [match for match in verdicts if match]
+    seconds = time.monotonic() - start
+    if not verdicts:
+        return False, "no verdict line: " + last_error(text, f"exit status {sim.returncode}"), seconds
+    verdict = verdicts[0]
+    if verdict.group(1) == "FAILED":
+        return False, verdict.group(3) or "no reason given", seconds
+    if verdict.group(2) != name:
+        return False, f"verdict names {verdict.group(2)}", seconds
+    if sim.returncode != 0:
+        return False, "exit status {} after TEST PASSED: {}".format(
+            sim.returncode, last_error(text, "no error text")), seconds
+    return True, "", seconds
+
+
+def read_known_failures():
+    known = {}
+    if KNOWN_FAILURES.exists():
+        for line in KNOWN_FAILURES.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--case", help="run this case only")
+    parser.add_argument("--jobs", type=int, default=cpu_count())
+    parser.add_argument("--rtl-list", type=pathlib.Path, default=RTL_LIST,
+                        help="RTL file list, paths relative to the repository root")
+    args = parser.parse_args()
+
+    if args.case:
+        paths = [CASE_DIR / (args.case + ".json")]
+        if not paths[0].exists():
+            print(f"FAIL {args.case}: no such case")
+            print("0 passed, 1 failed")
+            return 1
+    else:
+        paths = sorted(CASE_DIR.glob("*.json"))
+    if not paths:
+        print("no test cases found")
+        print("0 passed, 1 failed")
+        return 1
+
+    variants = set()
+    for path in paths:
+        try:
+            variants.add(load_case(path)["build"])
+        except (OSError, ValueError, KeyError, TypeError):
+            pass
+    build_errors = {}
+    jobs = max(1, args.jobs // max(1, len(variants)))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(variants))) as pool:
+        futures = {pool.submit(build, variant, jobs, args.rtl_list.resolve()): variant for variant in sorted(variants)}
+        for future in concurrent.futures.as_completed(futures):
+            build_errors[futures[future]] = future.result()
+            status = "built" if build_errors[futures[future]] is None else build_errors[futures[future]]
+            print(f"build {futures[future]}: {status}", flush=True)
+
+    known = read_known_failures()
+    passed = failed = known_failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(run_case, path, build_errors): path.stem for path in paths}
+        for future in concurrent.futures.as_completed(futures):
+            name = futures[future]
+            ok, reason, seconds = future.result()
+            if ok:
+                passed += 1
+                note = " (listed as a known failure)" if name in known else ""
+                print(f"PASS {name} ({seconds:.0f} s){note}", flush=True)
+            elif name in known:
+                failed += 1
+                known_failed += 1
+                print(f"FAIL {name} ({seconds:.0f} s): {reason} [known failure: {known[name]}]", flush=True)
+            else:
+                failed += 1
+                print(f"FAIL {name} ({seconds:.0f} s): {reason}", flush=True)
+
+    summary = f"{passed} passed, {failed} failed"
+    if known_failed:
+        summary += f" ({known_failed} known)"
+    print(summary)
+    return 1 if failed > known_failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,495 @@
+// Output burst scoreboard against expect.txt
+// Monitor state is private and read back by tasks in the same time step, so
+// blocking assignments in clocked blocks are intended.
+/* verilator lint_off BLKSEQ */
+module vrx_scoreboard #(
+    parameter int MAX_BEATS = 128
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        capture_valid,
+    input logic [ 2:0] capture_channel,
+    input logic [31:0] capture_index,
+    input logic [63:0] capture_timestamp,
+    input logic        burst_valid,
+    input logic [ 2:0] burst_tid,
+    input logic [ 1:0] burst_tuser,
+    input int          burst_beats,
+    input logic [63:0] burst_data       [MAX_BEATS],
+    input logic [ 7:0] burst_keep       [MAX_BEATS]
+);
+
+  localparam longint IndexMod = 64'hC000_0000;
+
+  localparam int KindMetadata = 0;
+  localparam int KindLlr = 1;
+  localparam int KindEqualized = 2;
+  localparam int KindEnd = 3;
+
+  typedef struct {
+    int kind;
+    int line;
+    longint seq;
+    longint header;
+    longint sf;
+    longint bw;
+    longint f;
+    longint f_tol;
+    longint t;
+    longint t_tol;
+    longint rssi;
+    longint rssi_tol;
+    longint snr;
+    longint snr_tol;
+    longint start;
+    longint sym;
+    int llr_count;
+    int llr_first;
+    longint status;
+    longint nsym;
+  } expected_t;
+
+  int error_count = 0;
+  string first_error = "";
+  int expected_total = 0;
+  int received_total = 0;
+  bit verbose = 0;
+
+  expected_t expected[8][$];
+  byte llr_pool[$];
+  int received_per_channel[8];
+
+  // Sample index of every capture, by acceptance timestamp
+  int unsigned capture_at[8][longint unsigned];
+  longint unsigned newest_capture_time[8];
+  longint unsigned newest_capture_index[8];
+  bit have_capture[8];
+
+  initial begin
+    verbose = $test$plusargs("verbose");
+    for (int c = 0; c < 8; c++) begin
+      received_per_channel[c] = 0;
+      have_capture[c] = 0;
+    end
+  end
+
+  function automatic void note_error(string text);
+    if (error_count == 0) first_error = text;
+    error_count++;
+  endfunction
+
+  // Token parsing
+  function automatic void split(string line, ref string tokens[$]);
+    string token = "";
+    tokens.delete();
+    for (int i = 0; i < line.len(); i++) begin
+      byte ch = line[i];
+      if (ch == " " || ch == "\t" || ch == "\n" || ch == 8'd13) begin
+        if (token.len() > 0) tokens.push_back(token);
+        token = "";
+      end else begin
+        token = {token, string'(ch)};
+      end
+    end
+    if (token.len() > 0) tokens.push_back(token);
+  endfunction
+
+  function automatic bit parse_decimal(string text, output longint value);
+    int first = 0;
+    bit negative = 0;
+    value = 0;
+    if (text.len() == 0) return 0;
+    if (text[0] == "-" || text[0] == "+") begin
+      negative = text[0] == "-";
+      first = 1;
+    end
+    if (first >= text.len()) return 0;
+    for (int i = first; i < text.len(); i++) begin
+      if (text[i] < "0" || text[i] > "9") return 0;
+      value = value * 10 + (longint'(text[i]) - 64'd48);
+    end
+    if (negative) value = -value;
+    return 1;
+  endfunction
+
+  function automatic bit parse_hex(string text, output longint value);
+    value = 0;
+    if (text.len() == 0 || text.len() > 16) return 0;
+    for (int i = 0; i < text.len(); i++) begin
+      int ch = int'(text[i]);
+      int digit;
+      if (ch >= "0" && ch <= "9") digit = ch - int'("0");
+      else if (ch >= "a" && ch <= "f") digit = ch - int'("a") + 10;
+      else if (ch >= "A" && ch <= "F") digit = ch - int'("A") + 10;
+      else return 0;
+      value = (value << 4) | longint'(digit);
+    end
+    return 1;
+  endfunction
+
+  function automatic string describe(int channel, expected_t item);
+    case (item.kind)
+      KindMetadata:
+      return $sformatf(
+          "ch %0d metadata seq %0d (expect.txt line %0d)", channel, item.seq, item.line
+      );
+      KindLlr:
+      return $sformatf("ch %0d LLR symbol %0d (expect.txt line %0d)", channel, item.sym, item.line);
+      default:
+      return $sformatf(
+          "ch %0d end status %0d nsym %0d seq %0d (expect.txt line %0d)",
+          channel,
+          item.status,
+          item.nsym,
+          item.seq,
+          item.line
+      );
+    endcase
+  endfunction
+
+  // Load expectations
+  function automatic bit load(string path);
+    int fd;
+    int line_number = 0;
+    string line;
+    string tokens[$];
+    longint value[$];
+
+    for (int c = 0; c < 8; c++) begin
+      expected[c].delete();
+      received_per_channel[c] = 0;
+    end
+    llr_pool.delete();
+    expected_total = 0;
+    received_total = 0;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      note_error($sformatf("cannot open %s", path));
+      return 0;
+    end
+
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      expected_t item;
+      bit ok = 1;
+      line_number++;
+      split(line, tokens);
+      if (tokens.size() == 0 || tokens[0][0] == "#") continue;
+
+      value.delete();
+      for (int i = 1; i < tokens.size(); i++) begin
+        longint v;
+        bit parsed;
+        // The header field of a metadata line is hex, every other field decimal.
+        if (tokens[0] == "M" && i == 3) parsed = parse_hex(tokens[i], v);
+        else parsed = parse_decimal(tokens[i], v);
+        ok &= parsed;
+        value.push_back(v);
+      end
+
+      item = '{default: 0};
+      item.line = line_number;
+      if (ok && tokens[0] == "M" && value.size() == 14) begin
+        item.kind = KindMetadata;
+        item.seq = value[1];
+        item.header = value[2];
+        item.sf = value[3];
+        item.bw = value[4];
+        item.f = value[5];
+        item.f_tol = value[6];
+        item.t = value[7];
+        item.t_tol = value[8];
+        item.rssi = value[9];
+        item.rssi_tol = value[10];
+        item.snr = value[11];
+        item.snr_tol = value[12];
+        item.start = value[13];
+      end else if (ok && tokens[0] == "L" && value.size() >= 3 && value[2] > 0 &&
+                   longint'(value.size()) == 3 + value[2]) begin
+        item.kind = KindLlr;
+        item.sym = value[1];
+        item.llr_count = int'(value[2]);
+        item.llr_first = llr_pool.size();
+        for (int i = 0; i < item.llr_count; i++) begin
+          if (value[3+i] < -128 || value[3+i] > 127) ok = 0;
+          llr_pool.push_back(byte'(value[3+i]));
+        end
+      end else if (ok && tokens[0] == "E" && value.size() == 4) begin
+        item.kind = KindEnd;
+        item.status = value[1];
+        item.nsym = value[2];
+        item.seq = value[3];
+      end else begin
+        ok = 0;
+      end
+
+      if (ok && (value[0] < 0 || value[0] > 7)) ok = 0;
+      if (!ok) begin
+        note_error($sformatf("%s line %0d not understood: %s", path, line_number, line));
+        $fclose(fd);
+        return 0;
+      end
+      expected[3'(value[0])].push_back(item);
+      expected_total++;
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  function automatic int outstanding();
+    return expected_total - received_total;
+  endfunction
+
+  function automatic string next_outstanding();
+    for (int c = 0; c < 8; c++) if (expected[c].size() > 0) return describe(c, expected[c][0]);
+    return "none";
+  endfunction
+
+  function automatic longint signed_field(logic [63:0] word, int low, int width);
+    longint value = longint'((word >> low) & ((64'd1 << width) - 1));
+    if (value[width-1]) value -= longint'(64'd1 << width);
+    return value;
+  endfunction
+
+  function automatic longint abs_value(longint value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  function automatic void check_field(ref string reason, input string what, input string name,
+                                      input longint expect_value, input longint observed,
+                                      input longint tolerance);
+    if (reason.len() == 0 && abs_value(observed - expect_value) > tolerance)
+      reason = $sformatf(
+          "%s: %s expected %0d (tolerance %0d) observed %0d",
+          what,
+          name,
+          expect_value,
+          tolerance,
+          observed
+      );
+  endfunction
+
+  function automatic void check_keep_full(ref string reason, input string what);
+    for (int i = 0; i < burst_beats && reason.len() == 0; i++)
+    if (burst_keep[i] !== 8'hFF)
+      reason = $sformatf(
+          "%s: beat %0d tkeep expected 0xff observed 0x%02h", what, i, burst_keep[i]
+      );
+  endfunction
+
+  // Metadata burst
+  function automatic string check_metadata(int channel, expected_t item);
+    string what = describe(channel, item);
+    string reason = "";
+    logic [63:0] beat3;
+    longint offset;
+    longint captured;
+    longint distance;
+    real rounded;
+
+    if (burst_beats != 4) return $sformatf("%s: expected 4 beats observed %0d", what, burst_beats);
+    check_keep_full(reason, what);
+    if (reason.len() != 0) return reason;
+
+    beat3 = burst_data[3];
+    check_field(reason, what, "SEQUENCE", item.seq, longint'(burst_data[1][63:32]), 0);
+    check_field(reason, what, "HEADER", item.header, longint'(beat3[57:32]), 0);
+    check_field(reason, what, "SF", item.sf, longint'(beat3[61:58]), 0);
+    check_field(reason, what, "BW", item.bw, longint'(beat3[63:62]), 0);
+    check_field(reason, what, "F", item.f, signed_field(burst_data[2], 0, 20), item.f_tol);
+    check_field(reason, what, "T", item.t, signed_field(burst_data[2], 20, 20), item.t_tol);
+    check_field(reason, what, "RSSI", item.rssi, signed_field(beat3, 0, 16), item.rssi_tol);
+    check_field(reason, what, "SNR", item.snr, signed_field(beat3, 16, 16), item.snr_tol);
+    check_field(reason, what, "beat 2 bits 63:40", 0, longint'(burst_data[2][63:40]), 0);
+    if (reason.len() != 0) return reason;
+
+    // Timestamp and offset against the source's capture records
+    if (!capture_at[channel].exists(burst_data[0])) begin
+      if (have_capture[channel])
+        return $sformatf(
+            {
+              "%s: TIMESTAMP %0d is not the acceptance time of a ch %0d sample with index a",
+              " multiple of 256 (newest such sample: index %0d accepted at %0d)"
+            },
+            what,
+            burst_data[0],
+            channel,
+            newest_capture_index[channel],
+            newest_capture_time[channel]
+        );
+      return $sformatf(
+          "%s: TIMESTAMP %0d but no ch %0d sample with index a multiple of 256 was accepted",
+          what,
+          burst_data[0],
+          channel
+      );
+    end
+    captured = longint'(capture_at[channel][burst_data[0]]);
+    offset   = signed_field(burst_data[1], 0, 32);
+    rounded  = $floor(real'(offset) / 64.0 + 0.5);
+    distance = (longint'(rounded) + captured - item.start) % IndexMod;
+    if (distance < 0) distance += IndexMod;
+    if (distance >= IndexMod / 2) distance -= IndexMod;
+    if (real'(abs_value(distance)) > real'(item.t_tol) / 64.0)
+      return $sformatf(
+          {
+            "%s: header start expected index %0d (tolerance %0.2f samples) observed %0d",
+            " (captured index %0d plus OFFSET %0d/64)"
+          },
+          what,
+          item.start,
+          real'(item.t_tol) / 64.0,
+          (item.start + distance + IndexMod) % IndexMod,
+          captured,
+          offset
+      );
+    return "";
+  endfunction
+
+  // LLR burst
+  function automatic string check_llr(int channel, expected_t item);
+    string what = describe(channel, item);
+    int beats = (item.llr_count + 7) / 8;
+    int tail = item.llr_count - 8 * (beats - 1);
+    logic [7:0] tail_keep = 8'((32'd1 << tail) - 1);
+
+    if (burst_beats != beats)
+      return $sformatf(
+          "%s: expected %0d beats for %0d LLRs observed %0d",
+          what,
+          beats,
+          item.llr_count,
+          burst_beats
+      );
+    for (int i = 0; i < beats; i++) begin
+      logic [7:0] keep = i == beats - 1 ? tail_keep : 8'hFF;
+      if (burst_keep[i] !== keep)
+        return $sformatf(
+            "%s: beat %0d tkeep expected 0x%02h observed 0x%02h", what, i, keep, burst_keep[i]
+        );
+    end
+    for (int j = 0; j < 8 * beats; j++) begin
+      byte observed = byte'(burst_data[j/8][8*(j%8)+:8]);
+      if (j >= item.llr_count) begin
+        if (observed != 0)
+          return $sformatf("%s: unused byte %0d expected 0 observed %0d", what, j, observed);
+      end else begin
+        int expect_value = int'(llr_pool[item.llr_first+j]);
+        int tolerance = 2 + (expect_value < 0 ? -expect_value : expect_value) / 16;
+        int error = int'(observed) - expect_value;
+        if (error > tolerance || -error > tolerance)
+          return $sformatf(
+              "%s: LLR %0d expected %0d (tolerance %0d) observed %0d",
+              what,
+              j,
+              expect_value,
+              tolerance,
+              observed
+          );
+      end
+    end
+    return "";
+  endfunction
+
+  // End-status burst
+  function automatic string check_end(int channel, expected_t item);
+    string what = describe(channel, item);
+    string reason = "";
+    logic [63:0] beat;
+    if (burst_beats != 1) return $sformatf("%s: expected 1 beat observed %0d", what, burst_beats);
+    check_keep_full(reason, what);
+    beat = burst_data[0];
+    check_field(reason, what, "STATUS", item.status, longint'(beat[7:0]), 0);
+    check_field(reason, what, "symbol count", item.nsym, longint'(beat[18:8]), 0);
+    check_field(reason, what, "SEQUENCE", item.seq, longint'(beat[63:32]), 0);
+    check_field(reason, what, "bits 31:19", 0, longint'(beat[31:19]), 0);
+    return reason;
+  endfunction
+
+  function automatic string kind_name(int kind);
+    case (kind)
+      KindMetadata: return "metadata";
+      KindLlr: return "LLR";
+      KindEqualized: return "equalized-symbol";
+      default: return "end-status";
+    endcase
+  endfunction
+
+  // Match one received burst
+  function automatic void check_burst();
+    int channel = int'(burst_tid);
+    int kind = int'(burst_tuser);
+    expected_t item;
+    string reason;
+
+    if (verbose) begin
+      $display("[%0t] burst ch %0d %s, %0d beats", $time, channel, kind_name(kind), burst_beats);
+      for (int i = 0; i < burst_beats; i++)
+      $display("  beat %0d 0x%016h keep 0x%02h", i, burst_data[i], burst_keep[i]);
+    end
+    if (expected[channel].size() == 0) begin
+      note_error($sformatf(
+                 "unexpected %s burst on ch %0d (%0d beats, beat 0 0x%016h) after %0d bursts of it",
+                 kind_name(
+                     kind
+                 ),
+                 channel,
+                 burst_beats,
+                 burst_data[0],
+                 received_per_channel[channel]
+                 ));
+      return;
+    end
+    item = expected[channel].pop_front();
+    received_per_channel[channel]++;
+    received_total++;
+    if (kind != item.kind) begin
+      note_error($sformatf(
+                 "%s: observed a %s burst of %0d beats instead",
+                 describe(
+                     channel, item
+                 ),
+                 kind_name(
+                     kind
+                 ),
+                 burst_beats
+                 ));
+      return;
+    end
+    case (kind)
+      KindMetadata: reason = check_metadata(channel, item);
+      KindLlr: reason = check_llr(channel, item);
+      default: reason = check_end(channel, item);
+    endcase
+    if (reason.len() != 0) note_error(reason);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < 8; c++) begin
+        capture_at[c].delete();
+        have_capture[c] = 0;
+      end
+    end else begin
+      if (capture_valid) begin
+        if (verbose)
+          $display(
+              "[%0t] capture ch %0d index %0d at timestamp %0d",
+              $time,
+              capture_channel,
+              capture_index,
+              capture_timestamp
+          );
+        capture_at[capture_channel][capture_timestamp] = capture_index;
+        newest_capture_time[capture_channel] = capture_timestamp;
+        newest_capture_index[capture_channel] = longint'(capture_index);
+        have_capture[capture_channel] = 1;
+      end
+      if (burst_valid) check_burst();
+    end
+  end
+
+endmodule
+/* verilator lint_on BLKSEQ */

@@ -1,0 +1,849 @@
+// Valetudinary-RX top-level testbench
+
+`ifndef VRX_TB_NUM_CHANNELS
+`define VRX_TB_NUM_CHANNELS 8
+`endif
+`ifndef VRX_TB_MAX_SF
+`define VRX_TB_MAX_SF 12
+`endif
+`ifndef VRX_TB_INDEX_START
+`define VRX_TB_INDEX_START 0
+`endif
+
+module vrx_tb;
+
+  localparam int NumChannels = `VRX_TB_NUM_CHANNELS;
+  localparam int MaxSf = `VRX_TB_MAX_SF;
+  localparam logic [31:0] IndexStart = `VRX_TB_INDEX_START;
+  localparam int MaxBeats = 128;
+  localparam int HalfPeriod = 833;
+
+  localparam logic [31:0] IdValue = 32'h5652_5801;
+  localparam logic [11:0] AddrId = 12'h000;
+  localparam logic [11:0] AddrIrqEnable = 12'h014;
+  localparam logic [11:0] AddrTimestampLo = 12'h020;
+  localparam logic [11:0] AddrTimestampHi = 12'h024;
+  localparam logic [11:0] AddrTimestampLoadLo = 12'h028;
+  localparam logic [11:0] AddrTimestampLoadHi = 12'h02C;
+  localparam logic [11:0] AddrDroppedAbsent = 12'h040;
+  localparam logic [11:0] AddrChannelBase = 12'h400;
+  localparam logic [11:0] ChConfig = 12'h00;
+  localparam logic [11:0] ChStatus = 12'h14;
+  localparam logic [11:0] ChDropped = 12'h60;
+
+  // Clock and reset
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+
+  initial begin
+    clk   = 1'b0;
+    rst_n = 1'b0;
+    cycle = 0;
+  end
+
+  always #(HalfPeriod) clk = ~clk;
+
+  // DUT ports
+  logic        s_axis_tvalid;
+  logic        s_axis_tready;
+  logic [47:0] s_axis_tdata;
+  logic [ 2:0] s_axis_tuser;
+  logic        m_axis_tvalid;
+  logic        m_axis_tready;
+  logic [63:0] m_axis_tdata;
+  logic [ 7:0] m_axis_tkeep;
+  logic        m_axis_tlast;
+  logic [ 2:0] m_axis_tid;
+  logic [ 1:0] m_axis_tuser;
+  logic        s_apb_psel;
+  logic        s_apb_penable;
+  logic        s_apb_pwrite;
+  logic [11:0] s_apb_paddr;
+  logic [31:0] s_apb_pwdata;
+  logic [ 3:0] s_apb_pstrb;
+  logic [ 2:0] s_apb_pprot;
+  logic [31:0] s_apb_prdata;
+  logic        s_apb_pready;
+  logic        s_apb_pslverr;
+  logic        irq;
+
+  vrx_top #(
+      .NUM_CHANNELS(NumChannels),
+      .MAX_SF(MaxSf),
+      .INDEX_START(IndexStart)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata(s_axis_tdata),
+      .s_axis_tuser(s_axis_tuser),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tkeep(m_axis_tkeep),
+      .m_axis_tlast(m_axis_tlast),
+      .m_axis_tid(m_axis_tid),
+      .m_axis_tuser(m_axis_tuser),
+      .s_apb_psel(s_apb_psel),
+      .s_apb_penable(s_apb_penable),
+      .s_apb_pwrite(s_apb_pwrite),
+      .s_apb_paddr(s_apb_paddr),
+      .s_apb_pwdata(s_apb_pwdata),
+      .s_apb_pstrb(s_apb_pstrb),
+      .s_apb_pprot(s_apb_pprot),
+      .s_apb_prdata(s_apb_prdata),
+      .s_apb_pready(s_apb_pready),
+      .s_apb_pslverr(s_apb_pslverr),
+      .irq(irq)
+  );
+
+  // Bus models
+  logic [63:0] timestamp_model;
+  logic [ 7:0] channel_start;
+  logic [ 7:0] channel_stop;
+  logic        capture_valid;
+  logic [ 2:0] capture_channel;
+  logic [31:0] capture_index;
+  logic [63:0] capture_timestamp;
+  logic        burst_valid;
+  logic [ 2:0] burst_tid;
+  logic [ 1:0] burst_tuser;
+  int          burst_beats;
+  logic [63:0] burst_data        [MaxBeats];
+  logic [ 7:0] burst_keep        [MaxBeats];
+
+  vrx_axis_source #(
+      .NUM_CHANNELS(NumChannels),
+      .INDEX_START (IndexStart)
+  ) u_source (
+      .clk(clk),
+      .rst_n(rst_n),
+      .timestamp(timestamp_model),
+      .channel_start(channel_start),
+      .channel_stop(channel_stop),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata(s_axis_tdata),
+      .s_axis_tuser(s_axis_tuser),
+      .capture_valid(capture_valid),
+      .capture_channel(capture_channel),
+      .capture_index(capture_index),
+      .capture_timestamp(capture_timestamp)
+  );
+
+  vrx_apb_master u_apb (
+      .clk(clk),
+      .s_apb_psel(s_apb_psel),
+      .s_apb_penable(s_apb_penable),
+      .s_apb_pwrite(s_apb_pwrite),
+      .s_apb_paddr(s_apb_paddr),
+      .s_apb_pwdata(s_apb_pwdata),
+      .s_apb_pstrb(s_apb_pstrb),
+      .s_apb_pprot(s_apb_pprot),
+      .s_apb_prdata(s_apb_prdata),
+      .s_apb_pready(s_apb_pready),
+      .s_apb_pslverr(s_apb_pslverr)
+  );
+
+  vrx_llr_sink #(
+      .MAX_BEATS(MaxBeats)
+  ) u_sink (
+      .clk(clk),
+      .rst_n(rst_n),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tkeep(m_axis_tkeep),
+      .m_axis_tlast(m_axis_tlast),
+      .m_axis_tid(m_axis_tid),
+      .m_axis_tuser(m_axis_tuser),
+      .burst_valid(burst_valid),
+      .burst_tid(burst_tid),
+      .burst_tuser(burst_tuser),
+      .burst_beats(burst_beats),
+      .burst_data(burst_data),
+      .burst_keep(burst_keep)
+  );
+
+  vrx_scoreboard #(
+      .MAX_BEATS(MaxBeats)
+  ) u_scoreboard (
+      .clk(clk),
+      .rst_n(rst_n),
+      .capture_valid(capture_valid),
+      .capture_channel(capture_channel),
+      .capture_index(capture_index),
+      .capture_timestamp(capture_timestamp),
+      .burst_valid(burst_valid),
+      .burst_tid(burst_tid),
+      .burst_tuser(burst_tuser),
+      .burst_beats(burst_beats),
+      .burst_data(burst_data),
+      .burst_keep(burst_keep)
+  );
+
+  // Timestamp and channel-enable model from completed APB writes
+  logic [31:0] load_lo_model;
+  logic [31:0] load_hi_model;
+  logic [ 7:0] enabled_model;
+
+  function automatic logic [31:0] merge_strobes(logic [31:0] old, logic [31:0] data,
+                                                logic [3:0] strb);
+    logic [31:0] merged = old;
+    for (int b = 0; b < 4; b++) if (strb[b]) merged[8*b+:8] = data[8*b+:8];
+    return merged;
+  endfunction
+
+  always @(posedge clk) begin
+    logic [11:0] addr;
+    logic [31:0] merged;
+    int channel;
+    bit write_done;
+
+    addr = {s_apb_paddr[11:2], 2'b00};
+    write_done = rst_n && s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite &&
+        !s_apb_pslverr;
+    channel = (int'(addr) - int'(AddrChannelBase)) >>> 7;
+    channel_start <= '0;
+    channel_stop  <= '0;
+
+    if (!rst_n) begin
+      timestamp_model <= '0;
+      load_lo_model   <= '0;
+      load_hi_model   <= '0;
+      enabled_model   <= '0;
+    end else if (write_done && addr == AddrTimestampLoadHi) begin
+      merged = merge_strobes(load_hi_model, s_apb_pwdata, s_apb_pstrb);
+      load_hi_model   <= merged;
+      timestamp_model <= {merged, load_lo_model};
+    end else begin
+      timestamp_model <= timestamp_model + 1;
+    end
+
+    if (write_done && addr == AddrTimestampLoadLo)
+      load_lo_model <= merge_strobes(load_lo_model, s_apb_pwdata, s_apb_pstrb);
+
+    if (write_done && addr >= AddrChannelBase && channel < NumChannels &&
+        addr[6:0] == ChConfig[6:0] && s_apb_pstrb[0]) begin
+      if (s_apb_pwdata[0] && !enabled_model[channel]) begin
+        channel_start[channel] <= 1'b1;
+        enabled_model[channel] <= 1'b1;
+      end else if (!s_apb_pwdata[0] && enabled_model[channel]) begin
+        channel_stop[channel]  <= 1'b1;
+        enabled_model[channel] <= 1'b0;
+      end
+    end
+  end
+
+  // Verdict
+  string case_name = "unnamed";
+  string case_dir = "";
+  string test_mode = "case";
+  longint unsigned max_cycles = 1_000_000;
+  int stim_line = 0;
+  bit finished = 0;
+  bit check_irq_low = 0;
+  bit verbose = 0;
+
+  function automatic string context_text();
+    if (stim_line > 0) return $sformatf("stim line %0d, cycle %0d: ", stim_line, cycle);
+    return $sformatf("cycle %0d: ", cycle);
+  endfunction
+
+  task automatic fail(string reason);
+    if (!finished) begin
+      finished = 1;
+      $display("TEST FAILED %s: %s", case_name, reason);
+      $fflush();
+      $fatal(1, "");
+    end
+  endtask
+
+  task automatic pass();
+    if (!finished) begin
+      finished = 1;
+      $display("TEST PASSED %s", case_name);
+      $fflush();
+      $finish;
+    end
+  endtask
+
+  // Watchdog and checker errors
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= max_cycles)
+      fail({context_text(), $sformatf("watchdog expired after %0d cycles", cycle)});
+    if (u_apb.error_count != 0) fail({context_text(), u_apb.first_error});
+    if (u_source.error_count != 0) fail({context_text(), u_source.first_error});
+    if (u_sink.error_count != 0) fail({context_text(), u_sink.first_error});
+    if (u_scoreboard.error_count != 0) fail({context_text(), u_scoreboard.first_error});
+    if (check_irq_low && rst_n && irq)
+      fail({context_text(), "irq high with no interrupt source set"});
+  end
+
+  // Stimulus interpreter
+  string stim_text[$];
+
+  task automatic load_stim(string path);
+    int fd;
+    string line;
+    stim_text.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) fail($sformatf("cannot open %s", path));
+    while ($fgets(line, fd) > 0) stim_text.push_back(line);
+    $fclose(fd);
+  endtask
+
+  function automatic bit blank_or_comment(string line);
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == "#") return 1;
+      if (line[i] != " " && line[i] != "\t" && line[i] != "\n" && line[i] != 8'd13) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic string trimmed(string line);
+    int last = line.len() - 1;
+    while (last >= 0 && (line[last] == "\n" || line[last] == 8'd13 || line[last] == " ")) last--;
+    return line.substr(0, last);
+  endfunction
+
+  task automatic wait_cycles(longint unsigned count);
+    for (longint unsigned i = 0; i < count; i++) @(posedge clk);
+  endtask
+
+  task automatic apb_write(logic [11:0] addr, logic [31:0] data, bit expect_error);
+    u_apb.write(addr, data, 4'hF, expect_error);
+  endtask
+
+  task automatic apb_read_expect(logic [11:0] addr, logic [31:0] expect_value, logic [31:0] mask,
+                                 string name);
+    logic [31:0] data;
+    u_apb.read(addr, 1'b0, data);
+    if (verbose) $display("[cycle %0d] read %s 0x%03h = 0x%08h", cycle, name, addr, data);
+    if ((data & mask) !== (expect_value & mask))
+      fail($sformatf(
+           "%sread %s (0x%03h) expected 0x%08h mask 0x%08h observed 0x%08h",
+           context_text(),
+           name,
+           addr,
+           expect_value,
+           mask,
+           data
+           ));
+  endtask
+
+  // Execute one line, returning 1 at END
+  task automatic execute(string line, output bit at_end);
+    string command;
+    int fields;
+    longint unsigned count;
+    logic [31:0] addr;
+    logic [31:0] data;
+    logic [31:0] mask;
+    int gap;
+    int channel;
+    logic [31:0] sample_i;
+    logic [31:0] sample_q;
+
+    at_end = 0;
+    fields = $sscanf(line, "%s", command);
+    if (fields != 1) fail($sformatf("%snot understood: %s", context_text(), trimmed(line)));
+
+    case (command)
+      "C": begin
+        if ($sscanf(line, "%s %d", command, count) != 2) fail({context_text(), "bad C line"});
+        wait_cycles(count);
+      end
+      "W", "WE": begin
+        if ($sscanf(line, "%s %h %h", command, addr, data) != 3 || addr > 32'hFFF)
+          fail({context_text(), "bad W line"});
+        apb_write(addr[11:0], data, command == "WE");
+      end
+      "R": begin
+        if ($sscanf(line, "%s %h %h %h", command, addr, data, mask) != 4 || addr > 32'hFFF)
+          fail({context_text(), "bad R line"});
+        apb_read_expect(addr[11:0], data, mask, "register");
+      end
+      "RE": begin
+        if ($sscanf(line, "%s %h", command, addr) != 2 || addr > 32'hFFF)
+          fail({context_text(), "bad RE line"});
+        u_apb.read(addr[11:0], 1'b1, data);
+      end
+      "S": begin
+        if ($sscanf(
+                line, "%s %d %d %h %h", command, gap, channel, sample_i, sample_q
+            ) != 5 || channel < 0 || channel > 7 || sample_i > 32'hFFFFFF || sample_q > 32'hFFFFFF)
+          fail({context_text(), "bad S line"});
+        u_source.send(gap, channel[2:0], sample_i[23:0], sample_q[23:0]);
+      end
+      "F": begin
+        if ($sscanf(line, "%s %d", command, count) != 2) fail({context_text(), "bad F line"});
+        for (longint unsigned i = 0; i < count && u_scoreboard.outstanding() != 0; i++)
+        @(posedge clk);
+        if (u_scoreboard.outstanding() != 0)
+          fail($sformatf(
+               "%s%0d expected bursts missing after %0d cycles, next: %s",
+               context_text(),
+               u_scoreboard.outstanding(),
+               count,
+               u_scoreboard.next_outstanding()
+               ));
+      end
+      "Q": begin
+        if ($sscanf(line, "%s %d", command, count) != 2) fail({context_text(), "bad Q line"});
+        wait_cycles(count);
+      end
+      "END":   at_end = 1;
+      default: fail($sformatf("%snot understood: %s", context_text(), trimmed(line)));
+    endcase
+  endtask
+
+  task automatic finish_case();
+    // Let a burst in the sink's output register reach the scoreboard.
+    wait_cycles(2);
+    if (u_scoreboard.outstanding() != 0)
+      fail($sformatf(
+           "%sEND with %0d expected bursts missing, next: %s",
+           context_text(),
+           u_scoreboard.outstanding(),
+           u_scoreboard.next_outstanding()
+           ));
+    if (u_sink.open)
+      fail($sformatf(
+           "%sEND inside an unfinished burst of ch %0d type %0d after %0d beats",
+           context_text(),
+           u_sink.open_tid,
+           u_sink.open_tuser,
+           u_sink.open_beats
+           ));
+  endtask
+
+  task automatic run_stim(int first, int last, output bit at_end);
+    at_end = 0;
+    for (int i = first; i <= last && i < stim_text.size() && !at_end; i++) begin
+      stim_line = i + 1;
+      if (!blank_or_comment(stim_text[i])) execute(stim_text[i], at_end);
+    end
+  endtask
+
+  task automatic reset_dut(longint unsigned cycles);
+    rst_n <= 1'b0;
+    wait_cycles(cycles);
+    rst_n <= 1'b1;
+  endtask
+
+  // Packet case
+  task automatic run_case();
+    bit at_end;
+    void'(u_scoreboard.load({case_dir, "/expect.txt"}));
+    load_stim({case_dir, "/stim.txt"});
+    run_stim(0, stim_text.size() - 1, at_end);
+    if (!at_end) fail("stim.txt ended without END");
+    stim_line = 0;
+    finish_case();
+  endtask
+
+  // Reset under traffic
+  task automatic check_outputs_in_reset();
+    if (s_axis_tready !== 1'b0 || m_axis_tvalid !== 1'b0 || s_apb_pready !== 1'b0 || irq !== 1'b0)
+      fail($sformatf(
+           "%sin reset: s_axis_tready %b m_axis_tvalid %b s_apb_pready %b irq %b, all expected 0",
+           context_text(),
+           s_axis_tready,
+           m_axis_tvalid,
+           s_apb_pready,
+           irq
+           ));
+  endtask
+
+  task automatic run_reset_test();
+    int sample_lines = 0;
+    int sample_done = 0;
+    int after_first_burst = 0;
+    int stop_line = -1;
+    int first_channel = -1;
+    int sent_before;
+    bit at_end;
+    logic [31:0] id_value;
+
+    void'(u_scoreboard.load({case_dir, "/expect.txt"}));
+    load_stim({case_dir, "/stim.txt"});
+    foreach (stim_text[i]) begin
+      string command;
+      int gap_unused;
+      int channel;
+      if ($sscanf(
+              stim_text[i], "%s %d %d", command, gap_unused, channel
+          ) == 3 && command == "S") begin
+        if (first_channel < 0) first_channel = channel;
+        sample_lines++;
+      end
+    end
+    if (sample_lines == 0) fail("reset test: stim.txt has no samples");
+
+    // Traffic until the packet is under way
+    apb_write(AddrIrqEnable, 32'hFFFF_FFFF, 1'b0);
+    for (int i = 0; i < stim_text.size() && stop_line < 0; i++) begin
+      string command;
+      stim_line = i + 1;
+      if (blank_or_comment(stim_text[i])) continue;
+      void'($sscanf(stim_text[i], "%s", command));
+      if (command == "F" || command == "END") break;
+      execute(stim_text[i], at_end);
+      if (command == "S") begin
+        sample_done++;
+        if (u_scoreboard.received_total > 0) after_first_burst++;
+        if (after_first_burst >= 64 || sample_done >= (9 * sample_lines) / 10) stop_line = i;
+      end
+    end
+    if (stop_line < 0) fail("reset test: stim.txt ran out before the reset point");
+    $display(
+        "reset after stim line %0d (cycle %0d), %0d of %0d samples, %0d bursts received, irq %b",
+        stop_line + 1, cycle, sample_done, sample_lines, u_scoreboard.received_total, irq);
+    stim_line = 0;
+
+    // Reset, with a sample waiting from the first reset cycle on
+    @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    sent_before = u_source.sent_count;
+    fork
+      u_source.send(0, first_channel[2:0], 24'h000123, 24'hFFFEDC);
+    join_none
+    repeat (16) begin
+      @(posedge clk);
+      check_outputs_in_reset();
+    end
+
+    // Release, with an APB read set up in the first cycle after reset
+    fork
+      begin
+        @(posedge clk);
+        check_outputs_in_reset();
+        rst_n <= 1'b1;
+      end
+      u_apb.read(AddrId, 1'b0, id_value);
+    join
+    if (id_value !== IdValue)
+      fail($sformatf(
+           "%sID read right after reset expected 0x%08h observed 0x%08h",
+           context_text(),
+           IdValue,
+           id_value
+           ));
+    if (u_apb.done_cycle - u_apb.setup_cycle != 2)
+      fail($sformatf(
+           "%sID read right after reset took %0d cycles",
+           context_text(),
+           u_apb.done_cycle - u_apb.setup_cycle
+           ));
+    for (int i = 0; i < 64 && u_source.sent_count == sent_before; i++) @(posedge clk);
+    if (u_source.sent_count == sent_before)
+      fail($sformatf(
+           "%ssample presented from the first cycle after reset not accepted in 64 cycles",
+           context_text()
+           ));
+    @(posedge clk);
+    if (u_source.last_accept_timestamp != 0)
+      fail($sformatf(
+           "%ssample presented in the first cycle after reset accepted at timestamp %0d, not 0",
+           context_text(),
+           u_source.last_accept_timestamp
+           ));
+
+    // The channel is disabled after reset, so the sample was dropped and counted once. The
+    // counter is cleared again because the packet stimulus checks it.
+    wait_cycles(8);
+    if (first_channel < NumChannels) begin
+      apb_read_expect(AddrChannelBase + 12'(first_channel) * 12'h80 + ChDropped, 32'd1,
+                      32'hFFFF_FFFF, "CH_DROPPED");
+      apb_write(AddrChannelBase + 12'(first_channel) * 12'h80 + ChDropped, 32'd0, 1'b0);
+    end else begin
+      apb_read_expect(AddrDroppedAbsent, 32'd1, 32'hFFFF_FFFF, "DROPPED_ABSENT");
+      apb_write(AddrDroppedAbsent, 32'd0, 1'b0);
+    end
+
+    // The whole packet again from a clean block
+    void'(u_scoreboard.load({case_dir, "/expect.txt"}));
+    run_stim(0, stim_text.size() - 1, at_end);
+    if (!at_end) fail("stim.txt ended without END");
+    stim_line = 0;
+    finish_case();
+  endtask
+
+  // Register map
+  typedef enum int {
+    ACCESS_RO,
+    ACCESS_RW,
+    ACCESS_W1C,
+    ACCESS_WC,
+    ACCESS_TIMESTAMP,
+    ACCESS_LOAD_HI,
+    ACCESS_CYCLES
+  } access_e;
+
+  typedef struct {
+    logic [11:0] addr;
+    string name;
+    access_e access;
+    logic [31:0] reset_value;
+    logic [31:0] mask;
+  } register_t;
+
+  register_t registers[$];
+
+  function automatic void add_register(logic [11:0] addr, string name, access_e access,
+                                       logic [31:0] reset_value, logic [31:0] mask);
+    register_t item;
+    item.addr = addr;
+    item.name = name;
+    item.access = access;
+    item.reset_value = reset_value;
+    item.mask = mask;
+    registers.push_back(item);
+  endfunction
+
+  function automatic void build_register_map();
+    registers.delete();
+    add_register(12'h000, "ID", ACCESS_RO, IdValue, '1);
+    add_register(12'h004, "BUILD", ACCESS_RO, {24'h0, 4'(MaxSf), 4'(NumChannels)}, '1);
+    add_register(12'h008, "TICK_CYCLES", ACCESS_RW, 32'd1200, 32'h0000_FFFF);
+    add_register(12'h010, "IRQ_RAW", ACCESS_W1C, 32'h0, '1);
+    add_register(12'h014, "IRQ_ENABLE", ACCESS_RW, 32'h0, '1);
+    add_register(12'h018, "IRQ_STATUS", ACCESS_RO, 32'h0, '1);
+    add_register(12'h020, "TIMESTAMP_LO", ACCESS_TIMESTAMP, 32'h0, '1);
+    add_register(12'h024, "TIMESTAMP_HI", ACCESS_RO, 32'h0, '1);
+    add_register(12'h028, "TIMESTAMP_LOAD_LO", ACCESS_RW, 32'h0, '1);
+    add_register(12'h02C, "TIMESTAMP_LOAD_HI", ACCESS_LOAD_HI, 32'h0, '1);
+    add_register(12'h030, "FFT_BUSY", ACCESS_WC, 32'h0, '1);
+    add_register(12'h034, "FFT_CYCLES", ACCESS_CYCLES, 32'h0, '1);
+    add_register(12'h040, "DROPPED_ABSENT", ACCESS_WC, 32'h0, '1);
+    for (int c = 0; c < NumChannels; c++) begin
+      logic [11:0] base = AddrChannelBase + 12'(c) * 12'h80;
+      string ch = $sformatf("[%0d]", c);
+      add_register(base + 12'h00, {"CH_CONFIG", ch}, ACCESS_RW, 32'h0002_20C0, 32'h0007_37F1);
+      add_register(base + 12'h04, {"CH_SYNC_WORD", ch}, ACCESS_RW, 32'h0020_0010, 32'h0FFF_0FFF);
+      add_register(base + 12'h08, {"CH_THRESHOLD", ch}, ACCESS_RW, 32'h0040_00A0, 32'h0FFF_0FFF);
+      add_register(base + 12'h0C, {"CH_NCO_FREQ", ch}, ACCESS_RW, 32'h0, '1);
+      add_register(base + 12'h10, {"CH_GAIN", ch}, ACCESS_RW, 32'h000C_0100, 32'h001F_FFFF);
+      add_register(base + 12'h14, {"CH_STATUS", ch}, ACCESS_W1C, 32'h0, '1);
+      add_register(base + 12'h18, {"CH_HEADER", ch}, ACCESS_RO, 32'h0, '1);
+      add_register(base + 12'h1C, {"CH_FREQ", ch}, ACCESS_RO, 32'h0, '1);
+      add_register(base + 12'h20, {"CH_TIME", ch}, ACCESS_RO, 32'h0, '1);
+      add_register(base + 12'h24, {"CH_LEVEL", ch}, ACCESS_RO, 32'h0, '1);
+      add_register(base + 12'h40, {"CH_DETECT", ch}, ACCESS_WC, 32'h0, '1);
+      add_register(base + 12'h44, {"CH_SYNC_FAIL", ch}, ACCESS_WC, 32'h0, '1);
+      add_register(base + 12'h48, {"CH_HEADER_ERROR", ch}, ACCESS_WC, 32'h0, '1);
+      add_register(base + 12'h4C, {"CH_PACKET", ch}, ACCESS_WC, 32'h0, '1);
+      add_register(base + 12'h50, {"CH_CAPTURE", ch}, ACCESS_WC, 32'h0, '1);
+      add_register(base + 12'h54, {"CH_ABORT_OVERFLOW", ch}, ACCESS_WC, 32'h0, '1);
+      add_register(base + 12'h58, {"CH_ABORT_OVERRUN", ch}, ACCESS_WC, 32'h0, '1);
+      add_register(base + 12'h5C, {"CH_SEARCH_SKIP", ch}, ACCESS_WC, 32'h0, '1);
+      add_register(base + 12'h60, {"CH_DROPPED", ch}, ACCESS_WC, 32'h0, '1);
+      add_register(base + 12'h64, {"CH_SATURATED", ch}, ACCESS_WC, 32'h0, '1);
+      add_register(base + 12'h68, {"CH_PACKET_END", ch}, ACCESS_WC, 32'h0, '1);
+    end
+  endfunction
+
+  function automatic bit is_mapped(logic [11:0] addr);
+    foreach (registers[i]) if (registers[i].addr == addr) return 1;
+    return 0;
+  endfunction
+
+  // Register-specific write pattern, with the ENABLE bit kept clear
+  function automatic logic [31:0] pattern(int index, bit second);
+    logic [31:0] value = 32'h9E37_79B9 * 32'(index + 1);
+    if (registers[index].name.substr(0, 8) == "CH_CONFIG")
+      value = (second ? 32'h0000_2280 : 32'h0007_1570) | ~registers[index].mask;
+    else if (second) value = ~value;
+    return value;
+  endfunction
+
+  // A counter-like value must lie between what it was when the access began and ended.
+  task automatic check_timestamp_read(string name, logic [63:0] observed);
+    logic [63:0] latest = timestamp_model;
+    if (observed > latest || observed + 64'd3 < latest)
+      fail($sformatf(
+           "%s%s expected %0d to %0d observed %0d",
+           context_text(),
+           name,
+           latest - 3,
+           latest,
+           observed
+           ));
+  endtask
+
+  task automatic check_reset_values(string when);
+    logic [31:0] data;
+    foreach (registers[i]) begin
+      case (registers[i].access)
+        ACCESS_TIMESTAMP: begin
+          u_apb.read(registers[i].addr, 1'b0, data);
+          check_timestamp_read({when, " TIMESTAMP_LO"}, {timestamp_model[63:32], data});
+        end
+        ACCESS_CYCLES: begin
+          u_apb.read(registers[i].addr, 1'b0, data);
+          if (64'(data) > timestamp_model)
+            fail($sformatf(
+                 "%s%s FFT_CYCLES %0d exceeds the cycles since reset %0d",
+                 context_text(),
+                 when,
+                 data,
+                 timestamp_model
+                 ));
+        end
+        default:
+        apb_read_expect(registers[i].addr, registers[i].reset_value, '1, {
+                        when, " ", registers[i].name});
+      endcase
+    end
+  endtask
+
+  task automatic run_regs_test();
+    logic [31:0] data;
+    logic [31:0] written[$];
+    logic [63:0] load_value;
+
+    build_register_map();
+    check_irq_low = 1;
+
+    // Reset values
+    check_reset_values("reset value of");
+    for (int low = 1; low < 4; low++)
+      apb_read_expect(12'(low), IdValue, '1, "ID with PADDR[1:0] set");
+
+    // Read-only and write-one-to-clear registers ignore writes
+    foreach (registers[i]) begin
+      if (registers[i].access == ACCESS_RO || registers[i].access == ACCESS_W1C) begin
+        apb_write(registers[i].addr, 32'hFFFF_FFFF, 1'b0);
+        apb_read_expect(registers[i].addr, registers[i].reset_value, '1, {
+                        registers[i].name, " after write"});
+      end
+    end
+
+    // Read-write fields, two patterns written to every register before reading back
+    for (int second = 0; second < 2; second++) begin
+      foreach (registers[i])
+      if (registers[i].access == ACCESS_RW)
+        apb_write(registers[i].addr, pattern(i, second != 0), 1'b0);
+      foreach (registers[i])
+      if (registers[i].access == ACCESS_RW)
+        apb_read_expect(registers[i].addr, pattern(i, second != 0) & registers[i].mask, '1, {
+                        registers[i].name, " read back"});
+    end
+    foreach (registers[i])
+      if (registers[i].access == ACCESS_RW)
+        apb_write(registers[i].addr, registers[i].reset_value, 1'b0);
+
+    // Counters take the written value
+    written.delete();
+    foreach (registers[i]) begin
+      if (registers[i].access == ACCESS_WC || registers[i].access == ACCESS_CYCLES) begin
+        written.push_back(pattern(i, 1'b0));
+        apb_write(registers[i].addr, written[$], 1'b0);
+      end
+    end
+    foreach (registers[i]) begin
+      if (registers[i].access == ACCESS_WC) begin
+        apb_read_expect(registers[i].addr, written.pop_front(), '1, {
+                        registers[i].name, " after write"});
+      end else if (registers[i].access == ACCESS_CYCLES) begin
+        logic [31:0] base = written.pop_front();
+        u_apb.read(registers[i].addr, 1'b0, data);
+        if (data - base > 32'(registers.size() * 8))
+          fail($sformatf("%sFFT_CYCLES written 0x%08h read 0x%08h", context_text(), base, data));
+      end
+    end
+    foreach (registers[i])
+      if (registers[i].access == ACCESS_WC || registers[i].access == ACCESS_CYCLES)
+        apb_write(registers[i].addr, 32'h0, 1'b0);
+
+    // Byte strobes
+    u_apb.write(AddrIrqEnable, 32'hFFFF_FFFF, 4'b0101, 1'b0);
+    apb_read_expect(AddrIrqEnable, 32'h00FF_00FF, '1, "IRQ_ENABLE after PSTRB 0101");
+    u_apb.write(AddrIrqEnable, 32'h1234_5678, 4'b1010, 1'b0);
+    apb_read_expect(AddrIrqEnable, 32'h12FF_56FF, '1, "IRQ_ENABLE after PSTRB 1010");
+    u_apb.write(AddrIrqEnable, 32'hFFFF_FFFF, 4'b0000, 1'b0);
+    apb_read_expect(AddrIrqEnable, 32'h12FF_56FF, '1, "IRQ_ENABLE after PSTRB 0000");
+    apb_write(AddrIrqEnable, 32'h0, 1'b0);
+    u_apb.write(AddrChannelBase + 12'h0C, 32'hAABB_CCDD, 4'b1000, 1'b0);
+    apb_read_expect(AddrChannelBase + 12'h0C, 32'hAA00_0000, '1, "CH_NCO_FREQ[0] after PSTRB 1000");
+    apb_write(AddrChannelBase + 12'h0C, 32'h0, 1'b0);
+
+    // Unmapped addresses
+    for (int word = 0; word < 1024; word++) begin
+      logic [11:0] addr = 12'(word * 4);
+      if (is_mapped(addr)) continue;
+      u_apb.read(addr, 1'b1, data);
+      apb_write(addr, 32'hFFFF_FFFF, 1'b1);
+    end
+    check_reset_values("after unmapped writes,");
+
+    // Enable and disable with no samples
+    apb_write(AddrChannelBase + ChConfig, 32'h0002_20C1, 1'b0);
+    apb_read_expect(AddrChannelBase + ChConfig, 32'h0002_20C1, '1, "CH_CONFIG[0] enabled");
+    wait_cycles(64);
+    apb_read_expect(AddrChannelBase + ChStatus, 32'h0000_0001, '1,
+                    "CH_STATUS[0] enabled, no samples");
+    apb_write(AddrChannelBase + ChConfig, 32'h0002_20C0, 1'b0);
+    wait_cycles(64);
+    apb_read_expect(AddrChannelBase + ChStatus, 32'h0, '1, "CH_STATUS[0] disabled");
+
+    // Timestamp load, across a carry into the upper half
+    load_value = 64'h0000_0007_FFFF_FFF0;
+    apb_write(AddrTimestampLoadLo, load_value[31:0], 1'b0);
+    apb_write(AddrTimestampLoadHi, load_value[63:32], 1'b0);
+    apb_read_expect(AddrTimestampLoadLo, load_value[31:0], '1, "TIMESTAMP_LOAD_LO");
+    apb_read_expect(AddrTimestampLoadHi, load_value[63:32], '1, "TIMESTAMP_LOAD_HI");
+    if (timestamp_model < load_value || timestamp_model > load_value + 64'd16)
+      fail($sformatf(
+           "%stimestamp model %0d after load of %0d", context_text(), timestamp_model, load_value));
+    repeat (2) begin
+      logic [31:0] high;
+      u_apb.read(AddrTimestampLo, 1'b0, data);
+      check_timestamp_read("TIMESTAMP_LO after load", {timestamp_model[63:32], data});
+      u_apb.read(AddrTimestampHi, 1'b0, high);
+      check_timestamp_read("TIMESTAMP_HI:TIMESTAMP_LO after load", {high, data});
+    end
+    check_irq_low = 0;
+  endtask
+
+  function automatic string base_name(string path);
+    int last = path.len() - 1;
+    while (last > 0 && path[last] == "/") last--;
+    for (int i = last; i >= 0; i--) if (path[i] == "/") return path.substr(i + 1, last);
+    return path.substr(0, last);
+  endfunction
+
+  // Main sequence
+  initial begin
+    string plus_name;
+    if (!$value$plusargs("case_dir=%s", case_dir)) case_dir = "";
+    if ($value$plusargs("case_name=%s", plus_name)) case_name = plus_name;
+    else if (case_dir.len() > 0) case_name = base_name(case_dir);
+    void'($value$plusargs("test=%s", test_mode));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    verbose = $test$plusargs("verbose");
+
+    reset_dut(16);
+    @(posedge clk);
+
+    case (test_mode)
+      "case": begin
+        if (case_dir.len() == 0) fail("no +case_dir given");
+        run_case();
+      end
+      "reset": begin
+        if (case_dir.len() == 0) fail("no +case_dir given");
+        run_reset_test();
+      end
+      "regs":  run_regs_test();
+      default: fail($sformatf("unknown +test=%s", test_mode));
+    endcase
+    pass();
+  end
+
+endmodule
