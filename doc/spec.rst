@@ -574,8 +574,12 @@ Errors and mode changes
    * - APB access to an unmapped address
      - PSLVERR, read data zero, no effect
 
-Mode fields of a channel (SF, BW, sync word, K) are sampled when the channel
-becomes active. Out-of-range values act as the nearest legal one: SF below 7
+A channel becomes active, and CH_STATUS.STATE leaves IDLE, at most 256 cycles
+after the APB write that sets its ENABLE bit (the shared state machine may be
+busy with another channel's record). Samples of the channel accepted before
+that are dropped and counted in CH_DROPPED, so software waits for SEARCH before
+it starts the channel's samples. Mode fields of a channel (SF, BW, sync word,
+K) are sampled when the channel becomes active. Out-of-range values act as the nearest legal one: SF below 7
 as 7 and above MAX_SF as MAX_SF, BW 3 as 2, DET_LOG2K 0 as 1 and 3 as 2.
 K is at most 4 because a run of 8 windows ends so late in the eight-chirp
 preamble that the aligned grid can start past the first sync-word chirp. NCO frequency and gain take effect at the channel's next

@@ -112,7 +112,8 @@ module vrx_ingest #(
     tready_next = !accept && (gap_count_reg <= 3'd1);
   end
 
-  // Gate with reset so that tready is low in the first reset cycle as well
+  // The flop resets high and is gated by rst_n, so tready is low in every reset
+  // cycle and high in the first cycle after it
   assign s_axis_tready = tready_reg && rst_n;
 
   // Channel activity, padded to every channel number
@@ -362,7 +363,7 @@ module vrx_ingest #(
   // Control registers
   always @(posedge clk) begin
     if (!rst_n) begin
-      tready_reg <= 1'b0;
+      tready_reg <= 1'b1;
       gap_count_reg <= 3'd0;
       active_prev_reg <= {NUM_CHANNELS{1'b0}};
       step_reg <= {STEPS{1'b0}};

@@ -50,6 +50,7 @@ CH_SATURATED = 0x64
 CH_PACKET_END = 0x68
 
 DET_LOG2K = 2
+ACTIVATION_CYCLES = 256
 CAP_K = 2
 CAP_THR = 0x040
 
@@ -211,6 +212,8 @@ class Case:
             f"W {register_address(c, CH_NCO_FREQ):03x} {self.nco_freq % (1 << 32):08x}",
             f"W {register_address(c, CH_GAIN):03x} {(self.llr_shift << 16) | self.gain:08x}",
             f"W {register_address(c, CH_CONFIG):03x} {config | 1:08x}",
+            f"C {ACTIVATION_CYCLES}",
+            f"R {register_address(c, CH_STATUS):03x} {model.STATE_SEARCH:08x} 00000007",
         ]
         return lines
 

@@ -2,7 +2,7 @@
 
 MODEL_DIR := dv/model
 MODEL_BUILD ?= build/model
-MODEL_CASES := $(wildcard dv/tests/cases/*.json)
+MODEL_CASES := $(filter-out dv/tests/cases/tb_%.json,$(wildcard dv/tests/cases/*.json))
 MODEL_SOURCES := $(wildcard $(MODEL_DIR)/*.py)
 
 .PHONY: test-model model-cases

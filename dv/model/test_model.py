@@ -391,7 +391,9 @@ def main():
         print("0 passed, 1 failed: assertions are disabled (python -O)")
         return 1
 
-    paths = sorted(glob.glob(os.path.join(CASE_DIR, "*.json")))
+    # Testbench-only cases (reset, registers) carry no packet for the model
+    paths = [path for path in sorted(glob.glob(os.path.join(CASE_DIR, "*.json")))
+             if "tb_test" not in json.load(open(path))]
 
     def cases_present():
         assert paths, "no test case files"

@@ -1,0 +1,16 @@
+# Unit test of vrx_sched: make -f dv/sched/sched.mk test-sched
+SCHED_BUILD ?= build/sched
+VERILATOR ?= verilator
+
+SCHED_RTL := rtl/vrx_sched.v rtl/vrx_sched_slot.v rtl/vrx_sched_edf.v
+SCHED_DV := dv/sva/vrx_sched_sva.sv dv/sva/vrx_sched_bind.sv dv/sched/tb_sched.sv
+
+.PHONY: test-sched
+
+$(SCHED_BUILD)/Vtb_sched: $(SCHED_RTL) $(SCHED_DV) dv/sched/sched_tests.svh rtl/vrx_defs.vh
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	  -Irtl -Idv/sched --top-module tb_sched -CFLAGS -O2 \
+	  --Mdir $(SCHED_BUILD) -o Vtb_sched $(SCHED_RTL) $(SCHED_DV)
+
+test-sched: $(SCHED_BUILD)/Vtb_sched
+	$(SCHED_BUILD)/Vtb_sched

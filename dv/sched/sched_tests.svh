@@ -1,0 +1,514 @@
+// Directed and random scenarios of the vrx_sched testbench
+
+localparam int T_SEARCH = 0;
+localparam int T_SYNC = 1;
+localparam int T_HEADER = 2;
+localparam int T_TRAINING = 3;
+localparam int T_PAYLOAD = 4;
+localparam int C_OVERWRITE = 0;
+localparam int C_OVERRUN = 1;
+localparam int C_CANCEL = 2;
+
+task automatic wait_tick_start();
+  while (m_phase != 0) @(posedge clk);
+endtask
+
+// Write a job that is already ready, d samples into its window
+task automatic write_ready(int c, int job_type, int log2n, int rate, int d, int reserve);
+  write_job(make_desc(c, job_type, log2n, rate, index_add(wc[c], -d), reserve));
+endtask
+
+task automatic wait_run_phase(int c, int phase, int limit);
+  int t;
+  t = 0;
+  while (!(run_ch == c && run_phase == phase) && t < limit) begin
+    @(posedge clk);
+    t++;
+  end
+  if (t >= limit) fail($sformatf("ch %0d never reached phase %0d", c, phase));
+endtask
+
+task automatic expect_count(string what, int got, int expected);
+  if (got != expected) fail($sformatf("%s: %0d, expected %0d", what, got, expected));
+endtask
+
+// Eight ready jobs of mixed length and rate, dispatched earliest deadline first
+task automatic test_edf_order();
+  int chs[$];
+  int dl[$];
+  int order[$];
+  fft_load_delay = 5;
+  fft_xform_delay = 5;
+  fft_read_delay = 5;
+  fft_block <= 1'b1;
+  for (int c = 0; c < NC; c++) set_w(c, 32'(5000 + 17 * c));
+  write_ready(0, T_SEARCH, 7, 2, 500, 0);
+  write_ready(1, T_SYNC, 6, 0, 300, 0);
+  write_ready(3, T_PAYLOAD, 6, 1, 640, 7);
+  write_ready(4, T_HEADER, 8, 0, 256, 5);
+  write_ready(6, T_TRAINING, 7, 1, 200, 0);
+  write_ready(7, T_SEARCH, 8, 2, 700, 0);
+  // Equal deadlines on channels 5 and 2 need the same tick
+  wait_tick_start();
+  write_ready(5, T_SEARCH, 6, 0, 400, 0);
+  write_ready(2, T_SEARCH, 6, 0, 400, 0);
+  cycles(20);
+  chs = '{0, 1, 2, 3, 4, 5, 6, 7};
+  for (int c = 0; c < NC; c++) dl.push_back(m_deadline[c]);
+  edf_order(chs, dl, order);
+  if (m_deadline[2] != m_deadline[5]) fail("tie setup: deadlines of ch 2 and 5 differ");
+  fft_block <= 1'b0;
+  wait_drained(5000);
+  expect_disp(order);
+endtask
+
+// Ready exactly at W - S = L, never for a window ahead of W
+task automatic test_ready_rule();
+  int none[$];
+  fft_load_delay = 5;
+  set_w(3, 32'd2000);
+  write_job(make_desc(3, T_SYNC, 7, 0, 32'd1873, 0));
+  cycles(60);
+  expect_disp(none);
+  step_w(3, 1);
+  cycles(20);
+  expect_disp('{3});
+  wait_drained(2000);
+
+  // Far ahead of W: an unsigned difference would call this overwritten
+  set_w(4, 32'd100);
+  write_job(make_desc(4, T_SEARCH, 6, 0, 32'h4000_0000, 0));
+  write_job(make_desc(5, T_SEARCH, 6, 0, 32'd400, 0));
+  set_w(4, 32'd3000);
+  set_w(5, 32'd460);
+  cycles(100);
+  expect_disp('{3});
+  expect_count("abort records", log_abort_ch.size(), 0);
+  ch_cancel[4] <= 1'b1;
+  ch_cancel[5] <= 1'b1;
+  cycles(20);
+  ch_cancel[4] <= 1'b0;
+  ch_cancel[5] <= 1'b0;
+  expect_aborts('{4, 5}, '{C_CANCEL, C_CANCEL});
+endtask
+
+// Window starts and write counts on both sides of the index wrap
+task automatic test_index_wrap();
+  logic [31:0] top;
+  top = INDEX_MOD;
+  fft_load_delay = 5;
+  set_w(1, top - 150);
+  write_job(make_desc(1, T_SEARCH, 7, 0, top - 100, 0));
+  set_w(1, top - 1);
+  cycles(40);
+  expect_count("dispatches before the wrap", log_disp.size(), 0);
+  set_w(1, 32'd28);
+  cycles(40);
+  expect_disp('{1});
+  wait_drained(2000);
+
+  set_w(2, top - 5);
+  write_job(make_desc(2, T_SEARCH, 7, 0, 32'd10, 0));
+  cycles(40);
+  expect_disp('{1});
+  set_w(2, 32'd138);
+  cycles(40);
+  expect_disp('{1, 2});
+  wait_drained(2000);
+
+  fft_block <= 1'b1;
+  set_w(3, top - 200);
+  write_job(make_desc(3, T_SEARCH, 6, 0, top - 300, 0));
+  set_w(3, 32'd467);
+  cycles(40);
+  expect_count("abort records at d = RL - 1", log_abort_ch.size(), 0);
+  step_w(3, 1);
+  cycles(40);
+  expect_aborts('{3}, '{C_OVERWRITE});
+  fft_block <= 1'b0;
+endtask
+
+// A queued job is dropped when its first sample is about to be overwritten
+task automatic test_overwrite_queued();
+  fft_block <= 1'b1;
+  set_w(2, 32'd64);
+  write_job(make_desc(2, T_SEARCH, 6, 0, 32'd0, 0));
+  set_w(5, 32'd1128);
+  write_job(make_desc(5, T_SYNC, 7, 1, 32'd1000, 0));
+  set_w(2, 32'(RL - 1));
+  set_w(5, 32'(1000 + RL - 1));
+  cycles(40);
+  expect_count("abort records at RL - 1", log_abort_ch.size(), 0);
+  step_w(2, 1);
+  step_w(5, 1);
+  cycles(40);
+  expect_aborts('{2, 5}, '{C_OVERWRITE, C_OVERWRITE});
+  expect_count("ev_overflow ch 2", ev_ovf_count[2], 1);
+  expect_count("ev_overflow ch 5", ev_ovf_count[5], 1);
+  expect_count("ev_search_skip ch 2", ev_skip_count[2], 1);
+  expect_count("ev_search_skip ch 5", ev_skip_count[5], 0);
+  fft_block <= 1'b0;
+  expect_count("dispatches", log_disp.size(), 0);
+endtask
+
+// Overwrite point in the load aborts, after the load it does not
+task automatic test_overwrite_load();
+  fft_load_delay = 2000;
+  set_w(6, 32'd128);
+  write_job(make_desc(6, T_PAYLOAD, 7, 0, 32'd0, 10));
+  wait_run_phase(6, PH_LOAD, 100);
+  cycles(30);
+  set_w(6, 32'(RL));
+  cycles(40);
+  expect_count("fft_abort", n_fft_abort, 1);
+  expect_aborts('{6}, '{C_OVERWRITE});
+  expect_count("ev_overflow ch 6", ev_ovf_count[6], 1);
+
+  // The reservation came back: 250 must fit again
+  fft_load_delay = 10;
+  fft_xform_delay = 400;
+  set_w(7, 32'd1128);
+  write_job(make_desc(7, T_PAYLOAD, 7, 0, 32'd1000, 250));
+  wait_run_phase(7, PH_XFORM, 200);
+  set_w(7, 32'(1000 + RL + 5));
+  wait_drained(3000);
+  expect_disp('{6, 7});
+  expect_count("fft_abort", n_fft_abort, 1);
+  expect_count("abort records", log_abort_ch.size(), 1);
+endtask
+
+// One sample before the overwrite point a job is held, then dropped
+task automatic test_near_overwrite();
+  int none[$];
+  fft_block <= 1'b1;
+  set_w(0, 32'd300);
+  write_job(make_desc(0, T_SEARCH, 6, 0, 32'd200, 0));
+  set_w(0, 32'(200 + RL - 1));
+  cycles(20);
+  fft_block <= 1'b0;
+  cycles(60);
+  expect_disp(none);
+  step_w(0, 1);
+  cycles(40);
+  expect_aborts('{0}, '{C_OVERWRITE});
+endtask
+
+// Header and payload jobs preempt a search job once, in its load or transform
+task automatic test_preempt();
+  fft_load_delay = 300;
+  fft_xform_delay = 300;
+  fft_read_delay = 50;
+  set_w(1, 32'd1064);
+  write_job(make_desc(1, T_SEARCH, 6, 0, 32'd1000, 0));
+  wait_run_phase(1, PH_LOAD, 100);
+  cycles(20);
+  set_w(2, 32'd2000);
+  write_ready(2, T_HEADER, 6, 0, 600, 5);
+  wait_run_phase(2, PH_LOAD, 100);
+  expect_count("preemptions", n_preempt, 1);
+  wait_run_phase(1, PH_LOAD, 2000);
+
+  // The search job was preempted once and now runs to its end
+  set_w(3, 32'd3000);
+  write_ready(3, T_PAYLOAD, 6, 0, 650, 9);
+  wait_drained(5000);
+  expect_disp('{1, 2, 1, 3});
+  expect_count("preemptions", n_preempt, 1);
+
+  // Preemption in the transform
+  set_w(4, 32'd4064);
+  write_job(make_desc(4, T_SEARCH, 7, 1, 32'd3936, 0));
+  wait_run_phase(4, PH_XFORM, 1000);
+  cycles(20);
+  set_w(5, 32'd5000);
+  write_ready(5, T_PAYLOAD, 6, 0, 700, 3);
+  wait_drained(5000);
+  expect_disp('{1, 2, 1, 3, 4, 5, 4});
+  expect_count("preemptions", n_preempt, 2);
+  expect_count("abort records", log_abort_ch.size(), 0);
+endtask
+
+// No preemption by a later deadline, by other job types, after the
+// transform, or of a job that is not a search
+task automatic test_no_preempt();
+  fft_load_delay = 200;
+  fft_xform_delay = 200;
+  fft_read_delay = 400;
+  set_w(0, 32'd1400);
+  write_job(make_desc(0, T_SEARCH, 6, 0, 32'd1000, 0));
+  wait_run_phase(0, PH_LOAD, 100);
+  set_w(1, 32'd2000);
+  write_ready(1, T_HEADER, 6, 0, 70, 5);
+  set_w(2, 32'd2000);
+  write_ready(2, T_SYNC, 6, 0, 700, 0);
+  set_w(3, 32'd2000);
+  write_ready(3, T_TRAINING, 6, 0, 700, 0);
+  wait_run_phase(0, PH_READOUT, 1000);
+  set_w(4, 32'd2000);
+  write_ready(4, T_PAYLOAD, 6, 0, 720, 2);
+  wait_drained(10000);
+  expect_count("fft_abort", n_fft_abort, 0);
+  expect_disp('{0, 4, 2, 3, 1});
+
+  fft_read_delay = 30;
+  set_w(5, 32'd3000);
+  write_ready(5, T_SYNC, 6, 0, 64, 0);
+  wait_run_phase(5, PH_LOAD, 100);
+  set_w(6, 32'd3000);
+  write_ready(6, T_HEADER, 6, 0, 700, 5);
+  wait_drained(5000);
+  expect_count("fft_abort", n_fft_abort, 0);
+endtask
+
+// Output credits: reserve at dispatch, back by fifo_pop and release
+task automatic test_credits();
+  fft_load_delay = 20;
+  fft_xform_delay = 20;
+  fft_read_delay = 20;
+  set_w(0, 32'd1000);
+  write_ready(0, T_PAYLOAD, 6, 0, 64, 200);
+  wait_drained(2000);
+  fft_block <= 1'b1;
+  set_w(1, 32'd1000);
+  write_ready(1, T_PAYLOAD, 6, 0, 500, 100);
+  set_w(2, 32'd1000);
+  write_ready(2, T_SEARCH, 6, 0, 64, 0);
+  cycles(10);
+  fft_block <= 1'b0;
+  cycles(300);
+  expect_disp('{0, 2});
+  pop(43);
+  cycles(30);
+  expect_disp('{0, 2});
+  pop(1);
+  wait_drained(2000);
+  expect_disp('{0, 2, 1});
+
+  // No credits left: a first header waits for its 5
+  set_w(3, 32'd1000);
+  write_ready(3, T_HEADER, 6, 0, 64, 5);
+  cycles(40);
+  expect_disp('{0, 2, 1});
+  release_credits(4);
+  cycles(40);
+  expect_disp('{0, 2, 1});
+  expect_count("model credits", m_credits, 4);
+  release_credits(1);
+  wait_drained(2000);
+  expect_disp('{0, 2, 1, 3});
+  expect_count("model credits", m_credits, 0);
+endtask
+
+// A payload job still without room at the overwrite point ends as overrun
+task automatic test_overrun();
+  fft_load_delay = 20;
+  fft_xform_delay = 20;
+  fft_read_delay = 20;
+  set_w(0, 32'd1000);
+  write_ready(0, T_PAYLOAD, 6, 0, 64, 255);
+  wait_drained(2000);
+  set_w(1, 32'd1000);
+  write_ready(1, T_PAYLOAD, 6, 0, 64, 10);
+  fft_block <= 1'b1;
+  set_w(2, 32'd1000);
+  write_ready(2, T_SEARCH, 6, 0, 64, 0);
+  set_w(1, 32'(936 + RL));
+  set_w(2, 32'(936 + RL));
+  cycles(60);
+  expect_aborts('{1, 2}, '{C_OVERRUN, C_OVERWRITE});
+  expect_count("ev_overflow ch 1", ev_ovf_count[1], 0);
+  expect_count("ev_overflow ch 2", ev_ovf_count[2], 1);
+  fft_block <= 1'b0;
+  release_credits(255);
+endtask
+
+// Cancel drops a queued job and one in its load, a job past its load finishes
+task automatic test_cancel();
+  fft_block <= 1'b1;
+  set_w(3, 32'd1000);
+  write_ready(3, T_SYNC, 6, 0, 100, 0);
+  set_w(1, 32'd1000);
+  write_job(make_desc(1, T_SEARCH, 6, 0, 32'd990, 0));
+  cycles(20);
+  ch_cancel[3] <= 1'b1;
+  ch_cancel[1] <= 1'b1;
+  cycles(10);
+  // A new job for a cancelled channel is refused
+  job_desc <= make_desc(3, T_SEARCH, 6, 0, 32'd2000, 0);
+  job_valid <= 1'b1;
+  cycles(10);
+  job_valid <= 1'b0;
+  ch_cancel[3] <= 1'b0;
+  ch_cancel[1] <= 1'b0;
+  cycles(20);
+  expect_aborts('{1, 3}, '{C_CANCEL, C_CANCEL});
+  fft_block <= 1'b0;
+
+  // In the load
+  fft_load_delay = 500;
+  set_w(4, 32'd1000);
+  write_ready(4, T_PAYLOAD, 6, 0, 100, 20);
+  wait_run_phase(4, PH_LOAD, 100);
+  cycles(50);
+  ch_cancel[4] <= 1'b1;
+  cycles(20);
+  ch_cancel[4] <= 1'b0;
+  expect_count("fft_abort", n_fft_abort, 1);
+  expect_aborts('{1, 3, 4}, '{C_CANCEL, C_CANCEL, C_CANCEL});
+
+  // Past the load
+  fft_load_delay = 10;
+  fft_xform_delay = 300;
+  set_w(5, 32'd1000);
+  write_ready(5, T_PAYLOAD, 6, 0, 100, 236);
+  wait_run_phase(5, PH_XFORM, 100);
+  ch_cancel[5] <= 1'b1;
+  wait_drained(2000);
+  ch_cancel[5] <= 1'b0;
+  expect_count("fft_abort", n_fft_abort, 1);
+  expect_disp('{4, 5});
+  expect_count("model credits", m_credits, 20);
+
+  // An inactive channel is treated as cancelled
+  fft_block <= 1'b1;
+  set_w(6, 32'd1000);
+  write_ready(6, T_SEARCH, 6, 0, 100, 0);
+  ch_active[6] <= 1'b0;
+  cycles(20);
+  ch_active[6] <= 1'b1;
+  fft_block <= 1'b0;
+  expect_aborts('{1, 3, 4, 6}, '{C_CANCEL, C_CANCEL, C_CANCEL, C_CANCEL});
+  expect_count("ev_search_skip ch 1", ev_skip_count[1], 1);
+  expect_count("ev_search_skip ch 6", ev_skip_count[6], 1);
+  release_credits(236);
+endtask
+
+// Deadlines on both sides of the 2^16 tick wrap
+task automatic test_deadline_wrap();
+  int chs[$];
+  int dl[$];
+  int order[$];
+  fft_load_delay = 5;
+  fft_xform_delay = 5;
+  fft_read_delay = 5;
+  while (m_tick < 16'hff80) cycles(1000);
+  fft_block <= 1'b1;
+  for (int c = 0; c < 3; c++) set_w(c, 32'd5000);
+  write_ready(0, T_SEARCH, 6, 0, 64, 0);
+  write_ready(1, T_SEARCH, 6, 0, 600, 0);
+  write_ready(2, T_SEARCH, 6, 0, 700, 0);
+  write_ready(3, T_SEARCH, 6, 2, 100, 0);
+  cycles(20);
+  chs = '{0, 1, 2, 3};
+  for (int c = 0; c < 4; c++) dl.push_back(m_deadline[c]);
+  edf_order(chs, dl, order);
+  if (!(m_deadline[0] < 16'h0400 && m_deadline[2] > 16'hff00))
+    fail($sformatf("wrap setup: deadlines %p", dl));
+  fft_block <= 1'b0;
+  wait_drained(5000);
+  expect_disp(order);
+endtask
+
+// Random traffic on all channels against the model
+bit random_on = 0;
+int writing_ch = -1;
+int last_step[NC];
+
+task automatic test_random(int seed);
+  int guard;
+  void'($urandom(seed));
+  owed = 0;
+  random_on = 1;
+  fork
+    // Write counts
+    begin
+      while (random_on) begin
+        int c;
+        c = $urandom_range(0, NC - 1);
+        if (c != writing_ch && now - last_step[c] >= 8) begin
+          wait_safe();
+          if (c != writing_ch) begin
+            wc[c] <= index_add(wc[c], 1);
+            last_step[c] = now;
+          end
+        end
+        cycles($urandom_range(1, 3));
+      end
+    end
+    // Jobs from a sync-like writer
+    begin
+      while (random_on) begin
+        int c;
+        int job_type;
+        int log2n;
+        int reserve;
+        c = $urandom_range(0, NC - 1);
+        if (m_state[c] == M_EMPTY && !cancelled(c) && !abort_valid) begin
+          job_type = $urandom_range(0, 4);
+          log2n = $urandom_range(6, 8);
+          reserve = (job_type == T_HEADER) ? 5 : (job_type == T_PAYLOAD) ? $urandom_range(1, 90) : 0;
+          writing_ch = c;
+          cycles(2);
+          write_job(make_desc(c, job_type, log2n, $urandom_range(0, 2),
+                              index_add(wc[c], longint'($urandom_range(0, 900)) - 600), reserve));
+          writing_ch = -1;
+        end
+        cycles($urandom_range(1, 20));
+      end
+    end
+    // Output drain and credit releases
+    begin
+      while (random_on) begin
+        if (owed > 0 && $urandom_range(0, 3) == 0) begin
+          if ($urandom_range(0, 9) == 0) begin
+            int n;
+            n = $urandom_range(1, (owed > 255) ? 255 : owed);
+            owed -= n;
+            release_credits(n);
+          end else begin
+            owed--;
+            pop(1);
+          end
+        end else cycles(1);
+      end
+    end
+    // Cancels, sink back-pressure on abort records, FFT timing
+    begin
+      while (random_on) begin
+        abort_ready <= $urandom_range(0, 9) < 7;
+        if ($urandom_range(0, 999) == 0) begin
+          int c;
+          c = $urandom_range(0, NC - 1);
+          ch_cancel[c] <= 1'b1;
+          cycles($urandom_range(10, 100));
+          ch_cancel[c] <= 1'b0;
+        end
+        if ($urandom_range(0, 99) == 0) begin
+          fft_load_delay = $urandom_range(5, 400);
+          fft_xform_delay = $urandom_range(5, 400);
+          fft_read_delay = $urandom_range(5, 200);
+          fft_recover = $urandom_range(1, 6);
+        end
+        if ($urandom_range(0, 1999) == 0) begin
+          fft_block <= 1'b1;
+          cycles($urandom_range(100, 3000));
+          fft_block <= 1'b0;
+        end
+        cycles(1);
+      end
+    end
+    begin
+      cycles(150000);
+      random_on = 0;
+    end
+  join
+  abort_ready <= 1'b1;
+  ch_cancel <= '0;
+  fft_block <= 1'b0;
+  guard = 0;
+  wait_drained(100000);
+  $display("  random seed %0d: %0d dispatches, %0d aborts, %0d preemptions", seed,
+           log_disp.size(), log_abort_ch.size(), n_preempt);
+  if (log_disp.size() < 100 || log_abort_ch.size() < 5 || n_preempt < 1)
+    fail("random run did not reach enough dispatches, aborts and preemptions");
+endtask

@@ -1,0 +1,31 @@
+// Checker of vrx_sched
+bind vrx_sched vrx_sched_sva #(
+    .NUM_CHANNELS(NUM_CHANNELS)
+) u_sched_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .job_valid     (job_valid),
+    .job_ready     (job_ready),
+    .job_desc      (job_desc),
+    .ch_active     (ch_active),
+    .ch_cancel     (ch_cancel),
+    .disp_valid    (disp_valid),
+    .disp_ready    (disp_ready),
+    .disp_desc     (disp_desc),
+    .fft_abort     (fft_abort),
+    .fft_load_done (fft_load_done),
+    .fft_xform_done(fft_xform_done),
+    .fft_done      (fft_done),
+    .abort_valid   (abort_valid),
+    .abort_ready   (abort_ready),
+    .abort_ch      (abort_ch),
+    .abort_gen     (abort_gen),
+    .abort_cause   (abort_cause),
+    .ev_search_skip(ev_search_skip),
+    .ev_overflow   (ev_overflow),
+    .fft_owned     (fft_owned),
+    .credit_reg    (credit_reg),
+    .pending_reg   (pending_reg),
+    .preempt       (preempt),
+    .abort_load    (abort_load)
+);

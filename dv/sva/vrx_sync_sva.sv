@@ -1,0 +1,202 @@
+// Job, record and control burst checks of vrx_sync
+`include "vrx_defs.vh"
+
+module vrx_sync_sva #(
+    parameter NUM_CHANNELS = 8,
+    parameter MAX_SF = 12,
+    parameter [31:0] INDEX_START = 32'd0
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic [  NUM_CHANNELS-1:0] ch_active,
+    input logic [  NUM_CHANNELS-1:0] ch_cancel,
+    input logic [3*NUM_CHANNELS-1:0] ch_state,
+    input logic                      job_valid,
+    input logic                      job_ready,
+    input logic [    `VRX_JOB_W-1:0] job_desc,
+    input logic                      abort_valid,
+    input logic                      abort_ready,
+    input logic [               2:0] abort_ch,
+    input logic                      abort_gen,
+    input logic                      pk_valid,
+    input logic                      pk_ready,
+    input logic [     `VRX_PK_W-1:0] pk_record,
+    input logic                      of_valid,
+    input logic                      of_ready,
+    input logic [     `VRX_OF_W-1:0] of_record,
+    input logic                      credit_release_valid,
+    input logic [               7:0] credit_release_count,
+    input logic                      m_ctl_valid,
+    input logic                      m_ctl_ready,
+    input logic [              63:0] m_ctl_data,
+    input logic                      m_ctl_last,
+    input logic [               2:0] m_ctl_ch,
+    input logic [               1:0] m_ctl_type,
+    input logic [  NUM_CHANNELS-1:0] ev_detect,
+    input logic [  NUM_CHANNELS-1:0] ev_packet,
+    input logic [  NUM_CHANNELS-1:0] ev_packet_end,
+    input logic [               4:0] proc_reg,
+    input logic                      burst_valid,
+    input logic                      burst_ready,
+    input logic [               1:0] burst_type_reg,
+    input logic [               2:0] sel_reg
+);
+
+  localparam int NC = NUM_CHANNELS;
+  localparam int RING_LOG2 = (MAX_SF > 9) ? MAX_SF : 9;
+  localparam longint RING_LEN = 3 << (RING_LOG2 - 1);
+  localparam longint INDEX_MOD = 64'hC000_0000;
+  localparam int LAST_STEP = 29;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  wire [2:0] job_ch = job_desc[`VRX_JOB_CH];
+  wire job_take = job_valid && job_ready;
+  wire pk_take = pk_valid && pk_ready;
+  wire of_take = of_valid && of_ready;
+  wire abort_take = abort_valid && abort_ready;
+  wire ctl_take = m_ctl_valid && m_ctl_ready;
+
+  // Handshakes hold until taken
+  a_job_hold :
+  assert property (job_valid && !job_ready |=> job_valid && $stable(job_desc));
+  a_ctl_hold :
+  assert property (m_ctl_valid && !m_ctl_ready |=>
+      m_ctl_valid && $stable({m_ctl_data, m_ctl_last, m_ctl_ch, m_ctl_type}));
+
+  // Jobs only for active channels that are not being cancelled
+  a_job_channel :
+  assert property (job_valid |-> job_ch < NC && ch_active[job_ch] && !ch_cancel[job_ch]);
+
+  // Legal encodings
+  a_step_legal :
+  assert property (proc_reg <= LAST_STEP);
+  a_job_type_legal :
+  assert property (job_valid |-> job_desc[`VRX_JOB_TYPE] <= `VRX_TYPE_PAYLOAD &&
+      job_desc[`VRX_JOB_MODE] <= `VRX_MODE_DOWN && job_desc[`VRX_JOB_LOG2N] >= 6 &&
+      job_desc[`VRX_JOB_LOG2N] <= MAX_SF)
+  else $error("vrx_sync: job type %0d mode %0d size %0d", job_desc[`VRX_JOB_TYPE],
+              job_desc[`VRX_JOB_MODE], job_desc[`VRX_JOB_LOG2N]);
+  a_credit_release :
+  assert property (credit_release_valid |-> credit_release_count == `VRX_PACKET_RESERVE);
+  a_events_one_channel :
+  assert property ($onehot0(ev_detect) && $onehot0(ev_packet) && $onehot0(ev_packet_end));
+
+  genvar g;
+  generate
+    for (g = 0; g < NC; g++) begin : g_state
+      a_idle_iff_inactive :
+      assert property ((ch_state[g*3+:3] == `VRX_STATE_IDLE) == !ch_active[g]);
+    end
+  endgenerate
+
+  // Outstanding jobs, window positions and open packets per channel
+  logic [NC-1:0] outstanding;
+  logic [NC-1:0] outstanding_gen;
+  logic [NC-1:0] seen;
+  logic [NC-1:0] open_packet;
+  longint last_end[NC];
+  logic in_burst;
+  logic [2:0] burst_ch;
+  logic [1:0] burst_type;
+  int burst_beats;
+
+  function automatic longint window_length(input logic [`VRX_JOB_W-1:0] d);
+    return 64'd1 << d[`VRX_JOB_LOG2N];
+  endfunction
+
+  function automatic longint behind(input longint from, input longint to);
+    longint r;
+    r = (from - to) % INDEX_MOD;
+    if (r < 0) r += INDEX_MOD;
+    if (r >= INDEX_MOD / 2) r -= INDEX_MOD;
+    return r;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+      outstanding_gen <= '0;
+      seen <= '0;
+      open_packet <= '0;
+      in_burst <= 1'b0;
+      burst_beats <= 0;
+    end else begin
+      logic [2:0] rc;
+      logic rg;
+
+      // Retirement of the outstanding job by a record of its generation
+      if (abort_take || pk_take || of_take) begin
+        rc = abort_take ? abort_ch : pk_take ? pk_record[`VRX_PK_CH] : of_record[`VRX_OF_CH];
+        rg = abort_take ? abort_gen : pk_take ? pk_record[`VRX_PK_GEN] : of_record[`VRX_OF_GEN];
+        if (rc < NC && outstanding[rc] && outstanding_gen[rc] == rg) outstanding[rc] <= 1'b0;
+      end
+
+      if (job_take && job_ch < NC) begin
+        longint start;
+        start = longint'(job_desc[`VRX_JOB_START]);
+        a_one_outstanding :
+        assert (!outstanding[job_ch])
+        else $error("vrx_sync: second job for channel %0d", job_ch);
+        a_start_range :
+        assert (start < INDEX_MOD && longint'(job_desc[`VRX_JOB_SLOT]) == start % RING_LEN)
+        else $error("vrx_sync: job start %h slot %0d", start, job_desc[`VRX_JOB_SLOT]);
+        if (!seen[job_ch] || outstanding_gen[job_ch] != job_desc[`VRX_JOB_GEN]) begin
+          a_first_window :
+          assert (start == longint'(INDEX_START))
+          else $error("vrx_sync: first window of a generation at %h", start);
+          a_packet_closed :
+          assert (!open_packet[job_ch])
+          else $error("vrx_sync: channel %0d restarted with a packet open", job_ch);
+        end else begin
+          a_window_in_ring :
+          assert (behind(last_end[job_ch], start) < RING_LEN)
+          else $error("vrx_sync: window %h lies %0d behind the channel position %h", start,
+                      behind(last_end[job_ch], start), last_end[job_ch]);
+        end
+        outstanding[job_ch] <= 1'b1;
+        outstanding_gen[job_ch] <= job_desc[`VRX_JOB_GEN];
+        seen[job_ch] <= 1'b1;
+        last_end[job_ch] <= (start + window_length(job_desc)) % INDEX_MOD;
+      end
+
+      // Exactly one end status for every accepted header
+      if (burst_valid && burst_ready && sel_reg < NC) begin
+        if (burst_type_reg == `VRX_BURST_META) begin
+          a_meta_once :
+          assert (!open_packet[sel_reg])
+          else $error("vrx_sync: second metadata burst on channel %0d", sel_reg);
+          open_packet[sel_reg] <= 1'b1;
+        end else begin
+          a_end_after_meta :
+          assert (open_packet[sel_reg])
+          else $error("vrx_sync: end status without metadata on channel %0d", sel_reg);
+          open_packet[sel_reg] <= 1'b0;
+        end
+      end
+
+      // Whole bursts, never interleaved
+      if (ctl_take) begin
+        if (in_burst) begin
+          a_burst_same :
+          assert (m_ctl_ch == burst_ch && m_ctl_type == burst_type)
+          else $error("vrx_sync: control bursts interleaved");
+        end
+        a_burst_length :
+        assert (m_ctl_last == ((m_ctl_type == `VRX_BURST_META) ?
+                               ((in_burst ? burst_beats : 0) == `VRX_META_BEATS - 1) : 1'b1))
+        else $error("vrx_sync: control burst of type %0d ends at beat %0d", m_ctl_type, burst_beats);
+        a_burst_type :
+        assert (m_ctl_type == `VRX_BURST_META || m_ctl_type == `VRX_BURST_END)
+        else $error("vrx_sync: control burst of type %0d", m_ctl_type);
+        in_burst <= !m_ctl_last;
+        burst_beats <= m_ctl_last ? 0 : (in_burst ? burst_beats : 0) + 1;
+        burst_ch <= m_ctl_ch;
+        burst_type <= m_ctl_type;
+      end
+    end
+  end
+
+endmodule

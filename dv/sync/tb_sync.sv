@@ -1,0 +1,1382 @@
+// Unit testbench of vrx_sync
+`timescale 1ns / 1ps
+`include "vrx_defs.vh"
+
+module tb_sync;
+
+  localparam int NC = `TB_NC;
+  localparam int MAX_SF = `TB_MAX_SF;
+  localparam bit [31:0] INDEX_START = `TB_INDEX_START;
+  localparam int RING_LOG2 = (MAX_SF > 9) ? MAX_SF : 9;
+  localparam longint RING_LEN = 3 << (RING_LOG2 - 1);
+  localparam longint INDEX_MOD = 64'hC000_0000;
+  localparam int WATCHDOG = 400000;
+
+  localparam int ST_IDLE = 0;
+  localparam int ST_SEARCH = 1;
+  localparam int ST_ALIGN = 2;
+  localparam int ST_SYNC = 3;
+  localparam int ST_DOWN = 4;
+  localparam int ST_HEADER = 5;
+  localparam int ST_TRAINING = 6;
+  localparam int ST_PAYLOAD = 7;
+
+  // Clock, reset and DUT ports
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+  logic rst_n;
+
+  logic [NC-1:0] cfg_enable;
+  logic [NC-1:0] cfg_eq_capture;
+  logic [4*NC-1:0] cfg_sf;
+  logic [2*NC-1:0] cfg_bw;
+  logic [2*NC-1:0] cfg_det_log2k;
+  logic [12*NC-1:0] cfg_s1;
+  logic [12*NC-1:0] cfg_s2;
+  logic [5*NC-1:0] cfg_llr_shift;
+  logic [NC-1:0] ch_active;
+  logic [NC-1:0] ch_pending;
+  logic [3*NC-1:0] ch_state;
+  logic job_valid;
+  logic job_ready;
+  logic [`VRX_JOB_W-1:0] job_desc;
+  logic [NC-1:0] ch_cancel;
+  logic abort_valid;
+  logic abort_ready;
+  logic [2:0] abort_ch;
+  logic abort_gen;
+  logic [1:0] abort_cause;
+  logic credit_release_valid;
+  logic [7:0] credit_release_count;
+  logic pk_valid;
+  logic pk_ready;
+  logic [`VRX_PK_W-1:0] pk_record;
+  logic of_valid;
+  logic of_ready;
+  logic [`VRX_OF_W-1:0] of_record;
+  logic [64*NC-1:0] cap_timestamp;
+  logic [32*NC-1:0] cap_index;
+  logic m_ctl_valid;
+  logic m_ctl_ready;
+  logic [63:0] m_ctl_data;
+  logic m_ctl_last;
+  logic [2:0] m_ctl_ch;
+  logic [1:0] m_ctl_type;
+  logic [NC-1:0] ev_detect;
+  logic [NC-1:0] ev_sync_fail;
+  logic [NC-1:0] ev_header_error;
+  logic [NC-1:0] ev_packet;
+  logic [NC-1:0] ev_capture;
+  logic [NC-1:0] ev_end_overflow;
+  logic [NC-1:0] ev_end_overrun;
+  logic [NC-1:0] ev_packet_end;
+  logic st_valid;
+  logic [2:0] st_ch;
+  logic [25:0] st_header;
+  logic [19:0] st_freq;
+  logic [19:0] st_time;
+  logic [15:0] st_rssi;
+  logic [15:0] st_snr;
+  logic st_end_valid;
+  logic [2:0] st_end_ch;
+  logic [7:0] st_end_status;
+
+  vrx_sync #(
+      .NUM_CHANNELS(NC),
+      .MAX_SF      (MAX_SF),
+      .INDEX_START (INDEX_START)
+  ) dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_enable          (cfg_enable),
+      .cfg_eq_capture      (cfg_eq_capture),
+      .cfg_sf              (cfg_sf),
+      .cfg_bw              (cfg_bw),
+      .cfg_det_log2k       (cfg_det_log2k),
+      .cfg_s1              (cfg_s1),
+      .cfg_s2              (cfg_s2),
+      .cfg_llr_shift       (cfg_llr_shift),
+      .ch_active           (ch_active),
+      .ch_pending          (ch_pending),
+      .ch_state            (ch_state),
+      .job_valid           (job_valid),
+      .job_ready           (job_ready),
+      .job_desc            (job_desc),
+      .ch_cancel           (ch_cancel),
+      .abort_valid         (abort_valid),
+      .abort_ready         (abort_ready),
+      .abort_ch            (abort_ch),
+      .abort_gen           (abort_gen),
+      .abort_cause         (abort_cause),
+      .credit_release_valid(credit_release_valid),
+      .credit_release_count(credit_release_count),
+      .pk_valid            (pk_valid),
+      .pk_ready            (pk_ready),
+      .pk_record           (pk_record),
+      .of_valid            (of_valid),
+      .of_ready            (of_ready),
+      .of_record           (of_record),
+      .cap_timestamp       (cap_timestamp),
+      .cap_index           (cap_index),
+      .m_ctl_valid         (m_ctl_valid),
+      .m_ctl_ready         (m_ctl_ready),
+      .m_ctl_data          (m_ctl_data),
+      .m_ctl_last          (m_ctl_last),
+      .m_ctl_ch            (m_ctl_ch),
+      .m_ctl_type          (m_ctl_type),
+      .ev_detect           (ev_detect),
+      .ev_sync_fail        (ev_sync_fail),
+      .ev_header_error     (ev_header_error),
+      .ev_packet           (ev_packet),
+      .ev_capture          (ev_capture),
+      .ev_end_overflow     (ev_end_overflow),
+      .ev_end_overrun      (ev_end_overrun),
+      .ev_packet_end       (ev_packet_end),
+      .st_valid            (st_valid),
+      .st_ch               (st_ch),
+      .st_header           (st_header),
+      .st_freq             (st_freq),
+      .st_time             (st_time),
+      .st_rssi             (st_rssi),
+      .st_snr              (st_snr),
+      .st_end_valid        (st_end_valid),
+      .st_end_ch           (st_end_ch),
+      .st_end_status       (st_end_status)
+  );
+
+  // Error bookkeeping
+  int errors;
+  string first_error;
+  longint cycle;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(input string msg);
+    if (errors == 0) first_error = msg;
+    errors++;
+    if (errors <= 10) $display("  ERROR @%0d: %s", cycle, msg);
+  endfunction
+
+  // Small helpers
+  function automatic longint pmod(input longint x, input longint m);
+    longint r;
+    r = x % m;
+    if (r < 0) r += m;
+    return r;
+  endfunction
+
+  function automatic longint smod(input longint x, input longint m);
+    longint r;
+    r = pmod(x, m);
+    if (r >= m / 2) r -= m;
+    return r;
+  endfunction
+
+  function automatic longint floor_div(input longint x, input longint m);
+    return (x - pmod(x, m)) / m;
+  endfunction
+
+  function automatic bit within_one(input longint diff, input longint n);
+    longint d;
+    d = pmod(diff, n);
+    return (d == 0) || (d == 1) || (d == n - 1);
+  endfunction
+
+  // Transmitted header word, CRC-8 0x07 from 0xFF over bits 0 to 17
+  function automatic bit [25:0] header_word(input int mod, input int mcode, input int nsym,
+                                            input int reserved, input int crc_flip);
+    bit [25:0] h;
+    bit [7:0] crc;
+    bit fb;
+    h = '0;
+    h[1:0] = mod[1:0];
+    h[3:2] = mcode[1:0];
+    h[13:4] = 10'(nsym - 1);
+    h[17:14] = reserved[3:0];
+    crc = 8'hFF;
+    for (int i = 0; i < 18; i++) begin
+      fb = crc[7] ^ h[i];
+      crc = {crc[6:0], 1'b0};
+      if (fb) crc ^= 8'h07;
+    end
+    crc ^= crc_flip[7:0];
+    for (int i = 0; i < 8; i++) h[18+i] = crc[7-i];
+    return h;
+  endfunction
+
+  function automatic bit header_passes(input bit [79:0] full, input int sf);
+    bit [7:0] crc;
+    bit fb;
+    crc = 8'hFF;
+    for (int i = 0; i < 26; i++) begin
+      fb = crc[7] ^ full[i];
+      crc = {crc[6:0], 1'b0};
+      if (fb) crc ^= 8'h07;
+    end
+    if (crc != 0) return 0;
+    if (full[1:0] == 3 || full[3:2] == 3 || full[17:14] != 0) return 0;
+    for (int i = 26; i < 80; i++) if (full[i]) return 0;
+    return 1;
+  endfunction
+
+  function automatic int inverse_gray(input int w, input int bits);
+    int v;
+    v = 0;
+    for (int i = 0; i < bits; i++) begin
+      int x;
+      x = 0;
+      for (int j = i; j < bits; j++) x ^= (w >> j) & 1;
+      v |= x << i;
+    end
+    return v;
+  endfunction
+
+  function automatic longint payload_beats(input int mcode, input int mod);
+    longint d, b;
+    d = 42 * (64 << mcode) / 64;
+    b = (mod == 0) ? 1 : (mod == 1) ? 2 : 4;
+    return (d * b + 7) / 8;
+  endfunction
+
+  function automatic bit [31:0] freq_word(input longint f, input int sf);
+    return 32'(pmod(-f * (64'd1 << (32 - sf)), 64'd1 << 32));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scenario of one channel: registers, the packet on air and the test actions
+  typedef struct {
+    int  sf;
+    int  bw;
+    int  log2k;
+    int  s1;
+    int  s2;
+    int  llr_shift;
+    bit  eq;
+    bit  packet;
+    longint lead;
+    longint f;
+    int  s1_tx;
+    int  s2_tx;
+    int  mod;
+    int  mcode;
+    int  nsym;
+    int  reserved;
+    int  crc_flip;
+    int  pad;
+    longint amp;
+    int  budget;
+    longint lead2;
+    bit  truth_t;
+    bit  truth_geometry;
+    int  trig_state;
+    int  trig_index;
+    int  trig_kind;
+    int  trig_cause;
+  } scen_t;
+
+  localparam int TRIG_ABORT = 0;
+  localparam int TRIG_DISABLE_RECORD = 1;
+  localparam int TRIG_DISABLE_CANCEL = 2;
+  localparam int TRIG_REENABLE_CANCEL = 3;
+  localparam int TRIG_STALE = 4;
+  localparam int TRIG_TOGGLE = 5;
+
+  scen_t sc[NC];
+
+  // Per-job overrides, keyed by channel * 1000 + job number
+  int ov_par[int];
+  int ov_delta[int];
+  int ov_abort[int];
+  int ov_stale[int];
+  int ov_exp[int];
+  int ov_bin[int];
+  int freeze_at[NC];
+
+  // ---------------------------------------------------------------------------
+  // Reference of the receive algorithm, one context per channel
+  int r_state[NC];
+  bit r_active[NC];
+  bit r_cancel[NC];
+  bit r_pending[NC];
+  bit r_gen[NC];
+  bit r_out[NC];
+  longint r_base[NC];
+  longint r_start[NC];
+  int r_run[NC];
+  int r_b0[NC];
+  int r_dsum[NC];
+  real r_sum_t[NC];
+  real r_sum_p[NC];
+  int r_u[NC];
+  int r_count[NC];
+  int r_d1_bin[NC];
+  longint r_d1_pow[NC];
+  longint r_f[NC];
+  longint r_t[NC];
+  real r_rssi[NC];
+  real r_snr[NC];
+  bit [63:0] r_cap_ts[NC];
+  longint r_cap_idx[NC];
+  longint r_h0[NC];
+  bit [79:0] r_hdr[NC];
+  int r_sent[NC];
+  bit r_reserved[NC];
+  bit r_open[NC];
+  int r_seq[NC];
+  longint r_detect_start[NC];
+
+  bit exp_job_valid[NC];
+  bit [`VRX_JOB_W-1:0] exp_job[NC];
+  longint exp_job_start[NC];
+
+  typedef struct {
+    bit [1:0] kind;
+    bit [63:0] word[4];
+    real rssi;
+    real snr;
+  } burst_t;
+  burst_t exp_bursts[NC][$];
+
+  int r_ev_detect[NC];
+  int r_ev_sync_fail[NC];
+  int r_ev_header_error[NC];
+  int r_ev_packet[NC];
+  int r_ev_overflow[NC];
+  int r_ev_overrun[NC];
+  int r_ev_packet_end[NC];
+  int r_credits;
+
+  int got_ev_detect[NC];
+  int got_ev_sync_fail[NC];
+  int got_ev_header_error[NC];
+  int got_ev_packet[NC];
+  int got_ev_overflow[NC];
+  int got_ev_overrun[NC];
+  int got_ev_packet_end[NC];
+  int got_credits;
+  int got_bursts[NC];
+  int jobs_seen[NC];
+
+  function automatic int n_of(input int ch);
+    return 1 << r_sf(ch);
+  endfunction
+
+  function automatic int r_sf(input int ch);
+    int sf;
+    sf = sc[ch].sf;
+    if (sf < 7) sf = 7;
+    if (sf > MAX_SF) sf = MAX_SF;
+    return sf;
+  endfunction
+
+  function automatic int r_k(input int ch);
+    return 1 << sc[ch].log2k;
+  endfunction
+
+  function automatic int r_m(input int ch);
+    return 64 << r_hdr[ch][3:2];
+  endfunction
+
+  function automatic void expect_job(input int ch, input int kind, input int mode, input longint start,
+                                     input bit [31:0] freq, input bit [31:0] phase,
+                                     input bit [15:0] aux, input int reserve);
+    bit [`VRX_JOB_W-1:0] d;
+    bit ofdm;
+    ofdm = (kind == `VRX_TYPE_TRAINING) || (kind == `VRX_TYPE_PAYLOAD);
+    d = '0;
+    d[`VRX_JOB_CH] = 3'(ch);
+    d[`VRX_JOB_GEN] = r_gen[ch];
+    d[`VRX_JOB_TYPE] = 3'(kind);
+    d[`VRX_JOB_MODE] = 2'(mode);
+    d[`VRX_JOB_LOG2N] = ofdm ? 4'(6 + r_hdr[ch][3:2]) : 4'(r_sf(ch));
+    d[`VRX_JOB_RATE] = 2'((sc[ch].bw > 2) ? 2 : sc[ch].bw);
+    d[`VRX_JOB_START] = 32'(pmod(start, INDEX_MOD));
+    d[`VRX_JOB_SLOT] = 13'(pmod(start, RING_LEN));
+    d[`VRX_JOB_FREQ] = freq;
+    d[`VRX_JOB_PHASE] = phase;
+    d[`VRX_JOB_AUX] = aux;
+    d[`VRX_JOB_RESERVE] = 8'(reserve);
+    exp_job_valid[ch] = 1;
+    exp_job[ch] = d;
+    exp_job_start[ch] = start;
+    r_start[ch] = start;
+  endfunction
+
+  function automatic bit [15:0] ofdm_aux(input int ch, input bit last, input bit train);
+    bit [15:0] a;
+    a = '0;
+    a[`VRX_AUX_MOD] = r_hdr[ch][1:0];
+    a[`VRX_AUX_LAST] = last;
+    a[`VRX_AUX_EQ_CAPTURE] = sc[ch].eq;
+    a[`VRX_AUX_TRAIN_INDEX] = train;
+    a[`VRX_AUX_LLR_SHIFT] = 5'(sc[ch].llr_shift);
+    return a;
+  endfunction
+
+  // Generator start phase of OFDM window j, j nu 9M/8 modulo 2^32
+  function automatic bit [31:0] ofdm_phase(input int ch, input int j);
+    longint nu, step;
+    nu = longint'(freq_word(r_f[ch], r_sf(ch)));
+    step = pmod(nu * 9 * r_m(ch) / 8, 64'd1 << 32);
+    return 32'(pmod(step * j, 64'd1 << 32));
+  endfunction
+
+  function automatic void search_from(input int ch, input longint start);
+    r_state[ch] = ST_SEARCH;
+    r_run[ch] = 0;
+    expect_job(ch, `VRX_TYPE_SEARCH, `VRX_MODE_UP, start, 0, 0, 0, 0);
+  endfunction
+
+  function automatic void expect_end(input int ch, input int status);
+    burst_t b;
+    b.kind = `VRX_BURST_END;
+    b.word[0] = {32'(r_seq[ch]), 13'd0, 11'(r_sent[ch]), 8'(status)};
+    exp_bursts[ch].push_back(b);
+    r_seq[ch]++;
+    r_open[ch] = 0;
+    r_ev_packet_end[ch]++;
+  endfunction
+
+  function automatic void ref_enable(input int ch);
+    r_gen[ch] = ~r_gen[ch];
+    r_active[ch] = 1;
+    r_cancel[ch] = 0;
+    r_pending[ch] = 0;
+    r_out[ch] = 0;
+    r_base[ch] = INDEX_START;
+    r_sent[ch] = 0;
+    r_seq[ch] = 0;
+    r_open[ch] = 0;
+    r_reserved[ch] = 0;
+    r_hdr[ch] = '0;
+    search_from(ch, INDEX_START);
+  endfunction
+
+  function automatic void ref_close(input int ch);
+    if (r_open[ch]) begin
+      if (r_state[ch] == ST_PAYLOAD && r_sent[ch] == int'(r_hdr[ch][13:4]) + 1) expect_end(ch, 0);
+      else expect_end(ch, 4);
+    end
+    if (r_reserved[ch]) r_credits += 5;
+    r_reserved[ch] = 0;
+    r_active[ch] = 0;
+    r_cancel[ch] = 0;
+    r_state[ch] = ST_IDLE;
+    exp_job_valid[ch] = 0;
+    if (r_pending[ch]) ref_enable(ch);
+  endfunction
+
+  // One record of the outstanding job
+  function automatic void ref_peak(input int ch, input int bin, input bit par, input int e,
+                                   input longint peak, input longint total);
+    int n, k;
+    longint s;
+    real scale;
+    n = n_of(ch);
+    k = r_k(ch);
+    s = r_start[ch];
+    scale = 2.0 ** (2 * e - 8);
+    bin = int'(pmod(bin, n));
+    case (r_state[ch])
+      ST_SEARCH: begin
+        if (!par) begin
+          r_run[ch] = 0;
+        end else if (r_run[ch] > 0 && within_one(bin - r_b0[ch], n)) begin
+          r_run[ch]++;
+          r_dsum[ch] += int'(smod(bin - r_b0[ch], n));
+          r_sum_t[ch] += real'(total) * scale;
+          r_sum_p[ch] += real'(peak) * scale;
+        end else begin
+          r_run[ch] = 1;
+          r_b0[ch] = bin;
+          r_dsum[ch] = 0;
+          r_sum_t[ch] = real'(total) * scale;
+          r_sum_p[ch] = real'(peak) * scale;
+        end
+        if (r_run[ch] == k) begin
+          // Round half up of the mean offset
+          r_u[ch] = int'(pmod(r_b0[ch] + floor_div(2 * r_dsum[ch] + k, 2 * k), n));
+          r_rssi[ch] = 10.0 * $log10(r_sum_t[ch] / (real'(k) * real'(n) * real'(n)));
+          r_snr[ch] = 10.0 * $log10(r_sum_p[ch] / (r_sum_t[ch] - r_sum_p[ch]));
+          r_detect_start[ch] = s;
+          r_ev_detect[ch]++;
+          r_state[ch] = ST_ALIGN;
+          r_count[ch] = 0;
+          expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s + n + pmod(n - r_u[ch], n), 0, 0, 0, 0);
+        end else begin
+          expect_job(ch, `VRX_TYPE_SEARCH, `VRX_MODE_UP, s + n, 0, 0, 0, 0);
+        end
+      end
+      ST_ALIGN, ST_SYNC: begin
+        if (r_state[ch] == ST_ALIGN && r_count[ch] < 9 - k && within_one(bin, n)) begin
+          r_count[ch]++;
+          expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s + n, 0, 0, 0, 0);
+        end else if (r_state[ch] == ST_ALIGN && within_one(bin - sc[ch].s1, n)) begin
+          r_state[ch] = ST_SYNC;
+          expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s + n, 0, 0, 0, 0);
+        end else if (r_state[ch] == ST_SYNC && within_one(bin - sc[ch].s2, n)) begin
+          r_state[ch] = ST_DOWN;
+          r_count[ch] = 0;
+          expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_DOWN, s + n, 0, 0, 0, 0);
+        end else begin
+          r_ev_sync_fail[ch]++;
+          search_from(ch, s + n);
+        end
+      end
+      ST_DOWN: begin
+        if (r_count[ch] == 0) begin
+          r_d1_bin[ch] = bin;
+          r_d1_pow[ch] = peak << (2 * e);
+          r_count[ch] = 1;
+          expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_DOWN, s + n, 0, 0, 0, 0);
+        end else begin
+          bit stronger2, positive;
+          int sum;
+          real f_real;
+          stronger2 = (peak << (2 * e)) > r_d1_pow[ch];
+          sum = stronger2 ? bin : r_d1_bin[ch];
+          if (sum >= n / 2 - 1 && sum <= n / 2 + 1) positive = stronger2;
+          else positive = (sum <= n / 2);
+          f_real = positive ? sum / 2.0 : sum / 2.0 - n / 2.0;
+          r_f[ch] = longint'($floor(f_real + 0.5));
+          r_t[ch] = smod(r_u[ch] - r_f[ch], n);
+          r_cap_ts[ch] = cap_timestamp[ch*64+:64];
+          r_cap_idx[ch] = longint'(cap_index[ch*32+:32]);
+          r_h0[ch] = s + n + r_f[ch];
+          r_state[ch] = ST_HEADER;
+          r_count[ch] = 0;
+          r_hdr[ch] = '0;
+          expect_job(ch, `VRX_TYPE_HEADER, `VRX_MODE_UP, r_h0[ch], freq_word(r_f[ch], r_sf(ch)), 0,
+                     0, 5);
+        end
+      end
+      ST_HEADER: begin
+        int v, w;
+        v = ((bin + 2) >> 2) % (1 << (r_sf(ch) - 2));
+        w = v ^ (v >> 1);
+        r_hdr[ch] |= 80'(w) << (r_count[ch] * (r_sf(ch) - 2));
+        if (r_count[ch] == 0) r_reserved[ch] = 1;
+        r_count[ch]++;
+        if (r_count[ch] < 8) begin
+          expect_job(ch, `VRX_TYPE_HEADER, `VRX_MODE_UP, s + n, freq_word(r_f[ch], r_sf(ch)), 0, 0,
+                     0);
+        end else if (header_passes(r_hdr[ch], r_sf(ch))) begin
+          burst_t b;
+          longint offset;
+          offset = smod(r_h0[ch] - r_cap_idx[ch], INDEX_MOD);
+          b.kind = `VRX_BURST_META;
+          b.word[0] = r_cap_ts[ch];
+          b.word[1] = {32'(r_seq[ch]), 32'(offset * 64)};
+          b.word[2] = {24'd0, 20'(r_t[ch] * 64), 20'(r_f[ch] * 64)};
+          b.word[3] = {2'(sc[ch].bw), 4'(r_sf(ch)), r_hdr[ch][25:0], 32'd0};
+          b.rssi = r_rssi[ch];
+          b.snr = r_snr[ch];
+          exp_bursts[ch].push_back(b);
+          r_ev_packet[ch]++;
+          r_reserved[ch] = 0;
+          r_open[ch] = 1;
+          r_sent[ch] = 0;
+          r_state[ch] = ST_TRAINING;
+          r_count[ch] = 0;
+          expect_job(ch, `VRX_TYPE_TRAINING, `VRX_MODE_ROTATE, s + n + r_m(ch) / 8 - 2,
+                     freq_word(r_f[ch], r_sf(ch)), 0, ofdm_aux(ch, 0, 0), 0);
+        end else begin
+          r_ev_header_error[ch]++;
+          r_credits += 5;
+          r_reserved[ch] = 0;
+          search_from(ch, s + n);
+        end
+      end
+      default: fail($sformatf("reference got a peak record in state %0d", r_state[ch]));
+    endcase
+  endfunction
+
+  function automatic void ref_symbol(input int ch);
+    longint s, m, step;
+    int nsym;
+    s = r_start[ch];
+    m = r_m(ch);
+    step = 9 * m / 8;
+    nsym = int'(r_hdr[ch][13:4]) + 1;
+    if (r_state[ch] == ST_TRAINING && r_count[ch] == 0) begin
+      r_count[ch] = 1;
+      expect_job(ch, `VRX_TYPE_TRAINING, `VRX_MODE_ROTATE, s + step, freq_word(r_f[ch], r_sf(ch)),
+                 ofdm_phase(ch, 1), ofdm_aux(ch, 0, 1), 0);
+    end else if (r_state[ch] == ST_TRAINING) begin
+      r_state[ch] = ST_PAYLOAD;
+      expect_job(ch, `VRX_TYPE_PAYLOAD, `VRX_MODE_ROTATE, s + step, freq_word(r_f[ch], r_sf(ch)),
+                 ofdm_phase(ch, 2), ofdm_aux(ch, nsym == 1, 0),
+                 int'(payload_beats(r_hdr[ch][3:2], r_hdr[ch][1:0])));
+    end else begin
+      r_sent[ch]++;
+      if (r_sent[ch] == nsym) begin
+        expect_end(ch, 0);
+        search_from(ch, s + m + 2);
+      end else begin
+        expect_job(ch, `VRX_TYPE_PAYLOAD, `VRX_MODE_ROTATE, s + step, freq_word(r_f[ch], r_sf(ch)),
+                   ofdm_phase(ch, r_sent[ch] + 2), ofdm_aux(ch, r_sent[ch] == nsym - 1, 0),
+                   int'(payload_beats(r_hdr[ch][3:2], r_hdr[ch][1:0])));
+      end
+    end
+  endfunction
+
+  function automatic void ref_abort(input int ch, input int cause);
+    if (r_open[ch]) begin
+      if (cause == `VRX_ABORT_OVERRUN) r_ev_overrun[ch]++;
+      else r_ev_overflow[ch]++;
+      expect_end(ch, (cause == `VRX_ABORT_OVERRUN) ? 2 : 1);
+      search_from(ch, r_start[ch] + r_m(ch));
+    end else begin
+      if (r_reserved[ch]) r_credits += 5;
+      r_reserved[ch] = 0;
+      search_from(ch, r_start[ch] + n_of(ch));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Environment: what the FFT and peak units would report for a window
+  typedef struct {
+    int bin;
+    bit par;
+    int e;
+    longint peak;
+    longint total;
+  } peak_t;
+
+  // Content of symbol k of a packet: 0 none, 1 up-chirp, 2 down-chirp, with its shift
+  function automatic void symbol_content(input int ch, input longint k, input int sf,
+                                         output int content, output longint shift);
+    content = 0;
+    shift = 0;
+    if (k >= 0 && k <= 7) content = 1;
+    else if (k == 8) begin
+      content = 1;
+      shift = sc[ch].s1_tx;
+    end else if (k == 9) begin
+      content = 1;
+      shift = sc[ch].s2_tx;
+    end else if (k == 10 || k == 11) content = 2;
+    else if (k >= 12 && k <= 19) begin
+      bit [25:0] h;
+      bit [79:0] full;
+      int bits;
+      bits = sf - 2;
+      h = header_word(sc[ch].mod, sc[ch].mcode, sc[ch].nsym, sc[ch].reserved, sc[ch].crc_flip);
+      full = 80'(h) | (80'(sc[ch].pad) << 26);
+      content = 1;
+      shift = 4 * inverse_gray(int'((full >> ((k - 12) * bits)) & ((80'd1 << bits) - 1)), bits);
+    end
+  endfunction
+
+  function automatic longint packet_length(input int ch);
+    longint n, m;
+    n = 1 << sc[ch].sf;
+    m = 64 << sc[ch].mcode;
+    return 20 * n + (2 + sc[ch].nsym) * 9 * m / 8;
+  endfunction
+
+  // The window sees its majority symbol, and a neighbour with the same chirp adds
+  // coherently because the chirp is periodic in N
+  function automatic peak_t env_peak(input int ch, input bit [`VRX_JOB_W-1:0] d, input longint start);
+    peak_t r;
+    int n, sf, mode;
+    longint rel, k0, dd, f_eff, freq, shift, shift1, overlap;
+    int content, content1;
+    bit majority_first;
+    real truth_peak, truth_total;
+    sf = int'(d[`VRX_JOB_LOG2N]);
+    n = 1 << sf;
+    mode = int'(d[`VRX_JOB_MODE]);
+    freq = longint'($signed(d[`VRX_JOB_FREQ]));
+    f_eff = sc[ch].f + freq / (64'd1 << (32 - sf));
+    rel = start - (r_base[ch] + sc[ch].lead);
+    if (sc[ch].lead2 != 0 && rel >= packet_length(ch)) rel = start - (r_base[ch] + sc[ch].lead2);
+    k0 = floor_div(rel, n);
+    dd = pmod(rel, n);
+    content = 0;
+    content1 = 0;
+    shift = 0;
+    shift1 = 0;
+    if (sc[ch].packet) begin
+      symbol_content(ch, k0, sf, content, shift);
+      symbol_content(ch, k0 + 1, sf, content1, shift1);
+    end
+    majority_first = (n - dd) >= dd;
+    if (majority_first) begin
+      overlap = n - dd;
+      if (content1 == content && shift1 == shift) overlap = n;
+    end else begin
+      overlap = dd;
+      if (content1 == content && shift1 == shift) overlap = n;
+      content = content1;
+      shift = shift1;
+    end
+    r.e = 2 + int'($urandom_range(0, 3));
+    if ((content == 1 && mode == `VRX_MODE_UP) || (content == 2 && mode == `VRX_MODE_DOWN)) begin
+      r.par = 1;
+      if (content == 1) r.bin = int'(pmod(f_eff + dd + shift, n));
+      else r.bin = int'(pmod(f_eff - dd, n));
+      truth_peak = real'(sc[ch].amp) * (real'(overlap) / n) ** 2;
+      truth_total = truth_peak * 1.02 + real'(sc[ch].amp) * 0.002 * $urandom_range(1, 9);
+    end else begin
+      r.par = 0;
+      r.bin = int'($urandom_range(0, n - 1));
+      truth_peak = real'(sc[ch].amp) * 0.0005;
+      truth_total = truth_peak * 40.0;
+    end
+    r.peak = longint'(truth_peak / (4.0 ** r.e));
+    r.total = longint'(truth_total / (4.0 ** r.e));
+    return r;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scheduler and FFT side: hold one job per channel and answer it
+  bit held[NC];
+  bit [`VRX_JOB_W-1:0] held_desc[NC];
+  longint held_start[NC];
+  int held_number[NC];
+  longint held_cycle[NC];
+  bit serve_enable;
+  int job_ready_pct;
+  int sink_ready_pct;
+  bit [63:0] ts_base;
+
+  always @(negedge clk) begin
+    int ch;
+    ch = int'(job_desc[`VRX_JOB_CH]);
+    job_ready <= job_valid && ch < NC && !held[ch] && ch_active[ch] && !ch_cancel[ch] &&
+        ($urandom_range(0, 99) < job_ready_pct);
+    m_ctl_ready <= ($urandom_range(0, 99) < sink_ready_pct);
+  end
+
+  // Unwrapped index of a window start, taken near the reference's expectation
+  function automatic longint unwrap(input int ch, input bit [31:0] start);
+    longint guess, w;
+    guess = exp_job_start[ch];
+    w = longint'(start) + INDEX_MOD * floor_div(guess - longint'(start) + INDEX_MOD / 2, INDEX_MOD);
+    return w;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && job_valid && job_ready) begin
+      int ch;
+      ch = int'(job_desc[`VRX_JOB_CH]);
+      if (!exp_job_valid[ch]) begin
+        fail($sformatf("ch%0d unexpected job %h", ch, job_desc));
+      end else if (job_desc !== exp_job[ch]) begin
+        fail($sformatf("ch%0d job %0d mismatch: type %0d/%0d mode %0d/%0d start %h/%h slot %0d/%0d freq %h/%h phase %h/%h aux %h/%h reserve %0d/%0d gen %0d/%0d log2n %0d/%0d",
+                       ch, jobs_seen[ch], job_desc[`VRX_JOB_TYPE], exp_job[ch][`VRX_JOB_TYPE],
+                       job_desc[`VRX_JOB_MODE], exp_job[ch][`VRX_JOB_MODE],
+                       job_desc[`VRX_JOB_START], exp_job[ch][`VRX_JOB_START],
+                       job_desc[`VRX_JOB_SLOT], exp_job[ch][`VRX_JOB_SLOT],
+                       job_desc[`VRX_JOB_FREQ], exp_job[ch][`VRX_JOB_FREQ],
+                       job_desc[`VRX_JOB_PHASE], exp_job[ch][`VRX_JOB_PHASE],
+                       job_desc[`VRX_JOB_AUX], exp_job[ch][`VRX_JOB_AUX],
+                       job_desc[`VRX_JOB_RESERVE], exp_job[ch][`VRX_JOB_RESERVE],
+                       job_desc[`VRX_JOB_GEN], exp_job[ch][`VRX_JOB_GEN],
+                       job_desc[`VRX_JOB_LOG2N], exp_job[ch][`VRX_JOB_LOG2N]));
+      end
+      if (held[ch]) fail($sformatf("ch%0d second job while one is held", ch));
+      held[ch] <= 1'b1;
+      held_desc[ch] <= job_desc;
+      held_start[ch] <= unwrap(ch, job_desc[`VRX_JOB_START]);
+      held_number[ch] <= jobs_seen[ch];
+      held_cycle[ch] <= cycle;
+      jobs_seen[ch] <= jobs_seen[ch] + 1;
+      exp_job_valid[ch] = 0;
+      r_out[ch] = 1;
+    end
+  end
+
+  // Capture of the newest 256-sample grid point behind the window end
+  task automatic set_capture(input int ch, input longint window_end);
+    longint w, c;
+    w = window_end + $urandom_range(0, 400);
+    c = floor_div(w - 1, 256) * 256;
+    cap_index[ch*32+:32] = 32'(pmod(c, INDEX_MOD));
+    cap_timestamp[ch*64+:64] = ts_base + 64'(c - INDEX_START) * 64'd1200 + 64'(ch);
+  endtask
+
+  task automatic send_peak(input int ch, input bit gen, input peak_t p, input bit [`VRX_JOB_W-1:0] d);
+    bit [`VRX_PK_W-1:0] rec;
+    rec = '0;
+    rec[`VRX_PK_CH] = 3'(ch);
+    rec[`VRX_PK_GEN] = gen;
+    rec[`VRX_PK_TYPE] = d[`VRX_JOB_TYPE];
+    rec[`VRX_PK_MODE] = d[`VRX_JOB_MODE];
+    rec[`VRX_PK_LOG2N] = d[`VRX_JOB_LOG2N];
+    rec[`VRX_PK_EXP] = 4'(p.e);
+    rec[`VRX_PK_BIN] = 12'(p.bin);
+    rec[`VRX_PK_PAR] = p.par;
+    rec[`VRX_PK_P_PEAK] = 32'(p.peak);
+    rec[`VRX_PK_P_LEFT] = 32'(p.peak / 3);
+    rec[`VRX_PK_P_RIGHT] = 32'(p.peak / 5);
+    rec[`VRX_PK_TOTAL] = 44'(p.total);
+    @(negedge clk);
+    pk_valid <= 1'b1;
+    pk_record <= rec;
+    do @(posedge clk); while (!pk_ready);
+    @(negedge clk);
+    pk_valid <= 1'b0;
+  endtask
+
+  task automatic send_symbol(input int ch, input bit gen, input bit [`VRX_JOB_W-1:0] d);
+    bit [`VRX_OF_W-1:0] rec;
+    rec = '0;
+    rec[`VRX_OF_CH] = 3'(ch);
+    rec[`VRX_OF_GEN] = gen;
+    rec[`VRX_OF_TYPE] = d[`VRX_JOB_TYPE];
+    rec[`VRX_OF_AUX] = d[`VRX_JOB_AUX];
+    rec[`VRX_OF_BEATS] = d[`VRX_JOB_RESERVE];
+    @(negedge clk);
+    of_valid <= 1'b1;
+    of_record <= rec;
+    do @(posedge clk); while (!of_ready);
+    @(negedge clk);
+    of_valid <= 1'b0;
+  endtask
+
+  task automatic send_abort(input int ch, input bit gen, input int cause);
+    @(negedge clk);
+    abort_valid <= 1'b1;
+    abort_ch <= 3'(ch);
+    abort_gen <= gen;
+    abort_cause <= 2'(cause);
+    do @(posedge clk); while (!abort_ready);
+    @(negedge clk);
+    abort_valid <= 1'b0;
+  endtask
+
+  // OFDM window j sits at H_0 + 8N + j 9M/8 + M/8 - 2 of the packet on air
+  function automatic void check_ofdm_truth(input int ch, input longint start);
+    longint n, m, j, truth;
+    if (!sc[ch].packet || !sc[ch].truth_geometry) return;
+    n = n_of(ch);
+    m = r_m(ch);
+    j = (r_state[ch] == ST_TRAINING) ? r_count[ch] : r_sent[ch] + 2;
+    truth = r_h0[ch] + 8 * n + j * 9 * m / 8 + m / 8 - 2;
+    if (pmod(r_h0[ch] - (r_base[ch] + sc[ch].lead), INDEX_MOD) != 12 * n &&
+        pmod(r_h0[ch] - (r_base[ch] + sc[ch].lead2), INDEX_MOD) != 12 * n)
+      fail($sformatf("ch%0d header start is off the packet on air", ch));
+    if (start != truth) fail($sformatf("ch%0d OFDM window %0d at %0d, expected %0d", ch, j, start, truth));
+  endfunction
+
+  // Answer the held job of a channel, or abort it
+  task automatic retire(input int ch, input int abort_cause_in);
+    bit [`VRX_JOB_W-1:0] d;
+    bit gen;
+    int kind;
+    longint start;
+    int key;
+    d = held_desc[ch];
+    gen = d[`VRX_JOB_GEN];
+    kind = int'(d[`VRX_JOB_TYPE]);
+    start = held_start[ch];
+    key = ch * 1000 + held_number[ch];
+    if (ov_stale.exists(key)) begin
+      peak_t junk;
+      junk.bin = 3;
+      junk.par = 1;
+      junk.e = 2;
+      junk.peak = 1000;
+      junk.total = 2000;
+      if (kind >= `VRX_TYPE_TRAINING) send_symbol(ch, ~gen, d);
+      else send_peak(ch, ~gen, junk, d);
+      repeat (40) @(posedge clk);
+      if (job_valid && int'(job_desc[`VRX_JOB_CH]) == ch)
+        fail($sformatf("ch%0d wrote a job after a stale record", ch));
+    end
+    held[ch] = 0;
+    if (abort_cause_in >= 0) begin
+      send_abort(ch, gen, abort_cause_in);
+      r_out[ch] = 0;
+      if (r_cancel[ch]) ref_close(ch);
+      else ref_abort(ch, abort_cause_in);
+    end else if (kind >= `VRX_TYPE_TRAINING) begin
+      longint m;
+      m = 64 << (int'(d[`VRX_JOB_LOG2N]) - 6);
+      check_ofdm_truth(ch, start);
+      set_capture(ch, start + m);
+      send_symbol(ch, gen, d);
+      r_out[ch] = 0;
+      if (r_cancel[ch]) begin
+        if (r_state[ch] == ST_PAYLOAD) r_sent[ch]++;
+        ref_close(ch);
+      end else begin
+        ref_symbol(ch);
+      end
+    end else begin
+      peak_t p;
+      p = env_peak(ch, d, start);
+      if (ov_par.exists(key)) p.par = ov_par[key][0];
+      if (ov_delta.exists(key)) p.bin = p.bin + ov_delta[key];
+      if (ov_bin.exists(key)) p.bin = ov_bin[key];
+      if (ov_exp.exists(key)) begin
+        p.peak = p.peak >> (2 * (ov_exp[key] - p.e));
+        p.total = p.total >> (2 * (ov_exp[key] - p.e));
+        p.e = ov_exp[key];
+      end
+      p.bin = int'(pmod(p.bin, 1 << int'(d[`VRX_JOB_LOG2N])));
+      set_capture(ch, start + (1 << int'(d[`VRX_JOB_LOG2N])));
+      send_peak(ch, gen, p, d);
+      r_out[ch] = 0;
+      if (r_cancel[ch]) begin
+        if (r_state[ch] == ST_HEADER) r_reserved[ch] = 1;
+        ref_close(ch);
+      end else begin
+        ref_peak(ch, p.bin, p.par, p.e, p.peak, p.total);
+      end
+    end
+  endtask
+
+  // Disable a channel whose job is held, then retire that job as the scheduler would
+  task automatic disable_flow(input int ch, input int kind);
+    int waited;
+    disable_channel(ch);
+    waited = 0;
+    while (!ch_cancel[ch] && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!ch_cancel[ch]) fail($sformatf("ch%0d ch_cancel not raised by a disable", ch));
+    if (!ch_active[ch]) fail($sformatf("ch%0d went inactive with a job outstanding", ch));
+    if (kind == TRIG_REENABLE_CANCEL) begin
+      enable(ch);
+      repeat (30) @(posedge clk);
+      if (!ch_pending[ch]) fail($sformatf("ch%0d enable during the disable is not pending", ch));
+      if (!ch_active[ch] || !ch_cancel[ch])
+        fail($sformatf("ch%0d pending enable took effect before the job retired", ch));
+    end
+    retire(ch, (kind == TRIG_DISABLE_RECORD) ? -1 : `VRX_ABORT_CANCEL);
+    waited = 0;
+    while ((ch_cancel[ch] || ch_pending[ch]) && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (40) @(posedge clk);
+    if (ch_cancel[ch] || ch_pending[ch]) fail($sformatf("ch%0d disable did not complete", ch));
+    if (ch_active[ch] != (kind == TRIG_REENABLE_CANCEL))
+      fail($sformatf("ch%0d ch_active %0d after the disable", ch, ch_active[ch]));
+  endtask
+
+  // Pulse the enable low for two cycles while the channel's own record is being
+  // processed; the disable must still happen, followed by the held enable
+  task automatic toggle_flow(input int ch);
+    int waited;
+    fork
+      retire(ch, -1);
+      begin
+        do @(posedge clk);
+        while (!((pk_valid && pk_ready && int'(pk_record[`VRX_PK_CH]) == ch) ||
+                 (of_valid && of_ready && int'(of_record[`VRX_OF_CH]) == ch)));
+        repeat (3) @(negedge clk);
+        cfg_enable[ch] = 1'b0;
+        repeat (2) @(negedge clk);
+        cfg_enable[ch] = 1'b1;
+      end
+    join
+    waited = 0;
+    while (!held[ch] && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!held[ch]) fail($sformatf("ch%0d wrote no job after the toggled record", ch));
+    r_cancel[ch] = 1;
+    r_pending[ch] = 1;
+    waited = 0;
+    while (!ch_cancel[ch] && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!ch_cancel[ch]) fail($sformatf("ch%0d a two-cycle disable was lost", ch));
+    if (!ch_pending[ch]) fail($sformatf("ch%0d re-enable during the disable is not pending", ch));
+    retire(ch, `VRX_ABORT_CANCEL);
+    repeat (60) @(posedge clk);
+    if (ch_cancel[ch] || ch_pending[ch] || !ch_active[ch])
+      fail($sformatf("ch%0d did not restart after the toggle", ch));
+  endtask
+
+  function automatic int trigger_index(input int ch);
+    if (r_state[ch] == ST_SEARCH) return held_number[ch];
+    if (r_state[ch] == ST_PAYLOAD) return r_sent[ch];
+    return r_count[ch];
+  endfunction
+
+  // Serve held jobs of every channel in random order after a short delay
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (serve_enable && rst_n) begin
+        int order[$];
+        order.delete();
+        for (int c = 0; c < NC; c++) order.push_back(c);
+        order.shuffle();
+        foreach (order[i]) begin
+          int c;
+          c = order[i];
+          if (held[c] && !ch_cancel[c] && held_number[c] < sc[c].budget && held_number[c] != freeze_at[c] &&
+              cycle - held_cycle[c] > 10 + $urandom_range(0, 60)) begin
+            int key;
+            key = c * 1000 + held_number[c];
+            if (sc[c].trig_state == r_state[c] && trigger_index(c) == sc[c].trig_index) begin
+              sc[c].trig_state = -1;
+              case (sc[c].trig_kind)
+                TRIG_ABORT: retire(c, sc[c].trig_cause);
+                TRIG_STALE: begin
+                  ov_stale[key] = 1;
+                  retire(c, -1);
+                end
+                TRIG_TOGGLE: toggle_flow(c);
+                default: disable_flow(c, sc[c].trig_kind);
+              endcase
+            end else begin
+              retire(c, ov_abort.exists(key) ? ov_abort[key] : -1);
+            end
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output side: bursts, events and status
+  bit [63:0] beat_words[4];
+  int beat_count;
+  bit in_burst;
+  bit [2:0] burst_ch;
+  bit [1:0] burst_kind;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_burst <= 0;
+      beat_count <= 0;
+    end else if (m_ctl_valid && m_ctl_ready) begin
+      int n;
+      n = in_burst ? beat_count : 0;
+      if (in_burst && (m_ctl_ch != burst_ch || m_ctl_type != burst_kind))
+        fail("control burst changed channel or type inside a burst");
+      if (n < 4) beat_words[n] = m_ctl_data;
+      burst_ch <= m_ctl_ch;
+      burst_kind <= m_ctl_type;
+      if (m_ctl_last) begin
+        check_burst(int'(m_ctl_ch), m_ctl_type, n + 1);
+        in_burst <= 0;
+        beat_count <= 0;
+      end else begin
+        in_burst <= 1;
+        beat_count <= n + 1;
+      end
+    end
+  end
+
+  function automatic void check_burst(input int ch, input bit [1:0] kind, input int beats);
+    burst_t e;
+    got_bursts[ch]++;
+    if (ch >= NC || exp_bursts[ch].size() == 0) begin
+      fail($sformatf("ch%0d unexpected burst type %0d", ch, kind));
+      return;
+    end
+    e = exp_bursts[ch].pop_front();
+    if (kind != e.kind) begin
+      fail($sformatf("ch%0d burst type %0d, expected %0d", ch, kind, e.kind));
+      return;
+    end
+    if (beats != ((kind == `VRX_BURST_META) ? 4 : 1)) fail($sformatf("ch%0d burst of %0d beats", ch, beats));
+    if (kind == `VRX_BURST_END) begin
+      if (beat_words[0] !== e.word[0])
+        fail($sformatf("ch%0d end status %h, expected %h", ch, beat_words[0], e.word[0]));
+    end else begin
+      real rssi, snr;
+      for (int i = 0; i < 3; i++)
+        if (beat_words[i] !== e.word[i])
+          fail($sformatf("ch%0d metadata beat %0d %h, expected %h", ch, i, beat_words[i], e.word[i]));
+      if (beat_words[3][63:32] !== e.word[3][63:32])
+        fail($sformatf("ch%0d metadata beat 3 %h, expected %h", ch, beat_words[3], e.word[3]));
+      rssi = real'($signed(beat_words[3][15:0])) / 256.0;
+      snr = real'($signed(beat_words[3][31:16])) / 256.0;
+      if ((rssi - e.rssi) > 0.1 || (e.rssi - rssi) > 0.1)
+        fail($sformatf("ch%0d RSSI %f dB, expected %f", ch, rssi, e.rssi));
+      if ((snr - e.snr) > 0.1 || (e.snr - snr) > 0.1)
+        fail($sformatf("ch%0d SNR %f dB, expected %f", ch, snr, e.snr));
+      check_truth(ch);
+    end
+  endfunction
+
+  // Metadata against the packet that was put on air
+  function automatic void check_truth(input int ch);
+    longint n, header_start, offset, cap;
+    bit [25:0] h;
+    if (!sc[ch].packet || !sc[ch].truth_geometry) return;
+    n = n_of(ch);
+    header_start = r_base[ch] + sc[ch].lead + 12 * n;
+    h = header_word(sc[ch].mod, sc[ch].mcode, sc[ch].nsym, sc[ch].reserved, sc[ch].crc_flip);
+    if (beat_words[3][57:32] !== h) fail($sformatf("ch%0d header %h, sent %h", ch, beat_words[3][57:32], h));
+    if ($signed(beat_words[2][19:0]) != sc[ch].f * 64)
+      fail($sformatf("ch%0d F %0d, sent f %0d bins", ch, $signed(beat_words[2][19:0]), sc[ch].f));
+    if (sc[ch].truth_t && r_ev_packet[ch] == 1 &&
+        $signed(beat_words[2][39:20]) != smod(r_detect_start[ch] - (r_base[ch] + sc[ch].lead), n) * 64)
+      fail($sformatf("ch%0d T %0d against the search grid", ch, $signed(beat_words[2][39:20])));
+    if (r_ev_packet[ch] > 1) header_start = r_base[ch] + sc[ch].lead2 + 12 * n;
+    offset = longint'($signed(beat_words[1][31:0])) / 64;
+    cap = r_cap_idx[ch];
+    if (pmod(cap + offset - header_start, INDEX_MOD) != 0 || pmod(cap, 256) != 0)
+      fail($sformatf("ch%0d OFFSET %0d from the capture does not reach the header start", ch, offset));
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < NC; c++) begin
+        got_ev_detect[c] += int'(ev_detect[c]);
+        got_ev_sync_fail[c] += int'(ev_sync_fail[c]);
+        got_ev_header_error[c] += int'(ev_header_error[c]);
+        got_ev_packet[c] += int'(ev_packet[c]);
+        got_ev_overflow[c] += int'(ev_end_overflow[c]);
+        got_ev_overrun[c] += int'(ev_end_overrun[c]);
+        got_ev_packet_end[c] += int'(ev_packet_end[c]);
+      end
+      if ($countones({ev_detect, ev_sync_fail, ev_header_error, ev_packet}) > 1 || ev_capture != 0)
+        fail("more than one event pulse in a cycle");
+      if (credit_release_valid) got_credits += int'(credit_release_count);
+      if (st_valid && st_ch < NC) begin
+        if (st_header !== r_hdr[st_ch][25:0] || $signed(st_freq) != r_f[st_ch] * 64 ||
+            $signed(st_time) != r_t[st_ch] * 64)
+          fail($sformatf("ch%0d header status %h %0d %0d", st_ch, st_header, $signed(st_freq),
+                         $signed(st_time)));
+      end
+      if (st_end_valid && st_end_ch < NC && st_end_status > 4)
+        fail($sformatf("ch%0d end status code %0d", st_end_ch, st_end_status));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test control
+  int passed;
+  int failed;
+
+  function automatic scen_t default_scen();
+    scen_t s;
+    s.sf = 7;
+    s.bw = 0;
+    s.log2k = 1;
+    s.s1 = 16;
+    s.s2 = 32;
+    s.llr_shift = 12;
+    s.eq = 0;
+    s.packet = 1;
+    s.lead = 3 * 128 + 37;
+    s.f = 5;
+    s.s1_tx = 16;
+    s.s2_tx = 32;
+    s.mod = 1;
+    s.mcode = 0;
+    s.nsym = 3;
+    s.reserved = 0;
+    s.crc_flip = 0;
+    s.pad = 0;
+    s.amp = 64'd1 << 34;
+    s.budget = 0;
+    s.lead2 = 0;
+    s.truth_t = 1;
+    s.truth_geometry = 1;
+    s.trig_state = -1;
+    s.trig_index = 0;
+    s.trig_kind = TRIG_ABORT;
+    s.trig_cause = 0;
+    return s;
+  endfunction
+
+  task automatic reset_all();
+    rst_n = 1'b0;
+    serve_enable = 0;
+    cfg_enable = '0;
+    cfg_eq_capture = '0;
+    cfg_sf = '0;
+    cfg_bw = '0;
+    cfg_det_log2k = '0;
+    cfg_s1 = '0;
+    cfg_s2 = '0;
+    cfg_llr_shift = '0;
+    abort_valid = 0;
+    abort_ch = 0;
+    abort_gen = 0;
+    abort_cause = 0;
+    pk_valid = 0;
+    pk_record = '0;
+    of_valid = 0;
+    of_record = '0;
+    cap_timestamp = '0;
+    cap_index = '0;
+    errors = 0;
+    first_error = "";
+    ov_par.delete();
+    ov_delta.delete();
+    ov_abort.delete();
+    ov_stale.delete();
+    ov_exp.delete();
+    ov_bin.delete();
+    r_credits = 0;
+    got_credits = 0;
+    job_ready_pct = 70;
+    sink_ready_pct = 60;
+    ts_base = 64'h0000_0123_4567_0000;
+    for (int c = 0; c < NC; c++) begin
+      sc[c] = default_scen();
+      sc[c].packet = 0;
+      freeze_at[c] = -1;
+      r_state[c] = ST_IDLE;
+      r_active[c] = 0;
+      r_cancel[c] = 0;
+      r_pending[c] = 0;
+      r_gen[c] = 0;
+      r_out[c] = 0;
+      r_seq[c] = 0;
+      r_open[c] = 0;
+      r_reserved[c] = 0;
+      exp_job_valid[c] = 0;
+      exp_bursts[c].delete();
+      held[c] = 0;
+      jobs_seen[c] = 0;
+      held_number[c] = -1;
+      r_ev_detect[c] = 0;
+      r_ev_sync_fail[c] = 0;
+      r_ev_header_error[c] = 0;
+      r_ev_packet[c] = 0;
+      r_ev_overflow[c] = 0;
+      r_ev_overrun[c] = 0;
+      r_ev_packet_end[c] = 0;
+      got_ev_detect[c] = 0;
+      got_ev_sync_fail[c] = 0;
+      got_ev_header_error[c] = 0;
+      got_ev_packet[c] = 0;
+      got_ev_overflow[c] = 0;
+      got_ev_overrun[c] = 0;
+      got_ev_packet_end[c] = 0;
+      got_bursts[c] = 0;
+    end
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+  endtask
+
+  // Program the mode fields of a channel and set its enable
+  task automatic configure(input int ch);
+    @(negedge clk);
+    cfg_sf[ch*4+:4] = 4'(sc[ch].sf);
+    cfg_bw[ch*2+:2] = 2'(sc[ch].bw);
+    cfg_det_log2k[ch*2+:2] = 2'(sc[ch].log2k);
+    cfg_s1[ch*12+:12] = 12'(sc[ch].s1);
+    cfg_s2[ch*12+:12] = 12'(sc[ch].s2);
+    cfg_llr_shift[ch*5+:5] = 5'(sc[ch].llr_shift);
+    cfg_eq_capture[ch] = sc[ch].eq;
+  endtask
+
+  task automatic enable(input int ch);
+    configure(ch);
+    cfg_enable[ch] = 1'b1;
+    if (r_cancel[ch]) r_pending[ch] = 1;
+    else if (!r_active[ch]) ref_enable(ch);
+  endtask
+
+  task automatic disable_channel(input int ch);
+    @(negedge clk);
+    cfg_enable[ch] = 1'b0;
+    if (r_active[ch]) begin
+      if (r_out[ch]) r_cancel[ch] = 1;
+      else ref_close(ch);
+    end
+  endtask
+
+  // Run until every channel stops at its job budget or the watchdog ends it
+  task automatic run_until_budget();
+    int waited;
+    bit all_done;
+    serve_enable = 1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      all_done = 1;
+      for (int c = 0; c < NC; c++) begin
+        if (r_active[c] && !(held[c] && held_number[c] >= sc[c].budget)) all_done = 0;
+      end
+    end while (!all_done && waited < WATCHDOG);
+    if (!all_done) fail("cycle watchdog expired before every channel used its job budget");
+    repeat (200) @(posedge clk);
+  endtask
+
+  task automatic finish(input string name, input int packets_expected[NC], input int ends_expected[NC]);
+    for (int c = 0; c < NC; c++) begin
+      if (exp_bursts[c].size() != 0) fail($sformatf("ch%0d %0d bursts missing", c, exp_bursts[c].size()));
+      if (got_ev_detect[c] != r_ev_detect[c])
+        fail($sformatf("ch%0d ev_detect %0d, expected %0d", c, got_ev_detect[c], r_ev_detect[c]));
+      if (got_ev_sync_fail[c] != r_ev_sync_fail[c])
+        fail($sformatf("ch%0d ev_sync_fail %0d, expected %0d", c, got_ev_sync_fail[c], r_ev_sync_fail[c]));
+      if (got_ev_header_error[c] != r_ev_header_error[c])
+        fail($sformatf("ch%0d ev_header_error %0d, expected %0d", c, got_ev_header_error[c],
+                       r_ev_header_error[c]));
+      if (got_ev_packet[c] != r_ev_packet[c])
+        fail($sformatf("ch%0d ev_packet %0d, expected %0d", c, got_ev_packet[c], r_ev_packet[c]));
+      if (got_ev_overflow[c] != r_ev_overflow[c])
+        fail($sformatf("ch%0d ev_end_overflow %0d, expected %0d", c, got_ev_overflow[c], r_ev_overflow[c]));
+      if (got_ev_overrun[c] != r_ev_overrun[c])
+        fail($sformatf("ch%0d ev_end_overrun %0d, expected %0d", c, got_ev_overrun[c], r_ev_overrun[c]));
+      if (got_ev_packet_end[c] != r_ev_packet_end[c])
+        fail($sformatf("ch%0d ev_packet_end %0d, expected %0d", c, got_ev_packet_end[c],
+                       r_ev_packet_end[c]));
+      if (packets_expected[c] >= 0 && got_ev_packet[c] != packets_expected[c])
+        fail($sformatf("ch%0d %0d good headers, the scenario has %0d", c, got_ev_packet[c],
+                       packets_expected[c]));
+      if (ends_expected[c] >= 0 && got_ev_packet_end[c] != ends_expected[c])
+        fail($sformatf("ch%0d %0d end statuses, the scenario has %0d", c, got_ev_packet_end[c],
+                       ends_expected[c]));
+      if (r_active[c] && int'(ch_state[c*3+:3]) != r_state[c])
+        fail($sformatf("ch%0d state %0d, expected %0d", c, ch_state[c*3+:3], r_state[c]));
+    end
+    if (got_credits != r_credits) fail($sformatf("credits released %0d, expected %0d", got_credits, r_credits));
+    begin
+      int jobs, detects, fails, bad, good, ends;
+      jobs = 0;
+      detects = 0;
+      fails = 0;
+      bad = 0;
+      good = 0;
+      ends = 0;
+      for (int c = 0; c < NC; c++) begin
+        jobs += jobs_seen[c];
+        detects += got_ev_detect[c];
+        fails += got_ev_sync_fail[c];
+        bad += got_ev_header_error[c];
+        good += got_ev_packet[c];
+        ends += got_ev_packet_end[c];
+      end
+      $display("  %0d jobs, %0d detections, %0d sync failures, %0d header errors, %0d headers, %0d ends, %0d credits",
+               jobs, detects, fails, bad, good, ends, got_credits);
+      if (jobs == 0) fail("no job was written");
+    end
+    if (errors == 0) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s: %s", name, first_error);
+    end
+    serve_enable = 0;
+  endtask
+
+  `include "sync_tests.svh"
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    job_ready = 0;
+    m_ctl_ready = 0;
+    run_tests();
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "vrx_sync unit test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,479 @@
+// Peak search over one CSS transform held in the FFT buffer.
+// We read every bin once, two cycles per bin, and square I and Q on our one
+// multiplier. The power stream feeds the running peak (lowest bin on a tie),
+// its two neighbours, and the total. At the end the same multiplier forms
+// THR times the total rounded to 17 significant bits for the PAR test, and the
+// record waits in its output register until vrx_sync takes it.
+`include "vrx_defs.vh"
+
+module vrx_peak #(
+    parameter NUM_CHANNELS = 8
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       res_valid,
+    // We take only the header fields of the descriptor
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [     `VRX_JOB_W-1:0] res_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [ `VRX_FFT_EXP_W-1:0] res_exp,
+    output wire                       res_done,
+    output wire                       rd_en,
+    output wire [    `VRX_FFT_AW-1:0] rd_addr,
+    input  wire [`VRX_FFT_WORD_W-1:0] rd_data,
+    input  wire [12*NUM_CHANNELS-1:0] cfg_par_thr,
+    output wire                       pk_valid,
+    input  wire                       pk_ready,
+    output wire [      `VRX_PK_W-1:0] pk_record
+);
+
+  localparam BIN_W = `VRX_FFT_AW + 1;
+  localparam POWER_W = `VRX_POWER_W;
+  localparam TOTAL_W = `VRX_TOTAL_W;
+  localparam THR_W = 12;
+  localparam MANT_W = 17;
+  localparam MULT_A_W = 18;
+  localparam MULT_B_W = 16;
+  localparam PRODUCT_W = MULT_A_W + MULT_B_W;
+  localparam WIDE_W = 64;
+  localparam LOW_W = 22;
+  localparam HIGH_W = TOTAL_W - LOW_W;
+
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_READ = 4'd1;
+  localparam [3:0] ST_DRAIN = 4'd2;
+  localparam [3:0] ST_FIX = 4'd3;
+  localparam [3:0] ST_TRIM = 4'd4;
+  localparam [3:0] ST_ROUND = 4'd5;
+  localparam [3:0] ST_MULT = 4'd6;
+  localparam [3:0] ST_SHIFT = 4'd7;
+  localparam [3:0] ST_COMPARE = 4'd8;
+  localparam [3:0] ST_DECIDE = 4'd9;
+  localparam [3:0] ST_SEND = 4'd10;
+
+  // Control state
+  reg     [               3:0] state_reg;
+  reg     [               3:0] state_next;
+  reg     [         BIN_W-1:0] read_addr_reg;
+  reg     [         BIN_W-1:0] read_addr_next;
+  reg                          read_phase_reg;
+  reg                          read_phase_next;
+  reg     [         BIN_W-1:0] capture_count_reg;
+  reg     [         BIN_W-1:0] capture_count_next;
+  reg     [         BIN_W-1:0] bin_a_reg;
+  reg     [         BIN_W-1:0] bin_a_next;
+  reg     [         BIN_W-1:0] bin_b_reg;
+  reg     [         BIN_W-1:0] bin_b_next;
+  reg     [               1:0] wait_count_reg;
+  reg     [               1:0] wait_count_next;
+  reg                          done_pulse_reg;
+  reg                          done_pulse_next;
+  reg                          pk_valid_reg;
+  reg                          pk_valid_next;
+
+  // Valid pipeline of the power stream
+  reg                          read_d1_reg;
+  reg                          read_d2_reg;
+  reg                          sample_valid_reg;
+  reg                          square_q_reg;
+  reg                          product_i_reg;
+  reg                          product_q_reg;
+  reg                          power_valid_reg;
+  reg                          stage_b_valid_reg;
+
+  // Job fields
+  reg     [               2:0] job_ch_reg;
+  reg                          job_gen_reg;
+  reg     [               2:0] job_type_reg;
+  reg     [               1:0] job_mode_reg;
+  reg     [               3:0] job_log2n_reg;
+  reg     [`VRX_FFT_EXP_W-1:0] job_exp_reg;
+  reg     [         THR_W-1:0] job_thr_reg;
+  reg     [         BIN_W-1:0] job_last_reg;
+
+  // Power datapath
+  reg     [              15:0] sample_i_reg;
+  reg     [              15:0] sample_q_reg;
+  reg     [       POWER_W-1:0] square_i_reg;
+  reg     [       POWER_W-1:0] power_reg;
+  reg     [       POWER_W-1:0] power_b_reg;
+  reg                          greater_reg;
+  reg     [         LOW_W-1:0] total_low_reg;
+  reg                          total_carry_reg;
+  reg     [ POWER_W-LOW_W-1:0] power_high_reg;
+  reg     [        HIGH_W-1:0] total_high_reg;
+
+  // Peak tracking
+  reg     [       POWER_W-1:0] peak_power_reg;
+  reg     [       POWER_W-1:0] peak_power_next;
+  reg     [   `VRX_FFT_AW-1:0] peak_bin_reg;
+  reg     [   `VRX_FFT_AW-1:0] peak_bin_next;
+  reg     [       POWER_W-1:0] left_power_reg;
+  reg     [       POWER_W-1:0] left_power_next;
+  reg     [       POWER_W-1:0] right_power_reg;
+  reg     [       POWER_W-1:0] right_power_next;
+  reg                          right_pending_reg;
+  reg                          right_pending_next;
+  reg     [       POWER_W-1:0] first_power_reg;
+  reg     [       POWER_W-1:0] first_power_next;
+  reg     [       POWER_W-1:0] last_power_reg;
+  reg     [       POWER_W-1:0] last_power_next;
+
+  // PAR test
+  reg     [               5:0] total_msb_reg;
+  reg     [          MANT_W:0] trim_reg;
+  reg     [               5:0] scale_reg;
+  reg     [        MANT_W-1:0] mant_reg;
+  reg     [     PRODUCT_W-1:0] product_reg;
+  reg     [        WIDE_W-1:0] lhs_reg;
+  reg     [        WIDE_W-1:0] rhs_reg;
+  reg                          high_greater_reg;
+  reg                          high_equal_reg;
+  reg                          low_greater_reg;
+  reg                          par_reg;
+  reg     [     `VRX_PK_W-1:0] record_reg;
+  reg     [     `VRX_PK_W-1:0] record_next;
+
+  wire    [       TOTAL_W-1:0] total;
+  // Bits above the kept 18 are zero, because we shift the leading one down to bit 17
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [       TOTAL_W-1:0] total_shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                         rd_issue;
+  wire                         capture_last;
+  wire                         record_free;
+  wire    [      MULT_A_W-1:0] mult_a;
+  wire    [      MULT_B_W-1:0] mult_b;
+  wire    [     PRODUCT_W-1:0] mult_p;
+  wire    [          MANT_W:0] rounded;
+  reg     [         THR_W-1:0] thr_select;
+  reg     [               5:0] msb_index;
+  integer                      c;
+  integer                      b;
+
+  assign total = {total_high_reg, total_low_reg};
+  assign total_shifted = total >> (total_msb_reg - MANT_W);
+  assign rd_issue = (state_reg == ST_READ) & ~read_phase_reg;
+  assign rd_en = rd_issue;
+  assign rd_addr = read_addr_reg[`VRX_FFT_AW-1:0];
+  assign capture_last = read_d2_reg & (capture_count_reg == job_last_reg);
+  assign record_free = ~pk_valid_reg | pk_ready;
+  assign res_done = done_pulse_reg;
+  assign pk_valid = pk_valid_reg;
+  assign pk_record = record_reg;
+
+  // Threshold of the job's channel
+  always @* begin
+    thr_select = {THR_W{1'b0}};
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      if (res_desc[`VRX_JOB_CH] == c[2:0]) thr_select = cfg_par_thr[c*THR_W+:THR_W];
+    end
+  end
+
+  // Leading one of the total
+  always @* begin
+    msb_index = 6'd0;
+    for (b = 0; b < TOTAL_W; b = b + 1) begin
+      if (total[b]) msb_index = b[5:0];
+    end
+  end
+
+  // Control
+  always @* begin
+    state_next = state_reg;
+    read_addr_next = read_addr_reg;
+    read_phase_next = read_phase_reg;
+    wait_count_next = wait_count_reg;
+    pk_valid_next = pk_valid_reg & ~pk_ready;
+    done_pulse_next = capture_last;
+
+    case (state_reg)
+      ST_IDLE: begin
+        if (res_valid) begin
+          state_next = ST_READ;
+          read_addr_next = {BIN_W{1'b0}};
+          read_phase_next = 1'b0;
+        end
+      end
+      ST_READ: begin
+        read_phase_next = ~read_phase_reg;
+        if (rd_issue) begin
+          read_addr_next = read_addr_reg + 1'b1;
+          if (read_addr_reg == job_last_reg) state_next = ST_DRAIN;
+        end
+      end
+      ST_DRAIN: begin
+        if (~read_d1_reg & ~read_d2_reg & ~sample_valid_reg & ~square_q_reg & ~product_i_reg &
+            ~product_q_reg & ~power_valid_reg & ~stage_b_valid_reg) begin
+          state_next = ST_FIX;
+        end
+      end
+      ST_FIX: state_next = ST_TRIM;
+      ST_TRIM: state_next = ST_ROUND;
+      ST_ROUND: begin
+        state_next = ST_MULT;
+        wait_count_next = 2'd0;
+      end
+      ST_MULT: begin
+        wait_count_next = wait_count_reg + 1'b1;
+        if (wait_count_reg == 2'd2) state_next = ST_SHIFT;
+      end
+      ST_SHIFT: state_next = ST_COMPARE;
+      ST_COMPARE: state_next = ST_DECIDE;
+      ST_DECIDE: state_next = ST_SEND;
+      ST_SEND: begin
+        if (record_free) begin
+          state_next = ST_IDLE;
+          pk_valid_next = 1'b1;
+        end
+      end
+      default: state_next = ST_IDLE;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= ST_IDLE;
+      read_addr_reg <= {BIN_W{1'b0}};
+      read_phase_reg <= 1'b0;
+      wait_count_reg <= 2'd0;
+      pk_valid_reg <= 1'b0;
+      done_pulse_reg <= 1'b0;
+    end else begin
+      state_reg <= state_next;
+      read_addr_reg <= read_addr_next;
+      read_phase_reg <= read_phase_next;
+      wait_count_reg <= wait_count_next;
+      pk_valid_reg <= pk_valid_next;
+      done_pulse_reg <= done_pulse_next;
+    end
+  end
+
+  // Job capture
+  always @(posedge clk) begin
+    if (state_reg == ST_IDLE && res_valid) begin
+      job_ch_reg <= res_desc[`VRX_JOB_CH];
+      job_gen_reg <= res_desc[`VRX_JOB_GEN];
+      job_type_reg <= res_desc[`VRX_JOB_TYPE];
+      job_mode_reg <= res_desc[`VRX_JOB_MODE];
+      job_log2n_reg <= res_desc[`VRX_JOB_LOG2N];
+      job_exp_reg <= res_exp;
+      job_thr_reg <= thr_select;
+      job_last_reg <= ({{(BIN_W - 1) {1'b0}}, 1'b1} << res_desc[`VRX_JOB_LOG2N]) - 1'b1;
+    end
+  end
+
+  // Valid pipeline
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_d1_reg <= 1'b0;
+      read_d2_reg <= 1'b0;
+      sample_valid_reg <= 1'b0;
+      square_q_reg <= 1'b0;
+      product_i_reg <= 1'b0;
+      product_q_reg <= 1'b0;
+      power_valid_reg <= 1'b0;
+      stage_b_valid_reg <= 1'b0;
+    end else begin
+      read_d1_reg <= rd_issue;
+      read_d2_reg <= read_d1_reg;
+      sample_valid_reg <= read_d2_reg;
+      square_q_reg <= sample_valid_reg;
+      product_i_reg <= square_q_reg;
+      product_q_reg <= product_i_reg;
+      power_valid_reg <= product_q_reg;
+      stage_b_valid_reg <= power_valid_reg;
+    end
+  end
+
+  // Bin counters
+  always @* begin
+    capture_count_next = capture_count_reg;
+    bin_a_next = bin_a_reg;
+    bin_b_next = bin_b_reg;
+    if (state_reg == ST_IDLE) begin
+      capture_count_next = {BIN_W{1'b0}};
+      bin_a_next = {BIN_W{1'b0}};
+      bin_b_next = {BIN_W{1'b0}};
+    end else begin
+      if (read_d2_reg) capture_count_next = capture_count_reg + 1'b1;
+      if (power_valid_reg) bin_a_next = bin_a_reg + 1'b1;
+      if (stage_b_valid_reg) bin_b_next = bin_b_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      capture_count_reg <= {BIN_W{1'b0}};
+      bin_a_reg <= {BIN_W{1'b0}};
+      bin_b_reg <= {BIN_W{1'b0}};
+    end else begin
+      capture_count_reg <= capture_count_next;
+      bin_a_reg <= bin_a_next;
+      bin_b_reg <= bin_b_next;
+    end
+  end
+
+  // Squares on the shared multiplier
+  assign mult_a = (state_reg == ST_MULT) ? {{(MULT_A_W - MANT_W) {1'b0}}, mant_reg} :
+      square_q_reg ? {{(MULT_A_W - 16) {sample_q_reg[15]}}, sample_q_reg} :
+      {{(MULT_A_W - 16) {sample_i_reg[15]}}, sample_i_reg};
+  assign mult_b = (state_reg == ST_MULT) ? {{(MULT_B_W - THR_W) {1'b0}}, job_thr_reg} :
+      square_q_reg ? sample_q_reg : sample_i_reg;
+
+  vrx_mult #(
+      .A_W(MULT_A_W),
+      .B_W(MULT_B_W)
+  ) u_mult (
+      .clk  (clk),
+      .in_a (mult_a),
+      .in_b (mult_b),
+      .out_p(mult_p)
+  );
+
+  // Power per bin
+  always @(posedge clk) begin
+    if (read_d2_reg) begin
+      sample_i_reg <= rd_data[15:0];
+      sample_q_reg <= rd_data[31:16];
+    end
+    if (product_i_reg) square_i_reg <= mult_p[POWER_W-1:0];
+    if (product_q_reg) power_reg <= square_i_reg + mult_p[POWER_W-1:0];
+  end
+
+  // Stage A: compare and low half of the total
+  always @(posedge clk) begin
+    if (state_reg == ST_IDLE) begin
+      total_low_reg   <= {LOW_W{1'b0}};
+      total_carry_reg <= 1'b0;
+    end else if (power_valid_reg) begin
+      {total_carry_reg, total_low_reg} <= {1'b0, total_low_reg} + {1'b0, power_reg[LOW_W-1:0]};
+    end
+    if (power_valid_reg) begin
+      greater_reg <= (bin_a_reg == {BIN_W{1'b0}}) | (power_reg > peak_power_reg);
+      power_b_reg <= power_reg;
+      power_high_reg <= power_reg[POWER_W-1:LOW_W];
+    end
+  end
+
+  // Stage B: high half of the total
+  always @(posedge clk) begin
+    if (state_reg == ST_IDLE) begin
+      total_high_reg <= {HIGH_W{1'b0}};
+    end else if (stage_b_valid_reg) begin
+      total_high_reg <= total_high_reg + {{(HIGH_W - POWER_W + LOW_W) {1'b0}}, power_high_reg} +
+          {{(HIGH_W - 1) {1'b0}}, total_carry_reg};
+    end
+  end
+
+  // Stage B: peak and neighbours
+  always @* begin
+    peak_power_next = peak_power_reg;
+    peak_bin_next = peak_bin_reg;
+    left_power_next = left_power_reg;
+    right_power_next = right_power_reg;
+    right_pending_next = right_pending_reg;
+    first_power_next = first_power_reg;
+    last_power_next = last_power_reg;
+
+    if (stage_b_valid_reg) begin
+      if (greater_reg) begin
+        peak_power_next = power_b_reg;
+        peak_bin_next = bin_b_reg[`VRX_FFT_AW-1:0];
+        left_power_next = last_power_reg;
+        right_pending_next = 1'b1;
+      end else if (right_pending_reg) begin
+        right_power_next   = power_b_reg;
+        right_pending_next = 1'b0;
+      end
+      if (bin_b_reg == {BIN_W{1'b0}}) first_power_next = power_b_reg;
+      last_power_next = power_b_reg;
+    end
+
+    // Wrap at bin 0 and bin L-1
+    if (state_reg == ST_FIX) begin
+      if (peak_bin_reg == {`VRX_FFT_AW{1'b0}}) left_power_next = last_power_reg;
+      if (right_pending_reg) begin
+        right_power_next   = first_power_reg;
+        right_pending_next = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    peak_power_reg <= peak_power_next;
+    peak_bin_reg <= peak_bin_next;
+    left_power_reg <= left_power_next;
+    right_power_reg <= right_power_next;
+    right_pending_reg <= right_pending_next;
+    first_power_reg <= first_power_next;
+    last_power_reg <= last_power_next;
+  end
+
+  // PAR test
+  assign rounded = {1'b0, trim_reg[MANT_W:1]} + {{MANT_W{1'b0}}, trim_reg[0]};
+
+  always @(posedge clk) begin
+    if (state_reg == ST_FIX) begin
+      total_msb_reg <= msb_index;
+      lhs_reg <= {{(WIDE_W - POWER_W) {1'b0}}, peak_power_reg} << ({1'b0, job_log2n_reg} + 5'd4);
+    end
+
+    // Keep 17 bits and the rounding bit
+    if (state_reg == ST_TRIM) begin
+      if (total_msb_reg > MANT_W - 1) begin
+        trim_reg  <= total_shifted[MANT_W:0];
+        scale_reg <= total_msb_reg - (MANT_W - 1);
+      end else begin
+        trim_reg  <= {total[MANT_W-1:0], 1'b0};
+        scale_reg <= 6'd0;
+      end
+    end
+
+    // A carry out of the rounding renormalises to 2^16
+    if (state_reg == ST_ROUND) begin
+      if (rounded[MANT_W]) begin
+        mant_reg  <= {1'b1, {(MANT_W - 1) {1'b0}}};
+        scale_reg <= scale_reg + 1'b1;
+      end else begin
+        mant_reg <= rounded[MANT_W-1:0];
+      end
+    end
+
+    if (state_reg == ST_MULT) product_reg <= mult_p;
+
+    if (state_reg == ST_SHIFT) begin
+      rhs_reg <= {{(WIDE_W - PRODUCT_W) {1'b0}}, product_reg} << scale_reg;
+    end
+
+    if (state_reg == ST_COMPARE) begin
+      high_greater_reg <= lhs_reg[WIDE_W-1:WIDE_W/2] > rhs_reg[WIDE_W-1:WIDE_W/2];
+      high_equal_reg   <= lhs_reg[WIDE_W-1:WIDE_W/2] == rhs_reg[WIDE_W-1:WIDE_W/2];
+      low_greater_reg  <= lhs_reg[WIDE_W/2-1:0] > rhs_reg[WIDE_W/2-1:0];
+    end
+
+    if (state_reg == ST_DECIDE) par_reg <= high_greater_reg | (high_equal_reg & low_greater_reg);
+  end
+
+  // Record
+  always @* begin
+    record_next = {`VRX_PK_W{1'b0}};
+    record_next[`VRX_PK_CH] = job_ch_reg;
+    record_next[`VRX_PK_GEN] = job_gen_reg;
+    record_next[`VRX_PK_TYPE] = job_type_reg;
+    record_next[`VRX_PK_MODE] = job_mode_reg;
+    record_next[`VRX_PK_LOG2N] = job_log2n_reg;
+    record_next[`VRX_PK_EXP] = job_exp_reg;
+    record_next[`VRX_PK_BIN] = peak_bin_reg;
+    record_next[`VRX_PK_PAR] = par_reg;
+    record_next[`VRX_PK_P_PEAK] = peak_power_reg;
+    record_next[`VRX_PK_P_LEFT] = left_power_reg;
+    record_next[`VRX_PK_P_RIGHT] = right_power_reg;
+    record_next[`VRX_PK_TOTAL] = total;
+  end
+
+  always @(posedge clk) begin
+    if (state_reg == ST_SEND && record_free) record_reg <= record_next;
+  end
+
+endmodule
