@@ -142,7 +142,8 @@ Metadata burst (TUSER 0), four beats:
      - OFFSET, signed, header start minus captured sample index, Q25.6 samples
    * - 1
      - 63:32
-     - SEQUENCE, count of good headers on this channel before this one
+     - SEQUENCE, count of good headers on this channel since it was enabled,
+       before this one
    * - 2
      - 19:0
      - F, frequency offset, signed, Q13.6 CSS bins
@@ -178,7 +179,9 @@ data subcarriers in order, ``{Im z1, Re z1, Im z0, Re z0}`` as signed Q3.12. Thi
 burst type is not built yet.
 
 End-status burst (TUSER 3), one beat: bits [7:0] STATUS, [18:8] the number of
-payload symbols sent, [63:32] SEQUENCE.
+payload symbols sent, [31:19] zero, [63:32] the SEQUENCE of the packet's
+metadata. A disable whose retiring job was the last payload symbol ends the
+packet with OK.
 
 .. list-table::
    :header-rows: 1

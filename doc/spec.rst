@@ -337,7 +337,9 @@ Each is up-dechirped. A run starts at a window whose PAR flag is set, and its
 first peak bin is ``b0``. A later window continues the run when its PAR flag is
 set and its peak is within one bin of b0 modulo N. A window with the flag clear
 ends the run, and one with the flag set at another bin starts a new run. A
-preamble is detected when a run reaches K windows (``K = 2^DET_LOG2K``).
+preamble is detected when a run reaches K windows (``K = 2^DET_LOG2K``). A
+search window lost to an abort ends the run, and the search continues at the
+end of that window.
 
 The up-chirp peak is ``U = b0 + round(sum_i d_i / K)`` modulo N, where ``d_i`` is
 the signed offset of window i from b0 modulo N and round is half up. This
@@ -366,7 +368,9 @@ Sync word
 Aligned windows ``A_m = A_0 + m N`` are up-dechirped. A window whose peak is within
 one bin of ``U'`` is still preamble, and at most ``9 - K`` such windows may follow
 detection. The first window that is not preamble must peak at ``s1 + U'`` and the
-next at ``s2 + U'``, each within one bin modulo N. Anything else counts a sync
+next at ``s2 + U'``, each within one bin modulo N. Once ``9 - K`` preamble windows
+have followed detection, the next window is checked as the sync word only.
+Aligned windows do not use the PAR flag. Anything else counts a sync
 failure and returns the channel to SEARCH with a fresh grid that starts at the
 next window start on the aligned grid. s1 and s2 must be more than one bin away
 from 0 and from each other, modulo N.
@@ -382,7 +386,8 @@ tell f from ``f - N/2``, and the sign is taken from which window was stronger:
 ``f > 0`` when D2 was stronger, ``f < 0`` when D1 was. Then ``t' = U' - f`` and, for
 the report, ``t = (U - f)`` signed modulo N. In this release f and t are
 integers (the fractional estimate is not built yet). s is even for integer
-offsets, and an odd s is rounded down.
+offsets, and an odd s gives ``s/2`` rounded half up. A tie between the two down
+windows counts as D1 stronger.
 
 Two effects matter once f and t carry fractions, and the fractional solution
 must handle both. A chirp's frequency wrap, sampled with a fractional delay

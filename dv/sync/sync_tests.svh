@@ -62,6 +62,8 @@ task automatic run_tests();
     packet(0, 9, 3, 2 * 512 + 5, 3, 0, 2, 2);
     go();
     done("detect_k8_sf9");
+  end else begin
+    $display("SKIP detect_k8_sf9: needs MAX_SF 9 or more, run in the default build");
   end
 
   if (MAX_SF >= 12) begin
@@ -79,6 +81,10 @@ task automatic run_tests();
     packet(0, 12, 1, 4096 + 1000, -1024, 0, 0, 1);
     go();
     done("foff_minus_quarter_sf12");
+  end else begin
+    $display("SKIP detect_k4_sf12: needs MAX_SF 12, run in the default build");
+    $display("SKIP foff_plus_quarter_sf12: needs MAX_SF 12, run in the default build");
+    $display("SKIP foff_minus_quarter_sf12: needs MAX_SF 12, run in the default build");
   end
 
   // Run broken by a clear flag and restarted by a peak at another bin
@@ -400,6 +406,8 @@ task automatic run_tests();
     end
     go();
     done("four_channels_interleaved");
+  end else begin
+    $display("SKIP four_channels_interleaved: needs 3 channels and MAX_SF 9, run in the default build");
   end
 
   // Packet received across the index wrap when INDEX_START sits just below it
