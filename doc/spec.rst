@@ -315,7 +315,7 @@ For CSS jobs the peak unit reads every bin once, in order, and forms
 tie), ``P`` at the peak and its two neighbours ``k - 1`` and ``k + 1`` modulo L,
 the total ``T = sum P``, the exponent e, and the PAR flag. The flag is set when
 ``16 L P_peak > THR T``, with THR the channel's PAR threshold (Q8.4) and T
-truncated to its 17 most significant bits before the product.
+rounded half up to its 17 most significant bits before the product.
 
 The fractional estimate, the RMS error target and its bias correction are not
 built yet.
@@ -524,10 +524,13 @@ HEADER job reserves the 4 metadata beats and the 1 end-status beat of its
 packet. The reservation is returned when a header fails. A PAYLOAD job reserves
 ``ceil(D b / 8)`` beats, D data subcarriers of b bits (D/2 beats in capture
 mode). A job still waiting for room when its window is about to be overwritten
-is aborted with output overrun. Reservations are never lost: the scheduler
-returns the reservation of every dispatched job that is aborted or cancelled,
-and the state machine returns the 5 beats of a packet whose header does not
-end in a good header, whatever the cause (CRC, field check, abort or disable).
+is aborted with output overrun. A job is not dispatched once
+``W - S >= RING_LEN - 1``, so that its first ring read cannot meet the overwrite
+point. Reservations are never lost: the scheduler
+returns the reservation of every dispatched job that is aborted, cancelled or
+preempted, and the state machine returns the 5 beats of a packet whose first
+header job completed but whose header does not end good, whatever the cause
+(CRC, field check, a later abort, disable or capture).
 A packet is open from its metadata burst, and only an open packet gets an end
 status. At every cycle the free credits, the reserved beats not yet written
 and the beats in the two FIFOs add up to 256.

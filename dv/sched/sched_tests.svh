@@ -415,7 +415,6 @@ int writing_ch = -1;
 int last_step[NC];
 
 task automatic test_random(int seed);
-  int guard;
   void'($urandom(seed));
   owed = 0;
   random_on = 1;
@@ -472,10 +471,16 @@ task automatic test_random(int seed);
         end else cycles(1);
       end
     end
-    // Cancels, sink back-pressure on abort records, FFT timing
+    // Back-pressure on abort records
     begin
       while (random_on) begin
         abort_ready <= $urandom_range(0, 9) < 7;
+        cycles(1);
+      end
+    end
+    // Cancels and FFT timing
+    begin
+      while (random_on) begin
         if ($urandom_range(0, 999) == 0) begin
           int c;
           c = $urandom_range(0, NC - 1);
@@ -502,10 +507,12 @@ task automatic test_random(int seed);
       random_on = 0;
     end
   join
+  // Windows ahead of W would wait forever now, so we cancel what is left
   abort_ready <= 1'b1;
-  ch_cancel <= '0;
   fft_block <= 1'b0;
-  guard = 0;
+  ch_cancel <= '1;
+  cycles(50);
+  ch_cancel <= '0;
   wait_drained(100000);
   $display("  random seed %0d: %0d dispatches, %0d aborts, %0d preemptions", seed,
            log_disp.size(), log_abort_ch.size(), n_preempt);

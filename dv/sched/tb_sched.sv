@@ -299,7 +299,6 @@ module tb_sched;
           m_gone_time[run_ch] = now;
           m_causes[run_ch] = snap_causes;
           m_credits += f_reserve(m_desc[run_ch]);
-          owed -= f_reserve(m_desc[run_ch]);
           run_ch = -1;
         end else if (snap_preempt_ok) begin
           n_preempt++;
@@ -307,14 +306,17 @@ module tb_sched;
           m_preempted[run_ch] = 1;
           m_elig_age[run_ch] = 0;
           m_credits += f_reserve(m_desc[run_ch]);
-          owed -= f_reserve(m_desc[run_ch]);
           run_ch = -1;
         end else begin
           fail($sformatf("unexplained fft_abort of ch %0d", run_ch));
           run_ch = -1;
         end
       end else if (run_ch >= 0) begin
-        if (fft_load_done && run_phase == PH_LOAD) run_phase = PH_XFORM;
+        // Only a job past its load can put beats into the output
+        if (fft_load_done && run_phase == PH_LOAD) begin
+          run_phase = PH_XFORM;
+          owed += f_reserve(m_desc[run_ch]);
+        end
         if (fft_xform_done && run_phase == PH_XFORM) run_phase = PH_READOUT;
         if (fft_done && run_phase == PH_READOUT) begin
           m_state[run_ch] = M_EMPTY;
@@ -348,7 +350,6 @@ module tb_sched;
           m_doomed[c] = 0;
           m_causes[c] = 0;
           m_credits -= f_reserve(m_desc[c]);
-          owed += f_reserve(m_desc[c]);
           run_ch = c;
           run_phase = PH_LOAD;
           run_deadline = m_deadline[c];
@@ -423,9 +424,9 @@ module tb_sched;
             if (d >= RL && room) m_causes[c][`VRX_ABORT_OVERWRITE] = 1;
             if (d >= RL && !room) m_causes[c][`VRX_ABORT_OVERRUN] = 1;
           end
-          if (m_state[c] == M_WAIT && m_doomed[c] && now - m_doom_time[c] > K_ABORT)
+          if (m_state[c] == M_WAIT && m_doomed[c] && now - m_doom_time[c] == K_ABORT + 1)
             fail($sformatf("queued job of ch %0d not aborted", c));
-          if (m_state[c] == M_GONE && now - m_gone_time[c] > K_ABORT)
+          if (m_state[c] == M_GONE && now - m_gone_time[c] == K_ABORT + 1)
             fail($sformatf("no abort record for ch %0d", c));
         end
         if (eligible(c)) begin

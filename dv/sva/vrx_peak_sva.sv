@@ -4,25 +4,25 @@
 module vrx_peak_sva #(
     parameter NUM_CHANNELS = 8
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         res_valid,
-    input logic [       `VRX_JOB_W-1:0] res_desc,
-    input logic                         res_done,
-    input logic                         rd_en,
-    input logic [      `VRX_FFT_AW-1:0] rd_addr,
-    input logic [  12*NUM_CHANNELS-1:0] cfg_par_thr,
-    input logic                         pk_valid,
-    input logic                         pk_ready,
-    input logic [        `VRX_PK_W-1:0] pk_record,
-    input logic [                  3:0] state_reg
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       res_valid,
+    input logic [     `VRX_JOB_W-1:0] res_desc,
+    input logic                       res_done,
+    input logic                       rd_en,
+    input logic [    `VRX_FFT_AW-1:0] rd_addr,
+    input logic [12*NUM_CHANNELS-1:0] cfg_par_thr,
+    input logic                       pk_valid,
+    input logic                       pk_ready,
+    input logic [      `VRX_PK_W-1:0] pk_record,
+    input logic [                3:0] state_reg
 );
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
 
-  logic [3:0] log2n;
+  logic [ 3:0] log2n;
   logic [31:0] p_peak;
   logic [31:0] p_left;
   logic [31:0] p_right;
@@ -36,7 +36,8 @@ module vrx_peak_sva #(
   assign bin = pk_record[`VRX_PK_BIN];
 
   // Record output holds until taken
-  a_record_hold : assert property (pk_valid && !pk_ready |=> pk_valid && $stable(pk_record));
+  a_record_hold :
+  assert property (pk_valid && !pk_ready |=> pk_valid && $stable(pk_record));
 
   // The FFT must drop res_valid soon after res_done, before we are idle again
   int valid_after_done;
@@ -47,9 +48,12 @@ module vrx_peak_sva #(
   // The buffer stays handed over until we release it
   logic released;
   assign released = res_done || valid_after_done > 0;
-  a_res_held : assert property (res_valid && !released |=> res_valid);
-  a_res_stable : assert property (res_valid && !released |=> $stable(res_desc));
-  a_done_pulse : assert property (res_done |=> !res_done);
+  a_res_held :
+  assert property (res_valid && !released |=> res_valid);
+  a_res_stable :
+  assert property (res_valid && !released |=> $stable(res_desc));
+  a_done_pulse :
+  assert property (res_done |=> !res_done);
 
   // Two cycles per bin, in order from bin 0
   logic [12:0] next_addr;
@@ -57,17 +61,23 @@ module vrx_peak_sva #(
     if (!rst_n || state_reg == 4'd0) next_addr <= '0;
     else if (rd_en) next_addr <= next_addr + 1'b1;
   end
-  a_read_spacing : assert property (rd_en |=> !rd_en);
-  a_read_order : assert property (rd_en |-> {1'b0, rd_addr} == next_addr);
+  a_read_spacing :
+  assert property (rd_en |=> !rd_en);
+  a_read_order :
+  assert property (rd_en |-> {1'b0, rd_addr} == next_addr);
 
-  a_res_dropped : assert property (valid_after_done < 8);
+  a_res_dropped :
+  assert property (valid_after_done < 8);
 
   // Record contents
-  a_bin_range : assert property (pk_valid |-> ({1'b0, bin} < (13'd1 << log2n)));
-  a_peak_max : assert property (pk_valid |-> p_peak >= p_left && p_peak >= p_right);
-  a_peak_lowest : assert property (pk_valid && bin != 0 |-> p_left < p_peak);
-  a_total : assert property (pk_valid |->
-      {12'd0, p_peak} + {12'd0, p_left} + {12'd0, p_right} <= total);
+  a_bin_range :
+  assert property (pk_valid |-> ({1'b0, bin} < (13'd1 << log2n)));
+  a_peak_max :
+  assert property (pk_valid |-> p_peak >= p_left && p_peak >= p_right);
+  a_peak_lowest :
+  assert property (pk_valid && bin != 0 |-> p_left < p_peak);
+  a_total :
+  assert property (pk_valid |-> {12'd0, p_peak} + {12'd0, p_left} + {12'd0, p_right} <= total);
 
   // PAR flag from the rounded total, written independently of the datapath
   function automatic logic par_model(logic [31:0] peak, logic [43:0] sum, logic [11:0] thr,
@@ -80,11 +90,11 @@ module vrx_peak_sva #(
     msb = -1;
     for (int b = 0; b < 44; b++) if (sum[b]) msb = b;
     if (msb <= 16) begin
-      mant = {20'd0, sum};
+      mant  = {20'd0, sum};
       scale = 0;
     end else begin
       scale = msb - 16;
-      mant = ({20'd0, sum} + (64'd1 << (scale - 1))) >> scale;
+      mant  = ({20'd0, sum} + (64'd1 << (scale - 1))) >> scale;
     end
     lhs = {96'd0, peak} << (l + 4);
     rhs = ({64'd0, mant} * thr) << scale;
@@ -97,12 +107,20 @@ module vrx_peak_sva #(
     for (int c = 0; c < NUM_CHANNELS; c++)
     if (pk_record[`VRX_PK_CH] == c[2:0]) record_thr = cfg_par_thr[c*12+:12];
   end
-  a_par : assert property ($rose(pk_valid) |->
-      pk_record[`VRX_PK_PAR] == par_model(p_peak, total, record_thr, log2n));
+  a_par :
+  assert property ($rose(
+      pk_valid
+  ) |-> pk_record[`VRX_PK_PAR] == par_model(
+      p_peak, total, record_thr, log2n
+  ));
 
-  c_par_set : cover property ($rose(pk_valid) && pk_record[`VRX_PK_PAR]);
-  c_par_clear : cover property ($rose(pk_valid) && !pk_record[`VRX_PK_PAR]);
-  c_peak_wrap : cover property ($rose(pk_valid) && bin == 0);
-  c_record_stall : cover property (pk_valid && !pk_ready);
+  c_par_set :
+  cover property ($rose(pk_valid) && pk_record[`VRX_PK_PAR]);
+  c_par_clear :
+  cover property ($rose(pk_valid) && !pk_record[`VRX_PK_PAR]);
+  c_peak_wrap :
+  cover property ($rose(pk_valid) && bin == 0);
+  c_record_stall :
+  cover property (pk_valid && !pk_ready);
 
 endmodule

@@ -15,3 +15,5 @@ dv/sva/vrx_regs_sva.sv
 dv/sva/vrx_out_merge_sva.sv
 dv/sva/vrx_fifo_sva.sv
 dv/sva/vrx_regs_bind.sv
+dv/sva/vrx_top_sva.sv
+dv/sva/vrx_top_bind.sv
