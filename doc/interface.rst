@@ -253,7 +253,9 @@ Global registers:
      - IRQ_STATUS
      - RO
      - 0
-     - IRQ_RAW and IRQ_ENABLE; irq is high when any bit is set
+     - IRQ_RAW and IRQ_ENABLE; irq is registered and follows any set bit one
+       cycle later. Bits of channels at or above NUM_CHANNELS read as zero in
+       all three registers and ignore writes
    * - 0x020
      - TIMESTAMP_LO
      - RO
@@ -398,7 +400,8 @@ Channel registers, at ``0x400 + 0x80 c``:
      - CH_DROPPED
      - WC
      - 0
-     - samples dropped while the channel was disabled
+     - samples accepted while the channel was inactive, including those
+       between the disabling write and the deactivation
    * - 0x64
      - CH_SATURATED
      - WC

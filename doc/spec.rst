@@ -414,6 +414,40 @@ checked. A good header sends the metadata burst and moves to TRAINING. A bad
 header counts a header error and returns the channel to SEARCH, starting a fresh
 grid at ``H_7 + N``.
 
+Capture
+~~~~~~~
+
+While the header is decoded, every header window is also compared with the
+preamble of its packet. The reference is the P_PEAK and exponent of the last
+detecting window (after a capture, of the last capturing window). A header
+window with peak power P and exponent e is stronger when
+``16 P 4^e > CAP_THR P_ref 4^e_ref``, with CAP_THR in Q8.4, compared exactly.
+A run of stronger windows starts at a stronger window with peak bin ``b_c`` and
+goes on while each following header window is stronger and peaks within one
+bin of ``b_c`` modulo N. A window that is not stronger ends the run, and a
+stronger one at another bin starts a new run. When a run reaches CAP_K windows,
+a stronger preamble has arrived. The packet is dropped and counted in
+CH_CAPTURE, and because no metadata has been sent it gets no end status. The 5
+reserved beats are returned. The check of a header window comes before its
+word is used, so a capture on the eighth window wins over the header check.
+CAP_K 0 turns capture off. CAP_K and CAP_THR are read when a header record is
+processed and are not sampled at the enable.
+
+The capturing window takes the place of a detecting window. With the capturing
+window at ``H_h`` and peak bin b, the new up-chirp peak on the aligned grid is
+``U_c = (b + f + t') mod N``, which equals b while the offsets are integers
+(``t' = -f``). The window ``A_{j+h} = H_h + t'`` acts as ``S_d`` and ``U_c`` as U, so
+the channel moves to ALIGN with the aligned grid starting at
+``A_{j+h} + N + ((N - U_c) mod N)``. At most ``9 - CAP_K`` preamble windows may then
+follow. RSSI and SNR of the new packet come from the capturing window alone
+(K = 1 in the formulas above), its P_PEAK becomes the new reference, and T is
+reported against the grid of the header windows.
+
+For example, at SF 7 with f = 5, CAP_THR 4.0 and CAP_K 2, a preamble 16 times
+stronger at f = -9 that starts 50 samples into header window 2 puts its peak at
+bin 64 in windows 2 and 3. Both are stronger, so the packet is dropped after
+window 3 and the next aligned window starts at ``A_{j+3} + N + 64``.
+
 OFDM windows
 ~~~~~~~~~~~~
 
@@ -432,9 +466,6 @@ exceeds 1/16 of the peak power. OFDM windows are transformed with the
 frequency offset removed, and the generator phase is continuous from window to
 window: ``phi0(j+1) = phi0(j) + nu 9M/8``, formed with shifts and adds. The
 first training window starts with ``phi0 = 0``.
-
-Capture of a stronger preamble during the header (CAP_K, CAP_THR, the CAPTURE
-status) is not built yet, and no packet is ever dropped for it in this release.
 
 Training and channel estimate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -560,15 +591,22 @@ Errors and mode changes
 
    * - Event
      - Outcome
+   * - A packet job aborted (overflow or overrun)
+     - the channel returns to SEARCH with a fresh grid starting at the first
+       window start after the abort
    * - Header CRC or field check fails
      - no metadata, header error counter, interrupt, back to search
    * - Sync word mismatch
      - sync failure counter, back to search
+   * - Stronger preamble during the header (see Capture)
+     - packet dropped without end status, capture counter, back to ALIGN
    * - Window about to be overwritten before its load ends
      - job aborted, overflow flag; a search window is skipped, a packet ends
        with OVERFLOW
    * - LLR FIFO without room until the deadline
-     - job aborted; a packet ends with OUTPUT_OVERRUN
+     - job aborted; an open packet ends with OUTPUT_OVERRUN, which sets neither
+       the overflow flag nor its interrupt; a first header job aborted this
+       way ends the packet before it opens, with no burst and no counter
    * - Channel disabled
      - at a job boundary: a queued job or one in its load is cancelled, a job past
        its load finishes, an open packet ends with DISABLED
@@ -587,7 +625,8 @@ after the APB write that sets its ENABLE bit (the shared state machine may be
 busy with another channel's record). Samples of the channel accepted before
 that are dropped and counted in CH_DROPPED, so software waits for SEARCH before
 it starts the channel's samples. Mode fields of a channel (SF, BW, sync word,
-K) are sampled when the channel becomes active. Out-of-range values act as the nearest legal one: SF below 7
+K) are sampled when the channel becomes active. Enabling a channel restarts its
+SEQUENCE at zero and leaves its counters unchanged. Out-of-range values act as the nearest legal one: SF below 7
 as 7 and above MAX_SF as MAX_SF, BW 3 as 2, DET_LOG2K 0 as 1 and 3 as 2.
 K is at most 4 because a run of 8 windows ends so late in the eight-chirp
 preamble that the aligned grid can start past the first sync-word chirp. NCO frequency and gain take effect at the channel's next

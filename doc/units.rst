@@ -300,6 +300,10 @@ vrx_sync:
      - in
      - 4 NC, 2 NC, 2 NC, 12 NC, 12 NC, 5 NC
      - register fields
+   * - cfg_cap_k, cfg_cap_thr
+     - in
+     - 3 NC, 12 NC
+     - capture rule, read at every header record
    * - ch_active, ch_pending, ch_state
      - out
      - NC, NC, 3 NC

@@ -15,7 +15,12 @@ import vrx_channel as channel  # noqa: E402
 import vrx_model as model  # noqa: E402
 import vrx_tx as tx  # noqa: E402
 
-BUILDS = {"default": 0, "wrap": 0xC0000000 - 6000}
+# Build name: NUM_CHANNELS, MAX_SF, INDEX_START
+BUILDS = {
+    "default": (8, 12, 0),
+    "wrap": (8, 12, 0xC0000000 - 6000),
+    "small": (1, 8, 0),
+}
 MODULATIONS = {"BPSK": tx.MOD_BPSK, "QPSK": tx.MOD_QPSK, "QAM16": tx.MOD_QAM16}
 Q88_LIMIT = 32767
 
@@ -24,8 +29,9 @@ REG_BUILD = 0x004
 REG_TICK_CYCLES = 0x008
 REG_IRQ_RAW = 0x010
 REG_DROPPED_ABSENT = 0x040
+REG_FFT_BUSY = 0x030
+REG_FFT_CYCLES = 0x034
 ID_VALUE = 0x56525801
-BUILD_VALUE = 0xC8
 
 CH_BASE = 0x400
 CH_STRIDE = 0x80
@@ -42,6 +48,7 @@ CH_DETECT = 0x40
 CH_SYNC_FAIL = 0x44
 CH_HEADER_ERROR = 0x48
 CH_PACKET = 0x4C
+CH_CAPTURE = 0x50
 CH_ABORT_OVERFLOW = 0x54
 CH_ABORT_OVERRUN = 0x58
 CH_SEARCH_SKIP = 0x5C
@@ -51,14 +58,15 @@ CH_PACKET_END = 0x68
 
 DET_LOG2K = 2
 ACTIVATION_CYCLES = 256
+ACTIVATION_MARGIN = 200
 CAP_K = 2
 CAP_THR = 0x040
 
 
 def job_cycles(sf):
     """Longest job of one transform of 2^sf points, read-out included."""
-    length = 1 << max(sf, 8)
     log_length = max(sf, 8)
+    length = 1 << log_length
     return 2 * length * (log_length + 2) + 24 * log_length + 64 + length // 2
 
 
@@ -70,17 +78,197 @@ def q_fixed(value, bits):
     return int(round(value * (1 << bits)))
 
 
-class Case:
-    """A test case: transmitted packets, input samples and the model's answer."""
+RANK_CHECKPOINT = 0
+RANK_SAMPLE = 1
+RANK_EVENT = 2
+RANK_DISABLE = 3
+RANK_ENABLE = 4
+OUTCOMES = ("complete", "overrun", "any")
 
-    def __init__(self, spec):
+
+class Session:
+    """One enable period of a channel: transmitted packets, samples and the model's answer."""
+
+    def __init__(self, plan, spec, rng):
+        self.plan = plan
         self.spec = spec
-        self.name = spec["name"]
+        self.rng = rng
+        self.disable_at = spec.get("disable_at")
+        self.dropped = spec.get("dropped", 0)
+        self.reenable = spec.get("reenable", "after")
+        if self.reenable not in ("after", "immediate"):
+            raise ValueError(f"unknown reenable {self.reenable!r}")
+        self.build_stream()
+        self.receive()
+
+    def build_stream(self):
+        # Optional packet keys: taps, delay, ppm and slip_at (one sample dropped)
+        # shape the channel; tx_sync, mod_field, reserved and crc_flip make the
+        # packet fail on purpose, and expect then names the failure. A packet
+        # may also start at an absolute sample ("at") and so overlap the one
+        # before it.
+        plan = self.plan
+        pieces = []
+        position = 0
+        self.sent = []
+        for number, packet in enumerate(self.spec["packets"]):
+            if "at" in packet:
+                position = packet["at"]
+            position += packet.get("lead_in", 0)
+            mod = MODULATIONS[packet["mod"]]
+            m = packet["m"]
+            bits = tx.random_payload(self.rng, m, mod, packet["nsym"])
+            s1, s2 = packet.get("tx_sync", [plan.s1, plan.s2])
+            header = tx.header_word(packet.get("mod_field", mod), tx.M_CODES[m],
+                                    packet["nsym"] - 1, reserved=packet.get("reserved", 0),
+                                    crc_flip=packet.get("crc_flip", 0), sf=plan.sf)
+            wave, header = tx.packet(plan.sf, s1, s2, mod, m, bits, header)
+            nominal = len(wave)
+            if "slip_at" in packet:
+                wave = np.delete(wave, packet["slip_at"])
+            taps = [(delay, complex(re, im)) for delay, re, im in packet.get("taps", [])]
+            wave = channel.multipath(wave, taps)
+            wave = channel.resample(wave, packet.get("delay", 0.0), packet.get("ppm", 0.0))
+            wave = channel.frequency_offset(wave, packet["foff"], plan.n_chips,
+                                            phase=self.rng.uniform())
+            wave = wave * 10.0 ** (packet.get("level_db", 0.0) / 20.0)
+            outcome = packet.get("outcome", "complete")
+            if outcome not in OUTCOMES:
+                raise ValueError(f"unknown outcome {outcome!r}")
+            pieces.append((position, wave))
+            self.sent.append({"number": number, "header": header, "bits": bits, "mod": mod,
+                              "m": m, "start": position, "foff": packet["foff"],
+                              "expect": packet.get("expect", "good"), "outcome": outcome,
+                              "slip": "slip_at" in packet,
+                              "noise_free": plan.snr_db is None})
+            position += nominal
+            self.sent[-1]["end"] = position
+        self.stream_length = max(position + self.spec.get("tail", 0),
+                                 (self.disable_at or 0) + self.dropped_span())
+        self.length = self.stream_length if self.disable_at is None else self.disable_at
+
+        stream = np.zeros(self.stream_length + 64, dtype=np.complex128)
+        for start, wave in pieces:
+            stop = min(start + len(wave), len(stream))
+            stream[start:stop] += wave[:stop - start]
+        stream = channel.nco_offset(stream[:self.stream_length], plan.nco_freq)
+        if plan.snr_db is not None:
+            stream += channel.awgn(self.rng, self.stream_length,
+                                   channel.noise_power(1.0, plan.snr_db))
+        for start, length, level in self.spec.get("interference", []):
+            power = (float(level) / plan.amplitude) ** 2
+            stream[start:start + length] += channel.awgn(self.rng, length, power)
+        self.x_i, self.x_q = channel.to_int24(stream, plan.amplitude)
+
+    def settle_samples(self):
+        return -(-self.plan.settle_cycles() // self.plan.period)
+
+    def dropped_span(self):
+        """Samples of the stream that pass between the disable and the last dropped sample."""
+        return self.settle_samples() + self.dropped if self.disable_at is not None else 0
+
+    def dropped_samples(self):
+        first = self.disable_at + self.settle_samples()
+        return self.x_i[first:first + self.dropped], self.x_q[first:first + self.dropped]
+
+    def receive(self):
+        plan = self.plan
+        y_i, y_q, saturated = model.ingest(self.x_i[:self.length], self.x_q[:self.length],
+                                           plan.nco_freq, plan.gain)
+        self.saturated = int(saturated.sum())
+        self.ring = y_i.astype(np.float64) + 1j * y_q.astype(np.float64)
+        self.receiver = model.Receiver(plan.sf, DET_LOG2K, plan.par_thr, plan.s1, plan.s2,
+                                       plan.llr_shift, plan.index_start, plan.bw, plan.number,
+                                       plan.cap_k, plan.cap_thr)
+        self.bursts = self.receiver.run(self.ring)
+        receiver = self.receiver
+        if self.disable_at is None:
+            if receiver.open_packet or receiver.final_state != model.STATE_SEARCH:
+                raise ValueError(f"channel {plan.number}: the stream ends in state "
+                                 f"{receiver.final_state}, lengthen the tail")
+            return
+        if receiver.open_packet:
+            # A disable near the header end leaves the metadata to scheduling.
+            symbols = len(receiver.open_context.get("llrs", []))
+            if symbols < 2:
+                raise ValueError(f"channel {plan.number}: disable at {self.disable_at} is too "
+                                 "close to the header end")
+        elif (receiver.final_state == model.STATE_HEADER
+              and len(receiver.final_context.get("values", [])) >= tx.HEADER_SYMBOLS - 1):
+            raise ValueError(f"channel {plan.number}: disable at {self.disable_at} is too "
+                             "close to the header end")
+
+    def packet_groups(self):
+        """Bursts of every good header in order, with the outcome that applies to them."""
+        receiver = self.receiver
+        matches = self.match_packets()
+        groups = []
+        for record in [p for p in receiver.packets if p["good"]]:
+            last = record.get("last_burst", len(self.bursts))
+            sent = matches.get(id(record))
+            outcome = sent["outcome"] if sent else "complete"
+            if "last_burst" not in record:
+                outcome = "disabled"
+            groups.append((outcome, record, self.bursts[record["first_burst"]:last]))
+        return groups
+
+    def match_packets(self):
+        """Map every good received header to the sent packet it belongs to."""
+        good_sent = [p for p in self.sent if p["expect"] == "good"]
+        cut = [p for p in self.sent if p["expect"] == "disabled"]
+        good_received = [p for p in self.receiver.packets if p["good"]]
+        return {id(got): sent for sent, got in zip(good_sent + cut, good_received)}
+
+    def check_intent(self):
+        problems = []
+        n_chips = self.plan.n_chips
+        good_sent = [p for p in self.sent if p["expect"] == "good"]
+        cut = [p for p in self.sent if p["expect"] == "disabled"]
+        good_received = [p for p in self.receiver.packets if p["good"]]
+        if not len(good_sent) <= len(good_received) <= len(good_sent) + len(cut):
+            problems.append(f"{len(good_received)} good headers received, "
+                            f"{len(good_sent)} sent")
+        for sent, got in zip(good_sent + cut, good_received):
+            if got["header"] != sent["header"]:
+                problems.append(f"packet {sent['number']}: header {got['header']:x}, "
+                                f"sent {sent['header']:x}")
+                continue
+            if got["f"] != sent["foff"]:
+                problems.append(f"packet {sent['number']}: f {got['f']}, sent {sent['foff']}")
+            if not sent["slip"] and got["header_start"] != sent["start"] + 12 * n_chips:
+                problems.append(f"packet {sent['number']}: header start {got['header_start']}")
+            if sent["noise_free"]:
+                count = len(got["llrs"])
+                bits = sent["bits"][:count].reshape(-1)
+                hard = (np.concatenate(got["llrs"]) < 0).astype(np.int64) if count else bits
+                if not np.array_equal(hard, bits):
+                    errors = int(np.sum(hard != bits))
+                    problems.append(f"packet {sent['number']}: {errors} hard bit errors")
+        counters = self.receiver.counters
+        header_errors = sum(1 for p in self.sent if p["expect"] == "header_error")
+        if counters["header_error"] < header_errors:
+            problems.append("fewer header errors than bad headers sent")
+        sync_fails = sum(1 for p in self.sent if p["expect"] == "sync_fail")
+        if counters["sync_fail"] < sync_fails:
+            problems.append("fewer sync failures than mismatched sync words sent")
+        captures = sum(1 for p in self.sent if p["expect"] == "captured")
+        if counters["capture"] != captures:
+            problems.append(f"{counters['capture']} captures, {captures} intended")
+        return [f"channel {self.plan.number}: {problem}" for problem in problems]
+
+
+class ChannelPlan:
+    """Settings and enable periods of one channel."""
+
+    def __init__(self, spec, case, position, count):
+        self.spec = spec
+        self.number = spec.get("channel", 0)
         self.sf = spec["sf"]
         self.n_chips = 1 << self.sf
-        self.channel = spec.get("channel", 0)
-        self.index_start = BUILDS[spec["build"]]
-        self.gap = spec["gap"]
+        self.bw = spec.get("bw", 0)
+        self.period = case.gap << self.bw
+        self.phase = spec.get("phase", position * case.gap // count)
+        self.index_start = case.index_start
         self.s1, self.s2 = spec.get("sync_word", [16, 32])
         self.par_thr = spec.get("par_thr", 160)
         self.gain = spec["gain"]
@@ -88,207 +276,342 @@ class Case:
         self.nco_freq = spec.get("nco_freq", 0)
         self.amplitude = spec["amplitude"]
         self.snr_db = spec.get("snr_db")
-        self.rng = np.random.default_rng(spec["seed"])
-        self.build_stream()
-        self.receive()
+        self.cap_k = spec.get("cap_k", CAP_K)
+        self.cap_thr = spec.get("cap_thr", CAP_THR)
+        session_specs = spec.get("sessions") or [
+            {key: spec[key] for key in ("packets", "tail", "interference", "events") if key in spec}]
+        # Channels listed in a case draw from their own generator, so that one
+        # channel's stream does not change when another is added.
+        rng = np.random.default_rng([case.seed, self.number]) if "channels" in case.spec \
+            else case.rng
+        self.sessions = [Session(self, session, rng) for session in session_specs]
 
-    def build_stream(self):
-        # Optional packet keys: taps, delay, ppm and slip_at (one sample dropped)
-        # shape the channel; tx_sync, mod_field, reserved and crc_flip make the
-        # packet fail on purpose, and expect then names the failure.
-        pieces = []
-        position = 0
-        self.sent = []
-        for number, packet in enumerate(self.spec["packets"]):
-            position += packet["lead_in"]
-            mod = MODULATIONS[packet["mod"]]
-            m = packet["m"]
-            bits = tx.random_payload(self.rng, m, mod, packet["nsym"])
-            s1, s2 = packet.get("tx_sync", [self.s1, self.s2])
-            header = tx.header_word(packet.get("mod_field", mod), tx.M_CODES[m],
-                                    packet["nsym"] - 1, reserved=packet.get("reserved", 0),
-                                    crc_flip=packet.get("crc_flip", 0), sf=self.sf)
-            wave, header = tx.packet(self.sf, s1, s2, mod, m, bits, header)
-            nominal = len(wave)
-            if "slip_at" in packet:
-                wave = np.delete(wave, packet["slip_at"])
-            taps = [(delay, complex(re, im)) for delay, re, im in packet.get("taps", [])]
-            wave = channel.multipath(wave, taps)
-            wave = channel.resample(wave, packet.get("delay", 0.0), packet.get("ppm", 0.0))
-            wave = channel.frequency_offset(wave, packet["foff"], self.n_chips,
-                                            phase=self.rng.uniform())
-            pieces.append((position, wave))
-            self.sent.append({"number": number, "header": header, "bits": bits, "mod": mod,
-                              "m": m, "start": position, "foff": packet["foff"],
-                              "expect": packet.get("expect", "good"),
-                              "slip": "slip_at" in packet,
-                              "noise_free": self.snr_db is None})
-            position += nominal
-            self.sent[-1]["end"] = position
-        self.length = position + self.spec["tail"]
+    def settle_cycles(self):
+        """Time for a disabled channel's last job to retire and the channel to go idle."""
+        return 2 * job_cycles(self.sf) + 2000
 
-        stream = np.zeros(self.length + 64, dtype=np.complex128)
-        for start, wave in pieces:
-            stream[start:start + len(wave)] += wave
-        stream = channel.nco_offset(stream[:self.length], self.nco_freq)
-        if self.snr_db is not None:
-            stream += channel.awgn(self.rng, self.length, channel.noise_power(1.0, self.snr_db))
-        for start, length, level in self.spec.get("interference", []):
-            power = (float(level) / self.amplitude) ** 2
-            stream[start:start + length] += channel.awgn(self.rng, length, power)
-        self.x_i, self.x_q = channel.to_int24(stream, self.amplitude)
+    def config(self):
+        return (self.sf << 4) | (self.bw << 8) | (DET_LOG2K << 12) | (self.cap_k << 16)
 
-    def receive(self):
-        y_i, y_q, self.saturated = model.ingest(self.x_i, self.x_q, self.nco_freq, self.gain)
-        self.ring = y_i.astype(np.float64) + 1j * y_q.astype(np.float64)
-        self.receiver = model.Receiver(self.sf, DET_LOG2K, self.par_thr, self.s1, self.s2,
-                                       self.llr_shift, self.index_start, 0, self.channel)
-        self.bursts = self.receiver.run(self.ring)
-        if self.receiver.open_packet or self.receiver.final_state != model.STATE_SEARCH:
-            raise ValueError(f"{self.name}: the stream ends in state "
-                             f"{self.receiver.final_state}, lengthen the tail")
+    def address(self, offset):
+        return register_address(self.number, offset)
 
-    def check_intent(self):
-        """Compare what the model received with what was sent, return the problems."""
-        problems = []
-        good_sent = [p for p in self.sent if p["expect"] == "good"]
-        good_received = [p for p in self.receiver.packets if p["good"]]
-        if len(good_sent) != len(good_received):
-            problems.append(f"{len(good_received)} good headers received, "
-                            f"{len(good_sent)} sent")
-        for sent, got in zip(good_sent, good_received):
-            if got["header"] != sent["header"]:
-                problems.append(f"packet {sent['number']}: header {got['header']:x}, "
-                                f"sent {sent['header']:x}")
+    def setup_lines(self):
+        return [
+            f"W {self.address(CH_CONFIG):03x} {self.config():08x}",
+            f"W {self.address(CH_SYNC_WORD):03x} {(self.s2 << 16) | self.s1:08x}",
+            f"W {self.address(CH_THRESHOLD):03x} {(self.cap_thr << 16) | self.par_thr:08x}",
+            f"W {self.address(CH_NCO_FREQ):03x} {self.nco_freq % (1 << 32):08x}",
+            f"W {self.address(CH_GAIN):03x} {(self.llr_shift << 16) | self.gain:08x}",
+            f"W {self.address(CH_CONFIG):03x} {self.config() | 1:08x}",
+        ]
+
+    def schedule(self, add):
+        """Add this channel's samples and mode changes to the case timeline."""
+        time = self.phase
+        packets_before = 0
+        for number, session in enumerate(self.sessions):
+            first = time
+            for index in range(session.length):
+                add(first + index * self.period, RANK_SAMPLE,
+                    ("S", self.number, session.x_i[index], session.x_q[index]))
+            for offset, packet in enumerate(session.spec["packets"]):
+                if packet.get("checkpoint"):
+                    following = session.spec["packets"][offset + 1:]
+                    at = session.sent[offset]["end"] + (following[0].get("lead_in", 0)
+                                                        if following else 0)
+                    add(first + at * self.period, RANK_CHECKPOINT,
+                        ("checkpoint", self, session, at, packets_before + offset))
+            for event in session.spec.get("events", []):
+                add(first + event["sample"] * self.period, RANK_EVENT, ("line", event["line"]))
+            packets_before += len(session.sent)
+            if session.disable_at is None:
                 continue
-            if got["f"] != sent["foff"]:
-                problems.append(f"packet {sent['number']}: f {got['f']}, sent {sent['foff']}")
-            if not sent["slip"] and got["header_start"] != sent["start"] + 12 * self.n_chips:
-                problems.append(f"packet {sent['number']}: header start {got['header_start']}")
-            if sent["noise_free"]:
-                hard = (np.concatenate(got["llrs"]) < 0).astype(np.int64)
-                if not np.array_equal(hard, sent["bits"].reshape(-1)):
-                    errors = int(np.sum(hard != sent["bits"].reshape(-1)))
-                    problems.append(f"packet {sent['number']}: {errors} hard bit errors")
-        header_errors = sum(1 for p in self.sent if p["expect"] == "header_error")
-        if self.receiver.counters["header_error"] < header_errors:
-            problems.append("fewer header errors than bad headers sent")
-        sync_fails = sum(1 for p in self.sent if p["expect"] == "sync_fail")
-        if self.receiver.counters["sync_fail"] < sync_fails:
-            problems.append("fewer sync failures than mismatched sync words sent")
-        return problems
 
-    # Output files
+            last = first + (session.length - 1) * self.period
+            add(last, RANK_DISABLE, ("line", f"W {self.address(CH_CONFIG):03x} "
+                                             f"{self.config():08x}"))
+            if session.reenable == "immediate":
+                add(last, RANK_ENABLE, ("line", f"W {self.address(CH_CONFIG):03x} "
+                                                f"{self.config() | 1:08x}"))
+                time = last + self.settle_cycles() + ACTIVATION_CYCLES + ACTIVATION_MARGIN
+                continue
+            drop_i, drop_q = session.dropped_samples()
+            drop_first = last + self.settle_cycles()
+            for index in range(session.dropped):
+                add(drop_first + index * self.period, RANK_SAMPLE,
+                    ("S", self.number, drop_i[index], drop_q[index]))
+            enable = drop_first + session.dropped * self.period
+            if number + 1 < len(self.sessions):
+                add(enable, RANK_DISABLE, ("line", f"W {self.address(CH_CONFIG):03x} "
+                                                   f"{self.config() | 1:08x}"))
+            time = enable + ACTIVATION_CYCLES + ACTIVATION_MARGIN
+
+    # Expectations
 
     def expect_lines(self):
         lines = []
-        for burst in self.bursts:
-            if burst["type"] == "M":
-                rssi, rssi_tol = level_field(burst["rssi"], burst["rssi_range"])
-                snr, snr_tol = level_field(burst["snr"], burst["snr_range"])
-                lines.append(
-                    f"M {burst['channel']} {burst['sequence']} {burst['header']:07x} "
-                    f"{burst['sf']} {burst['bw']} {burst['f'] * 64} 0 {burst['t'] * 64} 0 "
-                    f"{rssi} {rssi_tol} {snr} {snr_tol} {burst['start']}")
-            elif burst["type"] == "L":
-                values = " ".join(str(int(v)) for v in burst["llrs"])
-                lines.append(f"L {burst['channel']} {burst['symbol']} "
-                             f"{len(burst['llrs'])} {values}")
-            else:
-                lines.append(f"E {burst['channel']} {burst['status']} {burst['nsym']} "
-                             f"{burst['sequence']}")
+        for session in self.sessions:
+            groups = session.packet_groups()
+            for outcome, record, bursts in groups:
+                lines += group_lines(self.number, outcome, bursts)
         return lines
 
-    def register_setup(self):
-        c = self.channel
-        config = (self.sf << 4) | (DET_LOG2K << 12) | (CAP_K << 16)
-        lines = [
-            f"R {REG_ID:03x} {ID_VALUE:08x} ffffffff",
-            f"R {REG_BUILD:03x} {BUILD_VALUE:08x} 000000ff",
-            f"W {REG_TICK_CYCLES:03x} {self.gap:08x}",
-            f"W {register_address(c, CH_CONFIG):03x} {config:08x}",
-            f"W {register_address(c, CH_SYNC_WORD):03x} {(self.s2 << 16) | self.s1:08x}",
-            f"W {register_address(c, CH_THRESHOLD):03x} {(CAP_THR << 16) | self.par_thr:08x}",
-            f"W {register_address(c, CH_NCO_FREQ):03x} {self.nco_freq % (1 << 32):08x}",
-            f"W {register_address(c, CH_GAIN):03x} {(self.llr_shift << 16) | self.gain:08x}",
-            f"W {register_address(c, CH_CONFIG):03x} {config | 1:08x}",
-            f"C {ACTIVATION_CYCLES}",
-            f"R {register_address(c, CH_STATUS):03x} {model.STATE_SEARCH:08x} 00000007",
-        ]
-        return lines
+    def summary(self):
+        """Counters, end status and interrupt bits the case implies, None where unknown."""
+        totals = {key: 0 for key in ("detect", "sync_fail", "header_error", "packet",
+                                     "packet_end", "capture", "abort_overrun")}
+        unknown = set()
+        last_status = 0
+        last_good = None
+        saturated = 0
+        dropped = 0
+        for session in self.sessions:
+            counters = session.receiver.counters
+            for key in ("detect", "sync_fail", "header_error", "capture"):
+                totals[key] += counters[key]
+            saturated += session.saturated
+            dropped += session.dropped
+            for outcome, record, bursts in session.packet_groups():
+                if outcome == "any":
+                    unknown |= {"packet", "packet_end", "abort_overrun", "status", "header",
+                                "overflow_flag"}
+                    continue
+                totals["packet"] += 1
+                totals["packet_end"] += 1
+                last_good = record
+                last_status = {"complete": model.STATUS_OK, "overrun": model.STATUS_OVERRUN,
+                               "disabled": model.STATUS_DISABLED}[outcome]
+                if outcome == "overrun":
+                    totals["abort_overrun"] += 1
+                    unknown.add("overflow_flag")
+        final = self.sessions[-1].receiver.final_state
+        if self.sessions[-1].disable_at is not None:
+            final = model.STATE_IDLE
+        irq = {
+            "header": totals["packet"] > 0, "end": totals["packet_end"] > 0,
+            "error": totals["sync_fail"] + totals["header_error"] > 0,
+        }
+        return {"totals": totals, "unknown": unknown, "last_status": last_status,
+                "last_good": last_good, "saturated": saturated, "dropped": dropped,
+                "final": final, "irq": irq}
 
-    def counter_reads(self, counters, status, status_mask=0x7):
-        c = self.channel
+    def counter_reads(self, counters, status, status_mask=0x7, unknown=()):
         reads = [
-            (CH_DETECT, counters["detect"]),
-            (CH_SYNC_FAIL, counters["sync_fail"]),
-            (CH_HEADER_ERROR, counters["header_error"]),
-            (CH_PACKET, counters["packet"]),
-            (CH_PACKET_END, counters["packet_end"]),
+            ("detect", CH_DETECT),
+            ("sync_fail", CH_SYNC_FAIL),
+            ("header_error", CH_HEADER_ERROR),
+            ("packet", CH_PACKET),
+            ("packet_end", CH_PACKET_END),
+            ("capture", CH_CAPTURE),
         ]
-        lines = [f"R {register_address(c, offset):03x} {value:08x} ffffffff"
-                 for offset, value in reads]
-        lines.append(f"R {register_address(c, CH_STATUS):03x} {status:08x} {status_mask:08x}")
+        lines = [f"R {self.address(offset):03x} {counters[key]:08x} ffffffff"
+                 for key, offset in reads if key not in unknown]
+        lines.append(f"R {self.address(CH_STATUS):03x} {status:08x} {status_mask:08x}")
         return lines
 
     def final_reads(self):
-        c = self.channel
-        receiver = self.receiver
-        # STATE, PENDING, OVERFLOW and the last end status, which is OK or never written
-        lines = self.counter_reads(receiver.counters, receiver.final_state, 0xFF1F)
-        zero = [CH_ABORT_OVERFLOW, CH_ABORT_OVERRUN, CH_SEARCH_SKIP, CH_DROPPED]
-        lines += [f"R {register_address(c, offset):03x} 00000000 ffffffff" for offset in zero]
-        lines.append(f"R {register_address(c, CH_SATURATED):03x} "
-                     f"{int(self.saturated.sum()):08x} ffffffff")
-        lines.append(f"R {REG_DROPPED_ABSENT:03x} 00000000 ffffffff")
+        summary = self.summary()
+        totals = summary["totals"]
+        unknown = summary["unknown"]
+        # STATE, PENDING, OVERFLOW and the last end status
+        mask = 0xF
+        if "overflow_flag" not in unknown:
+            mask |= 0x10
+        if "status" not in unknown:
+            mask |= 0xFF00
+        status = summary["final"] | (summary["last_status"] << 8)
+        lines = self.counter_reads(totals, status, mask, unknown)
+        reads = [(CH_ABORT_OVERFLOW, 0), (CH_SEARCH_SKIP, 0), (CH_DROPPED, summary["dropped"]),
+                 (CH_SATURATED, summary["saturated"])]
+        if "abort_overrun" not in unknown:
+            reads.insert(1, (CH_ABORT_OVERRUN, totals["abort_overrun"]))
+        lines += [f"R {self.address(offset):03x} {value:08x} ffffffff" for offset, value in reads]
 
-        good = [p for p in receiver.packets if p["good"]]
-        if good:
-            last = good[-1]
-            lines.append(f"R {register_address(c, CH_HEADER):03x} "
+        last = summary["last_good"]
+        if last is not None and "header" not in unknown:
+            lines.append(f"R {self.address(CH_HEADER):03x} "
                          f"{last['header'] & 0x3FFFFFF:08x} 03ffffff")
-            lines.append(f"R {register_address(c, CH_FREQ):03x} "
+            lines.append(f"R {self.address(CH_FREQ):03x} "
                          f"{(last['f'] * 64) % (1 << 32):08x} ffffffff")
-            lines.append(f"R {register_address(c, CH_TIME):03x} "
+            lines.append(f"R {self.address(CH_TIME):03x} "
                          f"{(last['t'] * 64) % (1 << 32):08x} ffffffff")
-        irq = ((1 if receiver.irq["header"] else 0) | (2 if receiver.irq["end"] else 0)
-               | (4 if receiver.irq["error"] else 0))
-        lines.append(f"R {REG_IRQ_RAW:03x} {irq << (4 * c):08x} {0xF << (4 * c):08x}")
         return lines
 
-    def stim_lines(self):
-        spec = self.spec
-        job = job_cycles(self.sf)
-        settle = 4 * job + 2000
-        checkpoints = {}
-        for number, packet in enumerate(spec["packets"]):
-            if packet.get("checkpoint"):
-                following = spec["packets"][number + 1:]
-                at = self.sent[number]["end"] + (following[0]["lead_in"] if following else 0)
-                checkpoints[at] = number
+    def irq_bits(self):
+        summary = self.summary()
+        irq = summary["irq"]
+        value = (1 if irq["header"] else 0) | (2 if irq["end"] else 0) | (4 if irq["error"] else 0)
+        mask = 0x7 if "overflow_flag" in summary["unknown"] else 0xF
+        if "packet" in summary["unknown"]:
+            mask &= ~0x3
+        return value << (4 * self.number), mask << (4 * self.number)
 
+
+def group_lines(number, outcome, bursts):
+    if outcome == "any":
+        return [f"D {number} {len(bursts)}"]
+    lines = []
+    symbols = 0
+    if outcome in ("overrun", "disabled"):
+        status = model.STATUS_OVERRUN if outcome == "overrun" else model.STATUS_DISABLED
+        lines.append(f"X {number} {status}")
+    else:
+        status = None
+    for burst in bursts:
+        if burst["type"] == "M":
+            rssi, rssi_tol = level_field(burst["rssi"], burst["rssi_range"])
+            snr, snr_tol = level_field(burst["snr"], burst["snr_range"])
+            lines.append(
+                f"M {burst['channel']} {burst['sequence']} {burst['header']:07x} "
+                f"{burst['sf']} {burst['bw']} {burst['f'] * 64} 0 {burst['t'] * 64} 0 "
+                f"{rssi} {rssi_tol} {snr} {snr_tol} {burst['start']}")
+            sequence = burst["sequence"]
+        elif burst["type"] == "L":
+            values = " ".join(str(int(v)) for v in burst["llrs"])
+            lines.append(f"L {burst['channel']} {burst['symbol']} "
+                         f"{len(burst['llrs'])} {values}")
+            symbols += 1
+        elif status is None:
+            lines.append(f"E {burst['channel']} {burst['status']} {burst['nsym']} "
+                         f"{burst['sequence']}")
+    # A cut packet ends with its own status and the symbols that made it out.
+    if status is not None:
+        lines.append(f"E {number} {status} {symbols} {sequence}")
+    return lines
+
+
+class Case:
+    """A test case: channels with their packets, the input stream and the model's answer."""
+
+    def __init__(self, spec):
+        self.spec = spec
+        self.name = spec["name"]
+        self.num_channels, self.max_sf, self.index_start = BUILDS[spec["build"]]
+        self.gap = spec["gap"]
+        self.seed = spec["seed"]
+        self.rng = np.random.default_rng(spec["seed"])
+        channel_specs = spec.get("channels") or [{}]
+        common = {key: value for key, value in spec.items() if key != "channels"}
+        self.plans = []
+        for position, own in enumerate(channel_specs):
+            merged = dict(common)
+            merged.update(own)
+            plan = ChannelPlan(merged, self, position, len(channel_specs))
+            if plan.number >= self.num_channels or plan.sf > self.max_sf:
+                raise ValueError(f"{self.name}: channel {plan.number} at SF {plan.sf} "
+                                 f"does not fit build {spec['build']}")
+            self.plans.append(plan)
+        numbers = [plan.number for plan in self.plans]
+        if len(set(numbers)) != len(numbers):
+            raise ValueError(f"{self.name}: a channel appears twice")
+
+        # Single-channel views, kept for the sweeps in the self-checks
+        first = self.plans[0].sessions[0]
+        self.receiver = first.receiver
+        self.sent = first.sent
+        self.ring = first.ring
+        self.n_chips = self.plans[0].n_chips
+        self.bursts = first.bursts
+        self.length = first.length
+
+    def sessions(self):
+        return [session for plan in self.plans for session in plan.sessions]
+
+    def check_intent(self):
+        return [problem for session in self.sessions() for problem in session.check_intent()]
+
+    def expect_lines(self):
+        lines = []
+        for plan in self.plans:
+            lines += plan.expect_lines()
+        return lines
+
+    def build_value(self):
+        return self.num_channels | (self.max_sf << 4)
+
+    def register_setup(self):
+        lines = [
+            f"R {REG_ID:03x} {ID_VALUE:08x} ffffffff",
+            f"R {REG_BUILD:03x} {self.build_value():08x} 000000ff",
+            f"W {REG_TICK_CYCLES:03x} {self.gap:08x}",
+        ]
+        for plan in self.plans:
+            lines += plan.setup_lines()
+        lines.append(f"C {ACTIVATION_CYCLES}")
+        for plan in self.plans:
+            lines.append(f"R {plan.address(CH_STATUS):03x} {model.STATE_SEARCH:08x} 00000007")
+        return lines
+
+    def timeline(self):
+        events = []
+        for plan in self.plans:
+            plan.schedule(lambda time, rank, item: events.append((time, rank, len(events), item)))
+        events.sort(key=lambda event: event[:3])
+        return events
+
+    def stim_lines(self):
+        job = max(job_cycles(plan.sf) for plan in self.plans)
+        settle = 4 * job + 2000
         lines = [f"# generated by gen_case.py from {self.name}.json, do not edit"]
         lines += self.register_setup()
-        waits = 0
-        for index in range(self.length):
-            if index in checkpoints:
-                state, counters = self.receiver.status_at(index)
-                if state != model.STATE_SEARCH:
-                    raise ValueError(f"{self.name}: checkpoint at sample {index} is not in SEARCH")
-                lines.append(f"# checkpoint after packet {checkpoints[index]}")
-                lines.append(f"C {settle}")
-                lines += self.counter_reads(counters, state)
-                waits += settle
-            lines.append(f"S {self.gap} {self.channel} {int(self.x_i[index]) & 0xFFFFFF:06x} "
-                         f"{int(self.x_q[index]) & 0xFFFFFF:06x}")
 
-        finish = 8 * job + 100000
+        events = self.timeline()
+        samples = [event for event in events if event[3][0] == "S"]
+        first_period = next(plan.period for plan in self.plans if plan.number == samples[0][3][1])
+        previous = samples[0][0] - first_period
+        waits = 0
+        stall_end = 0
+        for time, rank, _, item in events:
+            kind = item[0]
+            if kind == "S":
+                _, number, sample_i, sample_q = item
+                lines.append(f"S {time - previous} {number} {int(sample_i) & 0xFFFFFF:06x} "
+                             f"{int(sample_q) & 0xFFFFFF:06x}")
+                previous = time
+            elif kind == "line":
+                lines.append(item[1])
+                if item[1].startswith("K "):
+                    stall_end = max(stall_end, time + int(item[1].split()[1]))
+            else:
+                _, plan, session, at, packet = item
+                state, counters = session.receiver.status_at(at)
+                if state != model.STATE_SEARCH:
+                    raise ValueError(f"{self.name}: checkpoint at sample {at} is not in SEARCH")
+                lines.append(f"# checkpoint after packet {packet}")
+                lines.append(f"C {settle}")
+                lines += plan.counter_reads(counters, state)
+                waits += settle
+
+        # Samples for channels the build does not have, dropped and counted
+        absent = self.spec.get("absent_samples", 0)
+        if absent:
+            if self.num_channels >= 8:
+                raise ValueError(f"{self.name}: build {self.spec['build']} has no absent channel")
+            period = self.plans[0].period
+            for index in range(absent):
+                lines.append(f"S {period} {self.num_channels} {index:06x} {index:06x}")
+            previous += absent * period
+
+        finish = 8 * job + 100000 + max(stall_end - previous, 0)
         drain = 3 * job
         lines.append(f"F {finish}")
         lines.append(f"Q {drain}")
-        lines += self.final_reads()
+        if "occupancy_max" in self.spec:
+            lines.append(f"O {self.spec['occupancy_max']}")
+        for plan in self.plans:
+            lines += plan.final_reads()
+        lines.append(f"R {REG_DROPPED_ABSENT:03x} {absent:08x} ffffffff")
+        irq_value = 0
+        irq_mask = 0
+        for plan in self.plans:
+            value, mask = plan.irq_bits()
+            irq_value |= value
+            irq_mask |= mask
+        lines.append(f"R {REG_IRQ_RAW:03x} {irq_value:08x} {irq_mask:08x}")
         lines.append("END")
-        self.required_cycles = int(self.length * self.gap * 1.1) + waits + finish + drain + 20000
+        self.required_cycles = int((previous + first_period) * 1.1) + waits + finish + drain \
+            + 20000
         return lines
 
 

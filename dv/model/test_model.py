@@ -20,7 +20,6 @@ import vrx_model as model  # noqa: E402
 import vrx_tx as tx  # noqa: E402
 
 CASE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
-CYCLE_BUDGET = 30_000_000
 
 results = []
 
@@ -279,13 +278,22 @@ def exponent_estimate():
         assert exponent <= sf
 
 
+def base_spec(sf, packets, seed=1, **extra):
+    spec = {"name": "sweep", "build": "default", "max_cycles": 0, "sink_ready_pct": 100,
+            "seed": seed, "sf": sf, "gap": 40, "gain": 256, "llr_shift": 15,
+            "amplitude": 1 << 21, "tail": 2 * (1 << sf) + 100, "packets": packets}
+    spec.update(extra)
+    return spec
+
+
+def packet_case(sf, packets, seed=1, **extra):
+    return gen_case.Case(base_spec(sf, packets, seed, **extra))
+
+
 def single_packet(sf, foff, lead_in, mod="BPSK", m=64, nsym=1, seed=1, **extra):
     packet = {"lead_in": lead_in, "mod": mod, "m": m, "nsym": nsym, "foff": foff}
     packet.update(extra)
-    spec = {"name": "sweep", "build": "default", "max_cycles": 0, "sink_ready_pct": 100,
-            "seed": seed, "sf": sf, "gap": 40, "gain": 256, "llr_shift": 15,
-            "amplitude": 1 << 21, "tail": 2 * (1 << sf) + 100, "packets": [packet]}
-    return gen_case.Case(spec)
+    return packet_case(sf, [packet], seed)
 
 
 @check("f and t recovered for integer offsets")
@@ -325,11 +333,122 @@ def marginal_par():
     raise AssertionError("no MarginalDecision")
 
 
+@check("capture drops the weaker packet and decodes the stronger one")
+def capture_rule():
+    n_chips = 128
+    header_start = 300 + 12 * n_chips
+    packets = [
+        {"lead_in": 300, "mod": "QPSK", "m": 64, "nsym": 1, "foff": 7, "level_db": -10.0,
+         "expect": "captured"},
+        {"at": 300, "lead_in": 12 * n_chips + 2 * n_chips + 10, "mod": "BPSK", "m": 64,
+         "nsym": 2, "foff": -11},
+    ]
+    case = packet_case(7, packets, seed=12, cap_k=4)
+    receiver = case.receiver
+    assert receiver.counters["capture"] == 1
+    assert receiver.counters["detect"] == 1
+    good = [p for p in receiver.packets if p["good"]]
+    assert len(good) == 1 and good[0]["f"] == -11
+    assert good[0]["header_start"] == header_start + 2 * n_chips + 10 + 12 * n_chips
+    assert [b["type"] for b in case.bursts] == ["M", "L", "L", "E"]
+    assert not case.check_intent()
+
+    # Without the stronger preamble the weak packet alone is received
+    case = packet_case(7, packets[:1], seed=12, cap_k=4)
+    assert case.receiver.counters["capture"] == 0
+    assert len([p for p in case.receiver.packets if p["good"]]) == 1
+
+    # A second preamble at the level of the first does not take over
+    equal = [dict(packets[0], level_db=0.0, expect="header_error"), dict(packets[1], level_db=0.0)]
+    try:
+        case = packet_case(7, equal, seed=12, cap_k=4)
+    except model.MarginalDecision:
+        return
+    assert case.receiver.counters["capture"] == 0
+
+
+@check("disable in the payload cuts the packet with DISABLED")
+def disable_cut():
+    spec = base_spec(7, [], seed=5)
+    spec["tail"] = 0
+    spec["sessions"] = [
+        {"packets": [{"lead_in": 200, "mod": "QPSK", "m": 64, "nsym": 10, "foff": 3,
+                      "expect": "disabled"}],
+         "disable_at": 200 + 20 * 128 + 5 * 72 + 30, "dropped": 7},
+        {"packets": [{"lead_in": 150, "mod": "BPSK", "m": 64, "nsym": 1, "foff": -2}],
+         "tail": 456},
+    ]
+    case = gen_case.Case(spec)
+    assert not case.check_intent()
+    lines = case.expect_lines()
+    assert lines[0] == "X 0 4"
+    assert [line.split()[0] for line in lines[1:6]] == ["M", "L", "L", "L", "E"]
+    assert lines[5] == "E 0 4 3 0"
+    assert lines[6].startswith("M 0 0 ")
+    stim = case.stim_lines()
+    writes = [line for line in stim if line.startswith("W 400 ")]
+    assert [int(line.split()[2], 16) & 1 for line in writes] == [0, 1, 0, 1]
+    assert "R 460 00000007 ffffffff" in stim
+    summary = case.plans[0].summary()
+    assert summary["totals"]["packet"] == 2 and summary["last_status"] == 0
+
+
+def stim_samples(stim):
+    """Per-channel sample lists and arrival times from the S lines."""
+    samples = {}
+    time = 0
+    for line in stim:
+        if line.startswith("S "):
+            _, gap, number, sample_i, sample_q = line.split()
+            time += int(gap)
+            samples.setdefault(int(number), []).append((time, int(sample_i, 16),
+                                                        int(sample_q, 16)))
+    return samples
+
+
+@check("interleaving keeps every channel's samples in order at its own rate")
+def interleaving():
+    spec = base_spec(7, [], seed=8)
+    spec["gap"] = 120
+    spec["channels"] = [
+        {"channel": 0, "bw": 0, "packets": [{"lead_in": 100, "mod": "BPSK", "m": 64,
+                                             "nsym": 1, "foff": 1}]},
+        {"channel": 4, "bw": 1, "packets": [{"lead_in": 130, "mod": "QPSK", "m": 64,
+                                             "nsym": 1, "foff": -3}]},
+        {"channel": 6, "bw": 2, "sf": 8, "llr_shift": 16, "tail": 712,
+         "packets": [{"lead_in": 260, "mod": "QPSK", "m": 128, "nsym": 1, "foff": 5}]},
+    ]
+    case = gen_case.Case(spec)
+    assert not case.check_intent()
+    samples = stim_samples(case.stim_lines())
+    for plan in case.plans:
+        session = plan.sessions[0]
+        got = samples[plan.number]
+        assert len(got) == session.length
+        expected = [(int(i) & 0xFFFFFF, int(q) & 0xFFFFFF)
+                    for i, q in zip(session.x_i[:session.length], session.x_q[:session.length])]
+        assert [(i, q) for _, i, q in got] == expected
+        steps = {b[0] - a[0] for a, b in zip(got, got[1:])}
+        assert steps == {plan.period}, (plan.number, steps)
+        # Each channel's answer is what it would be on its own
+        alone = dict(spec)
+        alone["channels"] = [next(c for c in spec["channels"] if c["channel"] == plan.number)]
+        single = gen_case.Case(alone)
+        assert single.expect_lines() == plan.expect_lines()
+    channels = {int(line.split()[1]) for line in case.expect_lines()}
+    assert channels == {0, 4, 6}
+    bw_fields = {int(line.split()[5]) for line in case.expect_lines() if line.startswith("M")}
+    assert bw_fields == {0, 1, 2}
+
+
 # Test cases
 
 STIM_PATTERNS = [r"# .*", r"C \d+", r"W [0-9a-f]{3} [0-9a-f]{8}",
                  r"R [0-9a-f]{3} [0-9a-f]{8} [0-9a-f]{8}", r"S \d+ [0-7] [0-9a-f]{6} [0-9a-f]{6}",
-                 r"F \d+", r"Q \d+"]
+                 r"F \d+", r"Q \d+", r"K \d+", r"O \d+", r"I [01]"]
+# Simulation speed assumed for the time limit of cases outside the full run
+CYCLES_PER_SECOND = 300_000
+CASE_SECONDS = 120
 
 
 def check_files(stim, expect):
@@ -344,6 +463,8 @@ def check_files(stim, expect):
         elif fields[0] == "L":
             values = [int(f) for f in fields[1:]]
             assert values[2] == len(values) - 3 and all(abs(v) <= 127 for v in values[3:])
+        elif fields[0] in ("X", "D"):
+            assert len(fields) == 3 and all(re.fullmatch(r"\d+", f) for f in fields[1:]), line
         else:
             assert fields[0] == "E" and len(fields) == 5, line
 
@@ -355,31 +476,50 @@ def case_check(path):
         case = gen_case.Case(spec)
         problems = case.check_intent()
         assert not problems, problems
-        check_files(case.stim_lines(), case.expect_lines())
+        stim = case.stim_lines()
+        expect = case.expect_lines()
+        check_files(stim, expect)
         assert spec["max_cycles"] >= case.required_cycles, case.required_cycles
-        assert case.length * case.gap <= CYCLE_BUDGET
+        if not spec.get("full"):
+            assert spec["max_cycles"] <= CASE_SECONDS * CYCLES_PER_SECOND, spec["max_cycles"]
         assert 0 < spec["sink_ready_pct"] <= 100
 
-        # Chirps near a quarter of full scale in the ring
-        first = case.sent[0]["start"]
-        level = np.sqrt(np.mean(np.abs(case.ring[first:first + 8 * case.n_chips]) ** 2))
-        assert 96 <= level <= 160, level
-
-        llr_values = [np.abs(b["llrs"]) for b in case.bursts if b["type"] == "L"]
+        samples = stim_samples(stim)
+        llr_values = [np.abs(b["llrs"]) for s in case.sessions() for b in s.bursts
+                      if b["type"] == "L"]
         assert llr_values
         typical = float(np.median(np.concatenate(llr_values)))
         assert 15 <= typical <= 70, typical
 
-        good_sent = [p for p in case.sent if p["expect"] == "good"]
-        good_received = [p for p in case.receiver.packets if p["good"]]
-        for sent, got in zip(good_sent, good_received):
-            if spec.get("snr_db") is not None:
-                hard = (np.concatenate(got["llrs"]) < 0).astype(np.int64)
-                errors = np.mean(hard != sent["bits"].reshape(-1))
-                assert errors < 0.1, errors
-            if spec["packets"][sent["number"]].get("wrap_run"):
-                peaks = set(got["detection"]["peaks"])
-                assert {0, case.n_chips - 1} <= peaks, peaks
+        for plan in case.plans:
+            # The stream of a channel is its sessions and dropped samples, in order
+            expected = []
+            for session in plan.sessions:
+                expected += list(zip(session.x_i[:session.length], session.x_q[:session.length]))
+                if session.disable_at is not None:
+                    expected += list(zip(*session.dropped_samples()))
+            got = [(i, q) for _, i, q in samples[plan.number]]
+            assert got == [(int(i) & 0xFFFFFF, int(q) & 0xFFFFFF) for i, q in expected]
+
+            for session in plan.sessions:
+                # Chirps near a quarter of full scale in the ring
+                strongest = [p for p in session.sent if p["expect"] in ("good", "disabled")]
+                if strongest:
+                    first = strongest[0]["start"]
+                    level = np.sqrt(np.mean(np.abs(
+                        session.ring[first:first + 8 * plan.n_chips]) ** 2))
+                    assert 96 <= level <= 160, level
+
+                matches = session.match_packets()
+                for got in [p for p in session.receiver.packets if p["good"]]:
+                    sent = matches[id(got)]
+                    if plan.snr_db is not None:
+                        hard = (np.concatenate(got["llrs"]) < 0).astype(np.int64)
+                        errors = np.mean(hard != sent["bits"].reshape(-1))
+                        assert errors < 0.1, errors
+                    if spec.get("packets") and spec["packets"][sent["number"]].get("wrap_run"):
+                        peaks = set(got["detection"]["peaks"])
+                        assert {0, plan.n_chips - 1} <= peaks, peaks
     return run
 
 

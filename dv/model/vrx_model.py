@@ -21,6 +21,8 @@ STATE_TRAINING = 6
 STATE_PAYLOAD = 7
 
 STATUS_OK = 0
+STATUS_OVERRUN = 2
+STATUS_DISABLED = 4
 
 SIGMA_UP = -1
 SIGMA_DOWN = 1
@@ -247,7 +249,7 @@ class Receiver:
     """One channel of the receiver, run over its whole sequence of ring samples."""
 
     def __init__(self, sf, det_log2k=2, par_thr=160, s1=16, s2=32, llr_shift=12,
-                 index_start=0, bw=0, channel=0):
+                 index_start=0, bw=0, channel=0, cap_k=2, cap_thr=0x040):
         self.sf = sf
         self.n_chips = 1 << sf
         self.k_windows = 1 << det_log2k
@@ -258,6 +260,8 @@ class Receiver:
         self.index_start = index_start
         self.bw = bw
         self.channel = channel
+        self.cap_k = max(cap_k, 1)
+        self.cap_thr = cap_thr
 
     def within_one(self, a, b):
         return abs(signed_mod(a - b, self.n_chips)) <= 1
@@ -278,7 +282,7 @@ class Receiver:
         self.packets = []
         self.timeline = []
         self.counters = {"detect": 0, "sync_fail": 0, "header_error": 0, "packet": 0,
-                         "packet_end": 0}
+                         "packet_end": 0, "capture": 0}
         self.irq = {"header": False, "end": False, "error": False}
         self.detections = []
         self.open_packet = False
@@ -335,6 +339,7 @@ class Receiver:
                     self.solve_offset(context)
                     context["header_start"] = position + context["f"] - context["u_prime"]
                     context["values"] = []
+                    context["capture"] = []
                     state = STATE_HEADER
                     position = context["header_start"]
                 self.mark(window.end, state)
@@ -344,6 +349,12 @@ class Receiver:
                     break
                 nu = (-context["f"] * (PHASE_MOD // n_chips)) % PHASE_MOD
                 window = Window(ring, position, n_chips, SIGMA_UP, nu)
+                if self.capture_step(window, context):
+                    context = self.capture(context, position)
+                    position = context["aligned"]
+                    state = STATE_SYNC
+                    self.mark(window.end, state)
+                    continue
                 value_of = lambda k: header_value(k, self.sf)
                 window.check_peak(value_of, "header peak")
                 context["values"].append(value_of(window.peak))
@@ -383,6 +394,8 @@ class Receiver:
 
         self.final_state = state
         self.open_packet = state in (STATE_TRAINING, STATE_PAYLOAD)
+        self.open_context = context if self.open_packet else None
+        self.final_context = context
         return self.bursts
 
     def mark(self, end, state):
@@ -401,17 +414,63 @@ class Receiver:
 
     # Detection and alignment
 
-    def detect(self, run, position):
+    def detect(self, run, position, peaks=None, captured=False):
         n_chips = self.n_chips
-        up_peak = average_peak([w.peak for w in run], n_chips)
+        peaks = [w.peak for w in run] if peaks is None else peaks
+        up_peak = average_peak(peaks, n_chips)
         aligned = position + n_chips + ((n_chips - up_peak) % n_chips)
-        self.counters["detect"] += 1
+        if not captured:
+            self.counters["detect"] += 1
         levels = level_estimates(run, n_chips)
-        detection = {"windows": [w.start for w in run], "peaks": [w.peak for w in run],
-                     "up_peak": up_peak, "aligned": aligned, "levels": levels}
+        detection = {"windows": [w.start for w in run], "peaks": peaks,
+                     "up_peak": up_peak, "aligned": aligned, "levels": levels,
+                     "captured": captured}
         self.detections.append(detection)
         return {"up_peak": up_peak, "u_prime": 0, "aligned": aligned, "preamble": 0,
-                "sync_step": 0, "levels": levels, "detection": detection}
+                "sync_step": 0, "levels": levels, "detection": detection,
+                "preamble_peaks": [w.peak_power for w in run]}
+
+    # Capture of a stronger preamble
+
+    def capture_step(self, window, context):
+        """True when this header window completes a capture run."""
+        if self.cap_thr <= 0:
+            return False
+        peaks = context["preamble_peaks"]
+        threshold = self.cap_thr / 16.0
+        # The reference is taken both as the mean and as the largest detection peak,
+        # and a decision that differs between the two is refused as marginal.
+        decisions = []
+        for reference in (sum(peaks) / len(peaks), max(peaks)):
+            ratio = window.peak_power / reference if reference > 0 else math.inf
+            if abs(ratio - threshold) <= 0.1 * threshold:
+                raise MarginalDecision(f"capture ratio {ratio:.2f} against {threshold} "
+                                       f"at {window.start}")
+            decisions.append(ratio > threshold)
+        if decisions[0] != decisions[1]:
+            raise MarginalDecision(f"capture decision depends on the reference at {window.start}")
+        run = context["capture"]
+        if not decisions[0]:
+            run.clear()
+            return False
+        window.check_peak(lambda k: k, "capture peak")
+        if run and self.within_one(window.peak, run[0].peak):
+            run.append(window)
+        else:
+            run[:] = [window]
+        return len(run) == self.cap_k
+
+    def capture(self, context, position):
+        """Drop the packet and align on the new preamble seen in the header windows."""
+        self.counters["capture"] += 1
+        f = context["f"]
+        run = context["capture"]
+        self.packets.append({"header": None, "good": False, "captured": True,
+                             "header_start": context["header_start"],
+                             "detection": context["detection"]})
+        # Header windows are taken with f removed, so the peaks move back by f.
+        peaks = [(w.peak + f) % self.n_chips for w in run]
+        return self.detect(run, position, peaks, captured=True)
 
     def sync_step(self, window, context):
         u_prime = context["u_prime"]
@@ -498,6 +557,7 @@ class Receiver:
                        "sequence": context["sequence"], "llrs": context["llrs"]})
         self.counters["packet"] += 1
         self.irq["header"] = True
+        record["first_burst"] = len(self.bursts)
         levels = context["levels"]
         self.bursts.append({
             "type": "M", "channel": self.channel, "sequence": context["sequence"],
@@ -537,3 +597,10 @@ class Receiver:
         self.irq["end"] = True
         self.bursts.append({"type": "E", "channel": self.channel, "status": STATUS_OK,
                             "nsym": context["nsym"], "sequence": context["sequence"]})
+        self.packets_by_sequence(context)["last_burst"] = len(self.bursts)
+
+    def packets_by_sequence(self, context):
+        for record in self.packets:
+            if record["good"] and record["sequence"] == context["sequence"]:
+                return record
+        raise KeyError(context["sequence"])

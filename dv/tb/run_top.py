@@ -33,6 +33,13 @@ TB_SOURCES = [
 BUILDS = {
     "default": {"VRX_TB_NUM_CHANNELS": "8", "VRX_TB_MAX_SF": "12", "VRX_TB_INDEX_START": "32'd0"},
     "wrap": {"VRX_TB_NUM_CHANNELS": "8", "VRX_TB_MAX_SF": "12", "VRX_TB_INDEX_START": "32'd3221219472"},
+    "small": {"VRX_TB_NUM_CHANNELS": "1", "VRX_TB_MAX_SF": "8", "VRX_TB_INDEX_START": "32'd0"},
+}
+
+# Modes whose stimulus comes from helper cases generated next to the test
+HELPER_MODES = {
+    "enable_reset": ("other", "before", "after"),
+    "irq": ("packet", "header_error", "overflow"),
 }
 
 SIM_TIMEOUT_S = 3600
@@ -101,9 +108,54 @@ def case_plan(case):
         # The packet runs twice, once cut short by the reset and once in full.
         cycles = int(case.get("max_cycles", 2 * int(stimulus["max_cycles"]) + 20000))
         return mode, source, cycles, int(case["sink_ready_pct"])
+    if mode in HELPER_MODES:
+        missing = [name for name in HELPER_MODES[mode] if name not in case.get("helpers", {})]
+        if missing:
+            raise ValueError(f"helpers missing: {', '.join(missing)}")
+        return mode, None, int(case["max_cycles"]), int(case["sink_ready_pct"])
     if mode != "case":
         raise ValueError(f"unknown tb_test {mode!r}")
     return mode, CASE_DIR / (case["name"] + ".json"), int(case["max_cycles"]), int(case["sink_ready_pct"])
+
+
+def generate(source, out):
+    """Run the model on one case JSON, returning an error text or None."""
+    for stale in ("stim.txt", "expect.txt"):
+        (out / stale).unlink(missing_ok=True)
+    gen = subprocess.run([sys.executable, str(GEN_CASE), str(source), str(out)], cwd=ROOT,
+                         capture_output=True, text=True)
+    (out / "gen_case.log").write_text(gen.stdout + gen.stderr)
+    if gen.returncode != 0:
+        tail = (gen.stderr.strip().splitlines() or [f"exit status {gen.returncode}"])[-1]
+        return f"gen_case.py failed on {source.name}: {tail}"
+    return None
+
+
+def generate_helpers(case, out):
+    """Write each helper case from its base case and overrides, and join their expectations.
+
+    A helper with "cut_status" has its packet marked with an X line, because the test cuts it short.
+    """
+    expect = []
+    for name, spec in case["helpers"].items():
+        helper = json.loads((CASE_DIR / (spec["base"] + ".json")).read_text())
+        helper.update({key: value for key, value in spec.items() if key not in ("base", "cut_status")})
+        helper["name"] = name
+        helper["max_cycles"] = max(int(helper.get("max_cycles", 0)), int(case["max_cycles"]))
+        folder = out / name
+        folder.mkdir(parents=True, exist_ok=True)
+        source = folder / (name + ".json")
+        source.write_text(json.dumps(helper, indent=2) + "\n")
+        error = generate(source, folder)
+        if error:
+            return error
+        lines = (folder / "expect.txt").read_text().splitlines()
+        if "cut_status" in spec:
+            expect.append(f"X {helper['channel']} {int(spec['cut_status'])}")
+        expect += [line for line in lines if line.strip() and not line.startswith("#")]
+    (out / "expect.txt").write_text("# joined from the helper cases by run_top.py\n" +
+                                    "".join(line + "\n" for line in expect))
+    return None
 
 
 def run_case(path, build_errors):
@@ -121,15 +173,13 @@ def run_case(path, build_errors):
     if build_errors.get(case["build"]):
         return False, build_errors[case["build"]], time.monotonic() - start
 
+    error = None
     if source is not None:
-        for stale in ("stim.txt", "expect.txt"):
-            (out / stale).unlink(missing_ok=True)
-        gen = subprocess.run([sys.executable, str(GEN_CASE), str(source), str(out)], cwd=ROOT,
-                             capture_output=True, text=True)
-        (out / "gen_case.log").write_text(gen.stdout + gen.stderr)
-        if gen.returncode != 0:
-            tail = (gen.stderr.strip().splitlines() or [f"exit status {gen.returncode}"])[-1]
-            return False, f"gen_case.py failed: {tail}", time.monotonic() - start
+        error = generate(source, out)
+    elif mode in HELPER_MODES:
+        error = generate_helpers(case, out)
+    if error:
+        return False, error, time.monotonic() - start
 
     seed = zlib.crc32(name.encode()) % 1000000 + 1
     cmd = [
@@ -180,6 +230,7 @@ def read_known_failures():
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--case", help="run this case only")
+    parser.add_argument("--full", action="store_true", help="also run the cases marked full")
     parser.add_argument("--jobs", type=int, default=cpu_count())
     parser.add_argument("--rtl-list", type=pathlib.Path, default=RTL_LIST,
                         help="RTL file list, paths relative to the repository root")
@@ -189,14 +240,27 @@ def main():
         paths = [CASE_DIR / (args.case + ".json")]
         if not paths[0].exists():
             print(f"FAIL {args.case}: no such case")
-            print("0 passed, 1 failed")
+            print("0 passed, 1 failed, 0 skipped")
             return 1
     else:
         paths = sorted(CASE_DIR.glob("*.json"))
     if not paths:
         print("no test cases found")
-        print("0 passed, 1 failed")
+        print("0 passed, 1 failed, 0 skipped")
         return 1
+
+    # Long cases marked full run only with --full or when named.
+    skipped = []
+    if not args.full and not args.case:
+        for path in paths:
+            try:
+                if load_case(path).get("full") is True:
+                    skipped.append(path)
+            except (OSError, ValueError, KeyError, TypeError):
+                pass
+        paths = [path for path in paths if path not in skipped]
+    for path in skipped:
+        print(f"SKIP {path.stem}: full case, runs in test-top-full", flush=True)
 
     variants = set()
     for path in paths:
@@ -215,6 +279,14 @@ def main():
 
     known = read_known_failures()
     passed = failed = known_failed = 0
+    def expected_length(path):
+        try:
+            return int(load_case(path).get("max_cycles", 0))
+        except (OSError, ValueError, KeyError, TypeError):
+            return 0
+
+    # Longest cases start first so that they do not finish alone at the end.
+    paths.sort(key=expected_length, reverse=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {pool.submit(run_case, path, build_errors): path.stem for path in paths}
         for future in concurrent.futures.as_completed(futures):
@@ -232,7 +304,7 @@ def main():
                 failed += 1
                 print(f"FAIL {name} ({seconds:.0f} s): {reason}", flush=True)
 
-    summary = f"{passed} passed, {failed} failed"
+    summary = f"{passed} passed, {failed} failed, {len(skipped)} skipped"
     if known_failed:
         summary += f" ({known_failed} known)"
     print(summary)

@@ -2,10 +2,13 @@
 
 PYTHON ?= python3
 
-.PHONY: test-top test-top-one
+.PHONY: test-top test-top-full test-top-one
 
 test-top:
 	$(PYTHON) dv/tb/run_top.py
+
+test-top-full:
+	$(PYTHON) dv/tb/run_top.py --full
 
 test-top-one:
 	@test -n "$(CASE)" || { echo "usage: make test-top-one CASE=<name>"; exit 2; }

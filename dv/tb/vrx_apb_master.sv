@@ -40,6 +40,13 @@ module vrx_apb_master (
     error_count++;
   endfunction
 
+  // Return the bus to idle after an access was abandoned
+  function automatic void idle();
+    s_apb_psel = 1'b0;
+    s_apb_penable = 1'b0;
+    s_apb_pwrite = 1'b0;
+  endfunction
+
   // One access, setup phase from the next edge
   task automatic access (input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                          input logic [3:0] strb, output logic [31:0] rdata, output logic slverr);

@@ -40,6 +40,7 @@ module vrx_axis_source #(
   logic [31:0] next_index[8];
   longint unsigned cycle = 0;
   longint unsigned last_accept_cycle = 0;
+  longint unsigned last_present_cycle = 0;
   logic [63:0] last_accept_timestamp;
   int queued_count = 0;
   int sent_count = 0;
@@ -114,6 +115,7 @@ module vrx_axis_source #(
       if (pending.size() > 0 &&
           (sent_count == 0 || cycle >= last_accept_cycle + longint'(pending[0].gap))) begin
         next = pending.pop_front();
+        last_present_cycle = cycle;
         s_axis_tvalid = 1'b1;
         s_axis_tdata = next.data;
         s_axis_tuser = next.channel;
@@ -122,6 +124,14 @@ module vrx_axis_source #(
       end
     end
   end
+
+  // Forget queued samples and drop TVALID, as an upstream master does in its own reset
+  function automatic void flush();
+    pending.delete();
+    queued_count = sent_count;
+    s_axis_tvalid = 1'b0;
+    accepted = 0;
+  endfunction
 
   // Queue one sample and return when it is accepted
   task automatic send(input int gap, input logic [2:0] channel, input logic [23:0] sample_i,

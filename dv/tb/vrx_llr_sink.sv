@@ -30,6 +30,7 @@ module vrx_llr_sink #(
   int unsigned random_state = 32'h1234_5678;
   longint unsigned beat_count = 0;
   int burst_count = 0;
+  int hold_cycles = 0;
 
   // Assembly of the open burst
   bit open = 0;
@@ -87,8 +88,21 @@ module vrx_llr_sink #(
                      tid, tuser);
   endfunction
 
-  // Backpressure
-  always @(posedge clk) m_axis_tready <= (next_random() % 100) < ready_pct;
+  // Backpressure, with the random sequence kept running through a hold
+  always @(posedge clk) begin
+    bit ready;
+    ready = (next_random() % 100) < ready_pct;
+    if (hold_cycles > 0) begin
+      hold_cycles--;
+      ready = 0;
+    end
+    m_axis_tready <= ready;
+  end
+
+  // Hold TREADY low for the next count cycles
+  function automatic void hold(int count);
+    hold_cycles = count;
+  endfunction
 
   // Protocol checks and burst assembly
   always @(posedge clk) begin

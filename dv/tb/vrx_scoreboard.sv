@@ -25,6 +25,8 @@ module vrx_scoreboard #(
   localparam int KindLlr = 1;
   localparam int KindEqualized = 2;
   localparam int KindEnd = 3;
+  localparam int KindCut = 4;
+  localparam int KindSkip = 5;
 
   typedef struct {
     int kind;
@@ -47,6 +49,10 @@ module vrx_scoreboard #(
     int llr_first;
     longint status;
     longint nsym;
+    bit in_cut;
+    bit optional_metadata;
+    bit opened;
+    int llr_received;
   } expected_t;
 
   int error_count = 0;
@@ -135,6 +141,14 @@ module vrx_scoreboard #(
       );
       KindLlr:
       return $sformatf("ch %0d LLR symbol %0d (expect.txt line %0d)", channel, item.sym, item.line);
+      KindCut:
+      return $sformatf(
+          "ch %0d packet that may be cut short (expect.txt line %0d)", channel, item.line
+      );
+      KindSkip:
+      return $sformatf(
+          "ch %0d %0d tolerated bursts (expect.txt line %0d)", channel, item.nsym, item.line
+      );
       default:
       return $sformatf(
           "ch %0d end status %0d nsym %0d seq %0d (expect.txt line %0d)",
@@ -154,7 +168,9 @@ module vrx_scoreboard #(
     string line;
     string tokens[$];
     longint value[$];
+    int cut_marker[8];
 
+    for (int c = 0; c < 8; c++) cut_marker[c] = -1;
     for (int c = 0; c < 8; c++) begin
       expected[c].delete();
       received_per_channel[c] = 0;
@@ -221,11 +237,31 @@ module vrx_scoreboard #(
         item.status = value[1];
         item.nsym = value[2];
         item.seq = value[3];
+      end else if (ok && tokens[0] == "X" && value.size() == 2) begin
+        item.kind   = KindCut;
+        item.status = value[1];
+      end else if (ok && tokens[0] == "D" && value.size() == 2 && value[1] >= 0) begin
+        item.kind = KindSkip;
+        item.nsym = value[1];
       end else begin
         ok = 0;
       end
 
       if (ok && (value[0] < 0 || value[0] > 7)) ok = 0;
+
+      // Cut packet groups run from the X line to the E line of the same channel
+      if (ok) begin
+        logic [2:0] channel = 3'(value[0]);
+        if (cut_marker[channel] >= 0) begin
+          if (item.kind == KindMetadata && expected[channel].size() == cut_marker[channel] + 1)
+            expected[channel][cut_marker[channel]].optional_metadata = 1;
+          else if (item.kind != KindLlr && item.kind != KindEnd) ok = 0;
+          item.in_cut = 1;
+          if (item.kind == KindEnd) cut_marker[channel] = -1;
+        end else if (item.kind == KindCut) begin
+          cut_marker[channel] = expected[channel].size();
+        end
+      end
       if (!ok) begin
         note_error($sformatf("%s line %0d not understood: %s", path, line_number, line));
         $fclose(fd);
@@ -235,15 +271,62 @@ module vrx_scoreboard #(
       expected_total++;
     end
     $fclose(fd);
+    for (int c = 0; c < 8; c++) begin
+      if (cut_marker[c] >= 0) begin
+        note_error($sformatf("%s: X line of ch %0d without its E line", path, c));
+        return 0;
+      end
+      foreach (expected[c][i])
+      if (expected[c][i].kind == KindCut) expected[c][i].opened = !expected[c][i].optional_metadata;
+    end
     return 1;
   endfunction
 
+  // Index of the E line that closes the cut group starting at index first
+  function automatic int group_end(logic [2:0] channel, int first);
+    int last = first + 1;
+    while (last < expected[channel].size() - 1 && expected[channel][last].kind != KindEnd) last++;
+    return last;
+  endfunction
+
+  // Bursts still owed, leaving out tolerances and cut packets that never opened
   function automatic int outstanding();
-    return expected_total - received_total;
+    int count = 0;
+    for (int c = 0; c < 8; c++) begin
+      int i = 0;
+      while (i < expected[c].size()) begin
+        if (expected[c][i].kind == KindCut) begin
+          if (expected[c][i].opened || !expected[c][i].optional_metadata) count++;
+          i = group_end(3'(c), i) + 1;
+        end else begin
+          if (expected[c][i].kind != KindSkip) count++;
+          i++;
+        end
+      end
+    end
+    return count;
   endfunction
 
   function automatic string next_outstanding();
-    for (int c = 0; c < 8; c++) if (expected[c].size() > 0) return describe(c, expected[c][0]);
+    for (int c = 0; c < 8; c++) begin
+      int i = 0;
+      while (i < expected[c].size()) begin
+        if (expected[c][i].kind == KindCut) begin
+          if (expected[c][i].opened || !expected[c][i].optional_metadata)
+            return $sformatf(
+                "%s (end of a cut packet, %0d LLR bursts so far)",
+                describe(
+                    c, expected[c][group_end(3'(c), i)]
+                ),
+                expected[c][i].llr_received
+            );
+          i = group_end(3'(c), i) + 1;
+        end else begin
+          if (expected[c][i].kind != KindSkip) return describe(c, expected[c][i]);
+          i++;
+        end
+      end
+    end
     return "none";
   endfunction
 
@@ -417,11 +500,109 @@ module vrx_scoreboard #(
     endcase
   endfunction
 
+  // Reason the received burst does not fit entry index of a channel, empty when it does
+  function automatic string burst_fits(int channel, int index);
+    expected_t item = expected[channel][index];
+    if (int'(burst_tuser) != item.kind)
+      return $sformatf(
+          "%s: observed a %s burst of %0d beats instead",
+          describe(
+              channel, item
+          ),
+          kind_name(
+              int'(burst_tuser)
+          ),
+          burst_beats
+      );
+    case (item.kind)
+      KindMetadata: return check_metadata(channel, item);
+      KindLlr: return check_llr(channel, item);
+      default: return check_end(channel, item);
+    endcase
+  endfunction
+
+  // Whether the received burst can be the next one at entry index
+  function automatic bit opens(int channel, int index);
+    for (int i = index; i < expected[channel].size(); i++) begin
+      case (expected[channel][i].kind)
+        KindSkip: if (expected[channel][i].nsym > 0) return 1;
+        KindCut: begin
+          if (expected[channel][i].opened)
+            return int'(burst_tuser) == KindLlr || int'(burst_tuser) == KindEnd;
+          if (burst_fits(channel, i + 1) == "") return 1;
+          i = group_end(3'(channel), i);
+        end
+        default:  return burst_fits(channel, i) == "";
+      endcase
+    end
+    return 0;
+  endfunction
+
+  function automatic void drop_front(logic [2:0] channel, int count);
+    for (int i = 0; i < count; i++) void'(expected[channel].pop_front());
+  endfunction
+
+  // A packet that may be cut short, with its X marker at the head of the queue
+  function automatic bit check_cut(int channel);
+    expected_t marker = expected[channel][0];
+    int last = group_end(3'(channel), 0);
+    int kind = int'(burst_tuser);
+    string reason;
+
+    if (!marker.opened) begin
+      reason = burst_fits(channel, 1);
+      if (reason == "") begin
+        expected[channel][0].opened = 1;
+        expected[channel].delete(1);
+        return 1;
+      end
+      // Nothing of the packet arrived, so the burst belongs to a later entry.
+      if (last + 1 < expected[channel].size() && opens(channel, last + 1)) begin
+        drop_front(3'(channel), last + 1);
+        return 0;
+      end
+      note_error({reason, " (packet that may be cut short)"});
+      return 1;
+    end
+
+    if (kind == KindLlr && expected[channel][1].kind == KindLlr) begin
+      reason = burst_fits(channel, 1);
+      expected[channel].delete(1);
+      expected[channel][0].llr_received++;
+      if (reason.len() != 0) note_error(reason);
+      return 1;
+    end
+
+    if (kind == KindEnd) begin
+      expected_t item = expected[channel][last];
+      // Every symbol sent ends the packet with OK whatever cut it.
+      if (last == 1 && burst_beats > 0 && burst_data[0][7:0] == 8'd0) item.status = 0;
+      else item.status = marker.status;
+      item.nsym = longint'(marker.llr_received);
+      reason = check_end(channel, item);
+      drop_front(3'(channel), last + 1);
+      if (reason.len() != 0) note_error({reason, " (packet that may be cut short)"});
+      return 1;
+    end
+
+    note_error($sformatf(
+               "%s: observed a %s burst after %0d LLR bursts of a packet that may be cut short",
+               describe(
+                   channel, expected[channel][last]
+               ),
+               kind_name(
+                   kind
+               ),
+               marker.llr_received
+               ));
+    drop_front(3'(channel), last + 1);
+    return 1;
+  endfunction
+
   // Match one received burst
   function automatic void check_burst();
     int channel = int'(burst_tid);
     int kind = int'(burst_tuser);
-    expected_t item;
     string reason;
 
     if (verbose) begin
@@ -429,41 +610,45 @@ module vrx_scoreboard #(
       for (int i = 0; i < burst_beats; i++)
       $display("  beat %0d 0x%016h keep 0x%02h", i, burst_data[i], burst_keep[i]);
     end
-    if (expected[channel].size() == 0) begin
-      note_error($sformatf(
-                 "unexpected %s burst on ch %0d (%0d beats, beat 0 0x%016h) after %0d bursts of it",
-                 kind_name(
-                     kind
-                 ),
-                 channel,
-                 burst_beats,
-                 burst_data[0],
-                 received_per_channel[channel]
-                 ));
+
+    for (int step = 0; step < 4096; step++) begin
+      if (expected[channel].size() == 0) begin
+        note_error($sformatf(
+                   "unexpected %s burst on ch %0d (%0d beats, beat 0 0x%016h) after %0d bursts of it",
+                   kind_name(
+                       kind
+                   ),
+                   channel,
+                   burst_beats,
+                   burst_data[0],
+                   received_per_channel[channel]
+                   ));
+        return;
+      end
+
+      case (expected[channel][0].kind)
+        KindSkip: begin
+          if (expected[channel][0].nsym == 0 || (expected[channel].size() > 1 && opens(
+                  channel, 1
+              ))) begin
+            void'(expected[channel].pop_front());
+            continue;
+          end
+          expected[channel][0].nsym--;
+          if (verbose) $display("  ignored by the D line %0d", expected[channel][0].line);
+        end
+        KindCut: if (!check_cut(channel)) continue;
+        default: begin
+          reason = burst_fits(channel, 0);
+          void'(expected[channel].pop_front());
+          if (reason.len() != 0) note_error(reason);
+        end
+      endcase
+      received_per_channel[channel]++;
+      received_total++;
       return;
     end
-    item = expected[channel].pop_front();
-    received_per_channel[channel]++;
-    received_total++;
-    if (kind != item.kind) begin
-      note_error($sformatf(
-                 "%s: observed a %s burst of %0d beats instead",
-                 describe(
-                     channel, item
-                 ),
-                 kind_name(
-                     kind
-                 ),
-                 burst_beats
-                 ));
-      return;
-    end
-    case (kind)
-      KindMetadata: reason = check_metadata(channel, item);
-      KindLlr: reason = check_llr(channel, item);
-      default: reason = check_end(channel, item);
-    endcase
-    if (reason.len() != 0) note_error(reason);
+    note_error($sformatf("ch %0d: expectation queue does not settle", channel));
   endfunction
 
   always @(posedge clk) begin

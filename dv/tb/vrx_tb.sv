@@ -16,20 +16,31 @@ module vrx_tb;
   localparam int MaxSf = `VRX_TB_MAX_SF;
   localparam logic [31:0] IndexStart = `VRX_TB_INDEX_START;
   localparam int MaxBeats = 128;
+  // Interrupt bits of absent channels read as zero
+  localparam logic [31:0] IrqMask = NumChannels >= 8 ? 32'hFFFF_FFFF : (32'd1 << (4 * NumChannels)) - 1;
   localparam int HalfPeriod = 833;
 
   localparam logic [31:0] IdValue = 32'h5652_5801;
   localparam logic [11:0] AddrId = 12'h000;
+  localparam logic [11:0] AddrIrqRaw = 12'h010;
   localparam logic [11:0] AddrIrqEnable = 12'h014;
+  localparam logic [11:0] AddrIrqStatus = 12'h018;
   localparam logic [11:0] AddrTimestampLo = 12'h020;
   localparam logic [11:0] AddrTimestampHi = 12'h024;
   localparam logic [11:0] AddrTimestampLoadLo = 12'h028;
   localparam logic [11:0] AddrTimestampLoadHi = 12'h02C;
+  localparam logic [11:0] AddrFftBusy = 12'h030;
+  localparam logic [11:0] AddrFftCycles = 12'h034;
   localparam logic [11:0] AddrDroppedAbsent = 12'h040;
   localparam logic [11:0] AddrChannelBase = 12'h400;
   localparam logic [11:0] ChConfig = 12'h00;
   localparam logic [11:0] ChStatus = 12'h14;
+  localparam logic [11:0] ChSearchSkip = 12'h5C;
   localparam logic [11:0] ChDropped = 12'h60;
+  localparam logic [2:0] StateIdle = 3'd0;
+  localparam logic [2:0] StateSearch = 3'd1;
+  localparam int StatusOverflowBit = 4;
+  localparam int StatusPendingBit = 3;
 
   // Clock and reset
   logic clk;
@@ -335,6 +346,34 @@ module vrx_tb;
            ));
   endtask
 
+  // FFT occupancy against a ceiling in percent
+  task automatic check_occupancy(longint unsigned max_percent);
+    logic [31:0] busy;
+    logic [31:0] cycles;
+    u_apb.read(AddrFftBusy, 1'b0, busy);
+    u_apb.read(AddrFftCycles, 1'b0, cycles);
+    $display("OCCUPANCY busy=%0d cycles=%0d percent=%0.2f", busy, cycles,
+             cycles == 0 ? 0.0 : 100.0 * real'(busy) / real'(cycles));
+    if (cycles == 0) fail({context_text(), "FFT_CYCLES reads zero"});
+    if (100 * longint'(busy) > longint'(max_percent) * longint'(cycles))
+      fail($sformatf(
+           "%sFFT occupancy %0d of %0d cycles is above %0d percent",
+           context_text(),
+           busy,
+           cycles,
+           max_percent
+           ));
+  endtask
+
+  // irq is a registered output, so it is sampled one full cycle after the edge that completed
+  // the last access.
+  task automatic check_irq(bit level, string when);
+    @(posedge clk);
+    @(negedge clk);
+    if (irq !== level)
+      fail($sformatf("%s%s: irq expected %0d observed %b", context_text(), when, level, irq));
+  endtask
+
   // Execute one line, returning 1 at END
   task automatic execute(string line, output bit at_end);
     string command;
@@ -395,6 +434,19 @@ module vrx_tb;
       "Q": begin
         if ($sscanf(line, "%s %d", command, count) != 2) fail({context_text(), "bad Q line"});
         wait_cycles(count);
+      end
+      "K": begin
+        if ($sscanf(line, "%s %d", command, count) != 2) fail({context_text(), "bad K line"});
+        u_sink.hold(int'(count));
+      end
+      "O": begin
+        if ($sscanf(line, "%s %d", command, count) != 2) fail({context_text(), "bad O line"});
+        check_occupancy(count);
+      end
+      "I": begin
+        if ($sscanf(line, "%s %d", command, count) != 2 || count > 1)
+          fail({context_text(), "bad I line"});
+        check_irq(count != 0, "I line");
       end
       "END":   at_end = 1;
       default: fail($sformatf("%snot understood: %s", context_text(), trimmed(line)));
@@ -461,12 +513,10 @@ module vrx_tb;
 
   task automatic run_reset_test();
     int sample_lines = 0;
-    int sample_done = 0;
-    int after_first_burst = 0;
-    int stop_line = -1;
     int first_channel = -1;
     int sent_before;
     bit at_end;
+    bit ran_out = 0;
     logic [31:0] id_value;
 
     void'(u_scoreboard.load({case_dir, "/expect.txt"}));
@@ -484,30 +534,29 @@ module vrx_tb;
     end
     if (sample_lines == 0) fail("reset test: stim.txt has no samples");
 
-    // Traffic until the packet is under way
+    // Traffic until the first LLR beat, then reset inside that burst
     apb_write(AddrIrqEnable, 32'hFFFF_FFFF, 1'b0);
-    for (int i = 0; i < stim_text.size() && stop_line < 0; i++) begin
-      string command;
-      stim_line = i + 1;
-      if (blank_or_comment(stim_text[i])) continue;
-      void'($sscanf(stim_text[i], "%s", command));
-      if (command == "F" || command == "END") break;
-      execute(stim_text[i], at_end);
-      if (command == "S") begin
-        sample_done++;
-        if (u_scoreboard.received_total > 0) after_first_burst++;
-        if (after_first_burst >= 64 || sample_done >= (9 * sample_lines) / 10) stop_line = i;
+    fork
+      begin
+        run_stim(0, stim_text.size() - 1, at_end);
+        ran_out = 1;
       end
-    end
-    if (stop_line < 0) fail("reset test: stim.txt ran out before the reset point");
+      @(posedge clk iff (rst_n && m_axis_tvalid && m_axis_tready && m_axis_tuser == 2'd1));
+    join_any
+    disable fork;
+    if (ran_out) fail("reset test: stim.txt ended before the first LLR beat");
+    @(negedge clk);
+    if (!u_sink.open || u_sink.open_tuser != 2'd1)
+      fail({context_text(), "reset test: the first LLR burst ended with its first beat"});
     $display(
-        "reset after stim line %0d (cycle %0d), %0d of %0d samples, %0d bursts received, irq %b",
-        stop_line + 1, cycle, sample_done, sample_lines, u_scoreboard.received_total, irq);
+        "reset after LLR beat %0d of ch %0d at stim line %0d (cycle %0d), %0d bursts received, irq %b",
+        u_sink.open_beats, u_sink.open_tid, stim_line, cycle, u_scoreboard.received_total, irq);
     stim_line = 0;
+    rst_n = 1'b0;
+    u_source.flush();
+    u_apb.idle();
 
-    // Reset, with a sample waiting from the first reset cycle on
-    @(posedge clk);
-    rst_n <= 1'b0;
+    // Outputs low from the first reset edge, with a sample waiting from that edge on
     @(posedge clk);
     sent_before = u_source.sent_count;
     fork
@@ -574,6 +623,359 @@ module vrx_tb;
     finish_case();
   endtask
 
+  // Helper stimulus files
+  typedef string lines_t[$];
+
+  task automatic read_lines(string path, output lines_t lines);
+    int fd;
+    string line;
+    lines.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) fail($sformatf("cannot open %s", path));
+    while ($fgets(line, fd) > 0) lines.push_back(line);
+    $fclose(fd);
+  endtask
+
+  function automatic string command_of(string line);
+    string command = "";
+    if (blank_or_comment(line)) return "";
+    void'($sscanf(line, "%s", command));
+    return command;
+  endfunction
+
+  function automatic int first_command(lines_t lines, string command);
+    foreach (lines[i]) if (command_of(lines[i]) == command) return i;
+    return -1;
+  endfunction
+
+  function automatic int last_command(lines_t lines, string command);
+    for (int i = lines.size() - 1; i >= 0; i--) if (command_of(lines[i]) == command) return i;
+    return -1;
+  endfunction
+
+  function automatic bit parse_sample(string line, output int channel, output logic [23:0] sample_i,
+                                      output logic [23:0] sample_q);
+    string command;
+    int gap;
+    logic [31:0] value_i;
+    logic [31:0] value_q;
+    channel  = -1;
+    sample_i = '0;
+    sample_q = '0;
+    if ($sscanf(
+            line, "%s %d %d %h %h", command, gap, channel, value_i, value_q
+        ) != 5 || command != "S" || gap < 0 || channel < 0 || channel > 7 || value_i > 32'hFFFFFF ||
+            value_q > 32'hFFFFFF)
+      return 0;
+    sample_i = value_i[23:0];
+    sample_q = value_q[23:0];
+    return 1;
+  endfunction
+
+  // Only the channel of the sample is wanted here.
+  function automatic int sample_channel(string line);
+    int channel;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [23:0] sample_i;
+    logic [23:0] sample_q;
+    /* verilator lint_on UNUSEDSIGNAL */
+    if (!parse_sample(line, channel, sample_i, sample_q)) return -1;
+    return channel;
+  endfunction
+
+  function automatic logic [11:0] channel_base(int channel);
+    return AddrChannelBase + 12'(channel * 128);
+  endfunction
+
+  // The W line that sets ENABLE of a channel, and its data
+  function automatic int enable_line(lines_t lines, int channel, output logic [31:0] data);
+    foreach (lines[i]) begin
+      string command;
+      logic [31:0] addr;
+      if ($sscanf(
+              lines[i], "%s %h %h", command, addr, data
+          ) == 3 && command == "W" && addr == 32'(channel_base(
+              channel
+          ) + ChConfig) && data[0])
+        return i;
+    end
+    data = '0;
+    return -1;
+  endfunction
+
+  task automatic run_lines(input lines_t lines, input int first, input int last, output bit at_end);
+    at_end = 0;
+    for (int i = first; i <= last && i < lines.size() && !at_end; i++) begin
+      stim_line = i + 1;
+      if (!blank_or_comment(lines[i])) execute(lines[i], at_end);
+    end
+  endtask
+
+  task automatic read_status(int channel, output logic [31:0] status);
+    u_apb.read(channel_base(channel) + ChStatus, 1'b0, status);
+  endtask
+
+  // Poll CH_STATUS until STATE reads the given value, returning the cycle of that read
+  task automatic poll_state(int channel, logic [2:0] state, longint unsigned limit, string what,
+                            output longint unsigned seen_cycle);
+    logic [31:0] status;
+    longint unsigned start = cycle;
+    forever begin
+      read_status(channel, status);
+      if (status[2:0] == state) break;
+      if (cycle - start > limit)
+        fail($sformatf(
+             "%sch %0d %s: CH_STATUS 0x%08h after %0d cycles",
+             context_text(),
+             channel,
+             what,
+             status,
+             cycle - start
+             ));
+    end
+    seen_cycle = cycle;
+  endtask
+
+  // Disable and enable under traffic
+  bit hold_other = 0;
+  bit other_paused = 0;
+  bit other_done = 0;
+
+  task automatic run_enable_reset_test();
+    lines_t other;
+    lines_t cut_packet;
+    lines_t later_packet;
+    int other_channel;
+    int channel;
+    int other_first;
+    int other_last;
+    int cut_start;
+    int cut_end;
+    int later_start;
+    int later_end;
+    int disable_at = -1;
+    int enable_index;
+    logic [31:0] enable_data;
+    logic [31:0] data;
+    logic [31:0] dropped;
+    longint unsigned write_cycle;
+    longint unsigned active_cycle;
+    bit at_end;
+
+    other_done = 0;
+    void'(u_scoreboard.load({case_dir, "/expect.txt"}));
+    read_lines({case_dir, "/other/stim.txt"}, other);
+    read_lines({case_dir, "/before/stim.txt"}, cut_packet);
+    read_lines({case_dir, "/after/stim.txt"}, later_packet);
+    other_first = first_command(other, "S");
+    other_last = last_command(other, "S");
+    cut_start = first_command(cut_packet, "S");
+    cut_end = last_command(cut_packet, "S");
+    later_start = first_command(later_packet, "S");
+    later_end = last_command(later_packet, "S");
+    if (other_first < 0 || cut_start < 0 || later_start < 0)
+      fail("enable test: a helper stim.txt has no samples");
+    other_channel = sample_channel(other[other_first]);
+    channel = sample_channel(cut_packet[cut_start]);
+    if (channel == other_channel || sample_channel(later_packet[later_start]) != channel)
+      fail("enable test: helper channels do not fit");
+    enable_index = enable_line(later_packet, channel, enable_data);
+    if (enable_index < 0 || enable_index > later_start)
+      fail("enable test: no enabling write before the samples of the second packet");
+
+    // Both channels configured and searching
+    run_lines(other, 0, other_first - 1, at_end);
+    run_lines(cut_packet, 0, cut_start - 1, at_end);
+
+    fork
+      begin
+        for (int i = other_first; i <= other_last; i++) begin
+          if (hold_other) begin
+            other_paused = 1;
+            wait (!hold_other);
+            other_paused = 0;
+          end
+          stim_line = i + 1;
+          if (!blank_or_comment(other[i])) execute(other[i], at_end);
+        end
+        other_done = 1;
+      end
+    join_none
+
+    // Disable after the first LLR burst of the packet on the channel
+    for (int i = cut_start; i <= cut_end && disable_at < 0; i++) begin
+      stim_line = i + 1;
+      if (!blank_or_comment(cut_packet[i])) execute(cut_packet[i], at_end);
+      if (u_scoreboard.received_per_channel[channel] >= 2) disable_at = i;
+    end
+    if (disable_at < 0) fail("enable test: no LLR burst before the samples ran out");
+    if (u_scoreboard.expected[other_channel].size() == 0)
+      fail("enable test: the other channel's packet ended before the disable");
+    $display("disable ch %0d at cycle %0d after %0d bursts, ch %0d has %0d bursts", channel, cycle,
+             u_scoreboard.received_per_channel[channel], other_channel,
+             u_scoreboard.received_per_channel[other_channel]);
+    apb_write(channel_base(channel) + ChConfig, {enable_data[31:1], 1'b0}, 1'b0);
+    poll_state(channel, StateIdle, 400000, "to IDLE after the disable", active_cycle);
+    read_status(channel, data);
+    if (data[StatusPendingBit]) fail({context_text(), "PENDING set with no enable waiting"});
+
+    // Samples while disabled are dropped and counted
+    u_apb.read(channel_base(channel) + ChDropped, 1'b0, dropped);
+    for (int i = 0; i < 5; i++) u_source.send(32, channel[2:0], 24'h000010 * 24'(i), 24'h0);
+    wait_cycles(16);
+    apb_read_expect(channel_base(channel) + ChDropped, dropped + 5, '1,
+                    "CH_DROPPED while disabled");
+    apb_write(channel_base(channel) + ChDropped, 32'h0, 1'b0);
+
+    // Enable again with the other channel's samples held back
+    hold_other = 1;
+    wait (other_paused || other_done);
+    wait_cycles(16);
+    run_lines(later_packet, 0, enable_index - 1, at_end);
+    apb_write(channel_base(channel) + ChConfig, enable_data, 1'b0);
+    write_cycle = cycle;
+    poll_state(channel, StateSearch, 400, "to SEARCH after the enable", active_cycle);
+    if (active_cycle - write_cycle > 256 + 4)
+      fail($sformatf(
+           "%sch %0d reached SEARCH %0d cycles after the enabling write",
+           context_text(),
+           channel,
+           active_cycle - write_cycle
+           ));
+
+    // An APB access and a sample in the first cycle after SEARCH was seen
+    fork
+      apb_read_expect(channel_base(channel) + ChConfig, enable_data, '1,
+                      "CH_CONFIG right after enable");
+      begin
+        int sample_channel_unused;
+        logic [23:0] sample_i;
+        logic [23:0] sample_q;
+        void'(parse_sample(later_packet[later_start], sample_channel_unused, sample_i, sample_q));
+        u_source.send(0, channel[2:0], sample_i, sample_q);
+      end
+    join
+    if (u_apb.done_cycle - u_apb.setup_cycle != 2)
+      fail($sformatf(
+           "%sAPB read right after the enable took %0d cycles",
+           context_text(),
+           u_apb.done_cycle - u_apb.setup_cycle
+           ));
+    if (u_source.last_accept_cycle != u_source.last_present_cycle ||
+        u_source.last_present_cycle > active_cycle + 1)
+      fail($sformatf(
+           "%ssample right after the enable: presented at cycle %0d, accepted at %0d, SEARCH seen at %0d",
+           context_text(),
+           u_source.last_present_cycle,
+           u_source.last_accept_cycle,
+           active_cycle
+           ));
+    hold_other = 0;
+
+    // The second packet, then the other channel's own end checks
+    run_lines(later_packet, later_start + 1, later_end, at_end);
+    wait (other_done);
+    run_lines(other, other_last + 1, other.size() - 1, at_end);
+    if (!at_end) fail("enable test: the other channel's stim.txt ended without END");
+    stim_line = 0;
+    apb_read_expect(channel_base(channel) + ChDropped, 32'h0, '1, "CH_DROPPED after the enable");
+    apb_read_expect(channel_base(channel) + ChStatus, 32'h0000_0001, 32'h0000_FF1F,
+                    "CH_STATUS after the second packet");
+    finish_case();
+  endtask
+
+  // Interrupt causes
+  task automatic expect_irq_level(bit level, int cycles, string when);
+    for (int i = 0; i < cycles; i++) check_irq(level, when);
+  endtask
+
+  task automatic exercise_irq_bit(int bit_index, logic [31:0] raw_before);
+    logic [31:0] mask = 32'd1 << bit_index;
+    string name = $sformatf("IRQ_RAW bit %0d", bit_index);
+
+    apb_write(AddrIrqEnable, ~raw_before, 1'b0);
+    expect_irq_level(1'b0, 8, {name, " masked, every clear bit enabled"});
+    apb_write(AddrIrqEnable, mask, 1'b0);
+    expect_irq_level(1'b1, 8, {name, " enabled"});
+    apb_read_expect(AddrIrqStatus, mask, '1, {"IRQ_STATUS with ", name, " enabled"});
+    apb_write(AddrIrqEnable, 32'h0, 1'b0);
+    expect_irq_level(1'b0, 8, {name, " masked again"});
+    apb_read_expect(AddrIrqRaw, raw_before, '1, {"IRQ_RAW with ", name, " masked"});
+    apb_write(AddrIrqEnable, mask, 1'b0);
+    expect_irq_level(1'b1, 8, {name, " enabled again"});
+    apb_write(AddrIrqRaw, mask, 1'b0);
+    expect_irq_level(1'b0, 8, {name, " cleared"});
+    apb_read_expect(AddrIrqRaw, raw_before & ~mask, '1, {"IRQ_RAW after clearing ", name});
+    apb_read_expect(AddrIrqStatus, 32'h0, '1, {"IRQ_STATUS after clearing ", name});
+    apb_write(AddrIrqEnable, 32'h0, 1'b0);
+  endtask
+
+  task automatic run_irq_test();
+    string helpers[3] = '{"packet", "header_error", "overflow"};
+    logic [31:0] causes[3] = '{32'h3, 32'h4, 32'h8};
+
+    void'(u_scoreboard.load({case_dir, "/expect.txt"}));
+    apb_read_expect(AddrIrqRaw, 32'h0, '1, "IRQ_RAW after reset");
+    apb_read_expect(AddrIrqEnable, 32'h0, '1, "IRQ_ENABLE after reset");
+
+    foreach (helpers[h]) begin
+      lines_t lines;
+      int first;
+      int last;
+      int channel;
+      bit at_end;
+      logic [31:0] raw;
+
+      read_lines({case_dir, "/", helpers[h], "/stim.txt"}, lines);
+      first = first_command(lines, "S");
+      last  = last_command(lines, "S");
+      if (first < 0) fail({"irq test: ", helpers[h], " has no samples"});
+      channel = sample_channel(lines[first]);
+      raw = causes[h] << (4 * channel);
+
+      // Raise the cause with every interrupt masked
+      check_irq_low = 1;
+      if (helpers[h] == "overflow") begin
+        run_lines(lines, 0, last, at_end);
+        wait_cycles(64);
+        read_status(channel, raw);
+        if (!raw[StatusOverflowBit])
+          fail($sformatf(
+               "%sch %0d CH_STATUS 0x%08h without OVERFLOW after %0d fast samples",
+               context_text(),
+               channel,
+               raw,
+               last - first + 1
+               ));
+        u_apb.read(channel_base(channel) + ChSearchSkip, 1'b0, raw);
+        if (raw == 0) fail({context_text(), "overflow without a skipped search window"});
+        $display("overflow: ch %0d skipped %0d search windows", channel, raw);
+        raw = causes[h] << (4 * channel);
+      end else begin
+        run_lines(lines, 0, lines.size() - 1, at_end);
+        if (!at_end) fail({"irq test: ", helpers[h], " stim.txt ended without END"});
+      end
+      stim_line = 0;
+      wait_cycles(4);
+      check_irq_low = 0;
+      apb_read_expect(AddrIrqRaw, raw, '1, {"IRQ_RAW after the ", helpers[h], " cause"});
+
+      // Each bit masks, raises irq and clears on its own
+      for (int b = 0; b < 32; b++) begin
+        if (raw[b]) begin
+          exercise_irq_bit(b, raw);
+          raw[b] = 1'b0;
+        end
+      end
+      if (helpers[h] == "overflow") begin
+        apb_write(channel_base(channel) + ChStatus, 32'h1 << StatusOverflowBit, 1'b0);
+        apb_read_expect(channel_base(channel) + ChStatus, 32'h0000_0001, 32'h0000_001F,
+                        "CH_STATUS after clearing OVERFLOW");
+      end
+    end
+    finish_case();
+  endtask
+
   // Register map
   typedef enum int {
     ACCESS_RO,
@@ -612,7 +1014,7 @@ module vrx_tb;
     add_register(12'h004, "BUILD", ACCESS_RO, {24'h0, 4'(MaxSf), 4'(NumChannels)}, '1);
     add_register(12'h008, "TICK_CYCLES", ACCESS_RW, 32'd1200, 32'h0000_FFFF);
     add_register(12'h010, "IRQ_RAW", ACCESS_W1C, 32'h0, '1);
-    add_register(12'h014, "IRQ_ENABLE", ACCESS_RW, 32'h0, '1);
+    add_register(12'h014, "IRQ_ENABLE", ACCESS_RW, 32'h0, IrqMask);
     add_register(12'h018, "IRQ_STATUS", ACCESS_RO, 32'h0, '1);
     add_register(12'h020, "TIMESTAMP_LO", ACCESS_TIMESTAMP, 32'h0, '1);
     add_register(12'h024, "TIMESTAMP_HI", ACCESS_RO, 32'h0, '1);
@@ -763,11 +1165,11 @@ module vrx_tb;
 
     // Byte strobes
     u_apb.write(AddrIrqEnable, 32'hFFFF_FFFF, 4'b0101, 1'b0);
-    apb_read_expect(AddrIrqEnable, 32'h00FF_00FF, '1, "IRQ_ENABLE after PSTRB 0101");
+    apb_read_expect(AddrIrqEnable, 32'h00FF_00FF & IrqMask, '1, "IRQ_ENABLE after PSTRB 0101");
     u_apb.write(AddrIrqEnable, 32'h1234_5678, 4'b1010, 1'b0);
-    apb_read_expect(AddrIrqEnable, 32'h12FF_56FF, '1, "IRQ_ENABLE after PSTRB 1010");
+    apb_read_expect(AddrIrqEnable, 32'h12FF_56FF & IrqMask, '1, "IRQ_ENABLE after PSTRB 1010");
     u_apb.write(AddrIrqEnable, 32'hFFFF_FFFF, 4'b0000, 1'b0);
-    apb_read_expect(AddrIrqEnable, 32'h12FF_56FF, '1, "IRQ_ENABLE after PSTRB 0000");
+    apb_read_expect(AddrIrqEnable, 32'h12FF_56FF & IrqMask, '1, "IRQ_ENABLE after PSTRB 0000");
     apb_write(AddrIrqEnable, 32'h0, 1'b0);
     u_apb.write(AddrChannelBase + 12'h0C, 32'hAABB_CCDD, 4'b1000, 1'b0);
     apb_read_expect(AddrChannelBase + 12'h0C, 32'hAA00_0000, '1, "CH_NCO_FREQ[0] after PSTRB 1000");
@@ -839,6 +1241,14 @@ module vrx_tb;
       "reset": begin
         if (case_dir.len() == 0) fail("no +case_dir given");
         run_reset_test();
+      end
+      "enable_reset": begin
+        if (case_dir.len() == 0) fail("no +case_dir given");
+        run_enable_reset_test();
+      end
+      "irq": begin
+        if (case_dir.len() == 0) fail("no +case_dir given");
+        run_irq_test();
       end
       "regs":  run_regs_test();
       default: fail($sformatf("unknown +test=%s", test_mode));
