@@ -45,6 +45,11 @@ elab:
 	    || { grep -m 20 'ERROR\|Warning' build/elab/elab_$$channels.log; exit 1; }; \
 	done
 
+# Synthesis with the asap7 flow and slow-corner timing of the default build
+.PHONY: synth
+synth:
+	@python3 syn/synth.py
+
 # Each test target runs on its own, so one failure does not hide the others
 test:
 	@[ -n "$(TEST_TARGETS)" ] || { echo "test: no test targets found"; echo "0 passed, 1 failed"; exit 1; }

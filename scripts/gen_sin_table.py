@@ -8,6 +8,8 @@ import sys
 ENTRIES = 1024
 AMPLITUDE = 32767
 PHASES_PER_TURN = 4096
+SEGMENTS = 4
+SEGMENT_ENTRIES = ENTRIES // SEGMENTS
 
 
 def table_value(index):
@@ -26,13 +28,35 @@ def render():
         "    output reg [15:0] rd_data",
         ");",
         "",
-        "  reg [15:0] value;",
+        "  // Four 256-entry ROMs picked by rd_addr[9:8], because synthesis refuses any",
+        "  // single memory over 4,096 bits",
+    ]
+    for segment in range(SEGMENTS):
+        lines.append(f"  reg [15:0] segment_value_{segment};")
+    lines.append("  reg [15:0] value;")
+    for segment in range(SEGMENTS):
+        lines += [
+            "",
+            "  always @(*) begin",
+            "    case (rd_addr[7:0])",
+        ]
+        for offset in range(SEGMENT_ENTRIES):
+            index = segment * SEGMENT_ENTRIES + offset
+            lines.append(
+                f"      8'd{offset}: segment_value_{segment} = 16'd{table_value(index)};"
+            )
+        lines += [
+            f"      default: segment_value_{segment} = 16'd0;",
+            "    endcase",
+            "  end",
+        ]
+    lines += [
         "",
         "  always @(*) begin",
-        "    case (rd_addr)",
+        "    case (rd_addr[9:8])",
     ]
-    for index in range(ENTRIES):
-        lines.append(f"      10'd{index}: value = 16'd{table_value(index)};")
+    for segment in range(SEGMENTS):
+        lines.append(f"      2'd{segment}: value = segment_value_{segment};")
     lines += [
         "      default: value = 16'd0;",
         "    endcase",

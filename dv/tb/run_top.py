@@ -16,7 +16,8 @@ import zlib
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 CASE_DIR = ROOT / "dv" / "tests" / "cases"
 KNOWN_FAILURES = ROOT / "dv" / "tests" / "known_failures.txt"
-BUILD_DIR = ROOT / "build" / "tb"
+# VRX_TB_BUILD moves the build folder, so that two runs can go side by side
+BUILD_DIR = pathlib.Path(os.environ.get("VRX_TB_BUILD", ROOT / "build" / "tb")).resolve()
 RTL_LIST = ROOT / "rtl" / "vrx.f"
 SVA_LIST = ROOT / "dv" / "sva" / "vrx_sva.f"
 GEN_CASE = ROOT / "dv" / "model" / "gen_case.py"
