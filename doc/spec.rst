@@ -441,7 +441,8 @@ the channel moves to ALIGN with the aligned grid starting at
 ``A_{j+h} + N + ((N - U_c) mod N)``. At most ``9 - CAP_K`` preamble windows may then
 follow. RSSI and SNR of the new packet come from the capturing window alone
 (K = 1 in the formulas above), its P_PEAK becomes the new reference, and T is
-reported against the grid of the header windows.
+reported against the aligned grid ``A_m`` of the dropped packet, on which
+``A_{j+h}`` lies.
 
 For example, at SF 7 with f = 5, CAP_THR 4.0 and CAP_K 2, a preamble 16 times
 stronger at f = -9 that starts 50 samples into header window 2 puts its peak at

@@ -18,6 +18,11 @@ rtl/vrx_sched_edf.v
 rtl/vrx_sync_db.v
 rtl/vrx_sync_header.v
 rtl/vrx_sync_burst.v
+rtl/vrx_sync_store.v
+rtl/vrx_sync_detect.v
+rtl/vrx_sync_solve.v
+rtl/vrx_sync_ofdm.v
+rtl/vrx_sync_status.v
 rtl/vrx_out_merge.v
 rtl/vrx_regs_channel.v
 rtl/vrx_ingest.v

@@ -8,7 +8,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/vrx_regs.v" -match "*'s_apb_pprot'*"
 // Byte merges build the whole 32-bit word and only the defined fields are stored
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vrx_regs.v" -match "*'tick_write'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vrx_regs_channel.v" -match "*_write'*"
-
-// The capture rule is not built yet, so CAP_K and CAP_THR have no consumer
-lint_off -rule UNUSEDSIGNAL -file "*rtl/vrx_top.v" -match "*'cfg_cap_k'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/vrx_top.v" -match "*'cfg_cap_thr'*"

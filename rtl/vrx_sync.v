@@ -1,9 +1,11 @@
-// Channel receive sequencer. Each channel keeps its context in flops, and one
-// shared machine takes one event at a time (an enable change, a peak, symbol or
-// abort record), copies that channel's context into working registers, decides
-// the channel's next window and writes it to vrx_sched as a job. Metadata and
-// end status leave as bursts on m_ctl, and counters leave as event pulses.
+// Channel receive sequencer. Each channel keeps its context in vrx_sync_store,
+// and one shared machine takes one event at a time (an enable change, a peak,
+// symbol or abort record), copies that channel's context into a working word
+// and hands records to the step unit of the channel's state. The unit's plan
+// then gives the channel's next window, which is written to vrx_sched as a job,
+// and metadata and end status leave as bursts on m_ctl.
 `include "vrx_defs.vh"
+`include "vrx_sync_ctx.vh"
 
 module vrx_sync #(
     parameter        NUM_CHANNELS = 8,
@@ -17,6 +19,8 @@ module vrx_sync #(
     input  wire [ 4*NUM_CHANNELS-1:0] cfg_sf,
     input  wire [ 2*NUM_CHANNELS-1:0] cfg_bw,
     input  wire [ 2*NUM_CHANNELS-1:0] cfg_det_log2k,
+    input  wire [ 3*NUM_CHANNELS-1:0] cfg_cap_k,
+    input  wire [12*NUM_CHANNELS-1:0] cfg_cap_thr,
     input  wire [12*NUM_CHANNELS-1:0] cfg_s1,
     input  wire [12*NUM_CHANNELS-1:0] cfg_s2,
     input  wire [ 5*NUM_CHANNELS-1:0] cfg_llr_shift,
@@ -69,14 +73,14 @@ module vrx_sync #(
 );
 
   localparam NC = NUM_CHANNELS;
+  localparam CTX_W = `VRX_CTX_W;
+  localparam PLAN_W = `VRX_PLAN_W;
   localparam IDX_W = `VRX_INDEX_W;
   localparam SLOT_W = `VRX_SLOT_W;
   localparam BIN_W = `VRX_FFT_AW;
   localparam EXP_W = `VRX_FFT_EXP_W;
   localparam POWER_W = `VRX_POWER_W;
   localparam TOTAL_W = `VRX_TOTAL_W;
-  localparam SUM_TOTAL_W = 48;
-  localparam SUM_PEAK_W = 36;
   localparam DIST_W = 15;
   localparam OFF_W = 13;
   localparam SENT_W = 11;
@@ -92,43 +96,23 @@ module vrx_sync #(
   localparam [31:0] NC_FULL = NUM_CHANNELS;
   localparam [3:0] NC_LIMIT = NC_FULL[3:0];
   localparam [1:0] RATE_MAX = 2'd2;
-
-  // Context layout
-  localparam CTX_W = 4 + 2 + 12 + 12 + 2 + 1 + 5 + IDX_W + SLOT_W + 4 + BIN_W + 5 + SUM_TOTAL_W +
-      SUM_PEAK_W + EXP_W + BIN_W + POWER_W + EXP_W + OFF_W + OFF_W + 16 + 16 + 64 + 32 + 26 + 1 +
-      7 + SENT_W + 32 + 32 + 1 + 1;
+  localparam [1:0] LOG2K_MIN = 2'd1;
+  localparam [1:0] LOG2K_MAX = 2'd2;
 
   // Shared machine steps
-  localparam [4:0] P_IDLE = 5'd0;
-  localparam [4:0] P_LOAD = 5'd1;
-  localparam [4:0] P_CHECK = 5'd2;
-  localparam [4:0] P_SEARCH_DIFF = 5'd3;
-  localparam [4:0] P_SEARCH_RUN = 5'd4;
-  localparam [4:0] P_SEARCH_ACC = 5'd5;
-  localparam [4:0] P_DETECT_ROUND = 5'd6;
-  localparam [4:0] P_DETECT_CONV = 5'd7;
-  localparam [4:0] P_SYNC_DIFF = 5'd8;
-  localparam [4:0] P_SYNC_CHECK = 5'd9;
-  localparam [4:0] P_DOWN_ALIGN = 5'd10;
-  localparam [4:0] P_DOWN_SOLVE = 5'd11;
-  localparam [4:0] P_DOWN_FREQ = 5'd12;
-  localparam [4:0] P_DOWN_ROUND = 5'd13;
-  localparam [4:0] P_DOWN_HEAD = 5'd14;
-  localparam [4:0] P_HDR_WORD = 5'd15;
-  localparam [4:0] P_HDR_INSERT = 5'd16;
-  localparam [4:0] P_HDR_CHECK = 5'd17;
-  localparam [4:0] P_OFDM_STEP = 5'd18;
-  localparam [4:0] P_OFDM_SHIFT = 5'd19;
-  localparam [4:0] P_OFDM_NEXT = 5'd20;
-  localparam [4:0] P_ABORT = 5'd21;
-  localparam [4:0] P_CLOSE = 5'd22;
-  localparam [4:0] P_ADV_SUM = 5'd23;
-  localparam [4:0] P_ADV_WRAP = 5'd24;
-  localparam [4:0] P_OFF_DIFF = 5'd25;
-  localparam [4:0] P_BURST = 5'd26;
-  localparam [4:0] P_JOB_PREP = 5'd27;
-  localparam [4:0] P_JOB = 5'd28;
-  localparam [4:0] P_STORE = 5'd29;
+  localparam [3:0] P_IDLE = 4'd0;
+  localparam [3:0] P_LOAD = 4'd1;
+  localparam [3:0] P_CHECK = 4'd2;
+  localparam [3:0] P_UNIT = 4'd3;
+  localparam [3:0] P_ABORT = 4'd4;
+  localparam [3:0] P_CLOSE = 4'd5;
+  localparam [3:0] P_ADV_SUM = 4'd6;
+  localparam [3:0] P_ADV_WRAP = 4'd7;
+  localparam [3:0] P_OFF_DIFF = 4'd8;
+  localparam [3:0] P_BURST = 4'd9;
+  localparam [3:0] P_JOB_PREP = 4'd10;
+  localparam [3:0] P_JOB = 4'd11;
+  localparam [3:0] P_STORE = 4'd12;
 
   // Event kinds
   localparam [2:0] EV_ON = 3'd0;
@@ -137,39 +121,19 @@ module vrx_sync #(
   localparam [2:0] EV_PEAK = 3'd3;
   localparam [2:0] EV_SYMBOL = 3'd4;
 
-  // Notes collected for the pulses of the store step
-  localparam NOTE_DETECT = 0;
-  localparam NOTE_SYNC_FAIL = 1;
-  localparam NOTE_HEADER_ERROR = 2;
-  localparam NOTE_PACKET = 3;
-  localparam NOTE_END_OVERFLOW = 4;
-  localparam NOTE_END_OVERRUN = 5;
-  localparam NOTE_PACKET_END = 6;
-  localparam NOTE_W = 7;
+  // Step units
+  localparam [1:0] U_DETECT = 2'd0;
+  localparam [1:0] U_SOLVE = 2'd1;
+  localparam [1:0] U_OFDM = 2'd2;
 
-  // Per-channel control
-  reg [NC-1:0] active_reg;
-  reg [NC-1:0] active_next;
-  reg [NC-1:0] cancel_reg;
-  reg [NC-1:0] cancel_next;
-  reg [NC-1:0] outstanding_reg;
-  reg [NC-1:0] outstanding_next;
-  reg [NC-1:0] gen_reg;
-  reg [NC-1:0] gen_next;
-  reg [NC-1:0] off_request_reg;
-  reg [NC-1:0] off_request_next;
-  reg [3*NC-1:0] state_reg;
-  reg [3*NC-1:0] state_next;
-  reg [NC*CTX_W-1:0] ctx_reg;
-  reg [NC*CTX_W-1:0] ctx_next;
-
-  // Shared machine
-  reg [4:0] proc_reg;
-  reg [4:0] proc_next;
+  reg [3:0] proc_reg;
+  reg [3:0] proc_next;
   reg [2:0] event_reg;
   reg [2:0] event_next;
   reg [2:0] sel_reg;
   reg [2:0] sel_next;
+  reg [1:0] unit_reg;
+  reg [1:0] unit_next;
 
   // Record being processed
   reg [BIN_W-1:0] rec_bin_reg;
@@ -187,73 +151,9 @@ module vrx_sync #(
   reg [1:0] rec_cause_reg;
   reg [1:0] rec_cause_next;
 
-  // Working copy of the channel context
-  reg [3:0] cur_sf_reg;
-  reg [3:0] cur_sf_next;
-  reg [1:0] cur_rate_reg;
-  reg [1:0] cur_rate_next;
-  reg [11:0] cur_s1_reg;
-  reg [11:0] cur_s1_next;
-  reg [11:0] cur_s2_reg;
-  reg [11:0] cur_s2_next;
-  reg [1:0] cur_log2k_reg;
-  reg [1:0] cur_log2k_next;
-  reg cur_eq_reg;
-  reg cur_eq_next;
-  reg [4:0] cur_llr_shift_reg;
-  reg [4:0] cur_llr_shift_next;
-  reg [IDX_W-1:0] cur_start_reg;
-  reg [IDX_W-1:0] cur_start_next;
-  reg [SLOT_W-1:0] cur_slot_reg;
-  reg [SLOT_W-1:0] cur_slot_next;
-  reg [3:0] cur_count_reg;
-  reg [3:0] cur_count_next;
-  reg [BIN_W-1:0] cur_b0_reg;
-  reg [BIN_W-1:0] cur_b0_next;
-  reg [4:0] cur_run_sum_reg;
-  reg [4:0] cur_run_sum_next;
-  reg [SUM_TOTAL_W-1:0] cur_sum_total_reg;
-  reg [SUM_TOTAL_W-1:0] cur_sum_total_next;
-  reg [SUM_PEAK_W-1:0] cur_sum_peak_reg;
-  reg [SUM_PEAK_W-1:0] cur_sum_peak_next;
-  reg [EXP_W-1:0] cur_sum_exp_reg;
-  reg [EXP_W-1:0] cur_sum_exp_next;
-  reg [BIN_W-1:0] cur_d1_bin_reg;
-  reg [BIN_W-1:0] cur_d1_bin_next;
-  reg [POWER_W-1:0] cur_d1_power_reg;
-  reg [POWER_W-1:0] cur_d1_power_next;
-  reg [EXP_W-1:0] cur_d1_exp_reg;
-  reg [EXP_W-1:0] cur_d1_exp_next;
-  reg [OFF_W-1:0] cur_f_reg;
-  reg [OFF_W-1:0] cur_f_next;
-  reg [OFF_W-1:0] cur_t_reg;
-  reg [OFF_W-1:0] cur_t_next;
-  reg [15:0] cur_rssi_reg;
-  reg [15:0] cur_rssi_next;
-  reg [15:0] cur_snr_reg;
-  reg [15:0] cur_snr_next;
-  reg [63:0] cur_cap_ts_reg;
-  reg [63:0] cur_cap_ts_next;
-  reg [31:0] cur_offset_reg;
-  reg [31:0] cur_offset_next;
-  reg [25:0] cur_hdr_reg;
-  reg [25:0] cur_hdr_next;
-  reg cur_pad_reg;
-  reg cur_pad_next;
-  reg [6:0] cur_pos_reg;
-  reg [6:0] cur_pos_next;
-  reg [SENT_W-1:0] cur_sent_reg;
-  reg [SENT_W-1:0] cur_sent_next;
-  reg [31:0] cur_phase_reg;
-  reg [31:0] cur_phase_next;
-  reg [31:0] cur_sequence_reg;
-  reg [31:0] cur_sequence_next;
-  reg cur_reserved_reg;
-  reg cur_reserved_next;
-  reg cur_open_reg;
-  reg cur_open_next;
-  reg [2:0] cur_state_reg;
-  reg [2:0] cur_state_next;
+  // Working copy of the channel
+  reg [CTX_W-1:0] work_reg;
+  reg [CTX_W-1:0] work_next;
   reg cur_active_reg;
   reg cur_active_next;
   reg cur_cancel_reg;
@@ -263,78 +163,31 @@ module vrx_sync #(
   reg cur_gen_reg;
   reg cur_gen_next;
 
-  // Work registers
-  reg [BIN_W-1:0] diff_a_reg;
-  reg [BIN_W-1:0] diff_a_next;
-  reg [BIN_W-1:0] diff_b_reg;
-  reg [BIN_W-1:0] diff_b_next;
-  reg [POWER_W:0] cmp_a_reg;
-  reg [POWER_W:0] cmp_a_next;
-  reg [POWER_W:0] cmp_b_reg;
-  reg [POWER_W:0] cmp_b_next;
-  reg stronger_reg;
-  reg stronger_next;
-  reg [OFF_W:0] f2_reg;
-  reg [OFF_W:0] f2_next;
-  reg [9:0] word_reg;
-  reg [9:0] word_next;
-  reg [31:0] step_reg;
-  reg [31:0] step_next;
-  reg [DIST_W-1:0] dist_reg;
-  reg [DIST_W-1:0] dist_next;
+  // Plan of the next job
+  reg [PLAN_W-1:0] plan_reg;
+  reg [PLAN_W-1:0] plan_next;
+  reg has_job_reg;
+  reg has_job_next;
   reg [IDX_W:0] sum_index_reg;
   reg [IDX_W:0] sum_index_next;
   reg [SLOT_W+2:0] sum_slot_reg;
   reg [SLOT_W+2:0] sum_slot_next;
-  reg [25:0] cap_work_reg;
-  reg [25:0] cap_work_next;
-  reg need_offset_reg;
-  reg need_offset_next;
-  reg has_job_reg;
-  reg has_job_next;
-  reg [2:0] job_type_reg;
-  reg [2:0] job_type_next;
-  reg [1:0] job_mode_reg;
-  reg [1:0] job_mode_next;
-  reg job_last_reg;
-  reg job_last_next;
-  reg job_train_reg;
-  reg job_train_next;
-  reg [7:0] job_reserve_reg;
-  reg [7:0] job_reserve_next;
   reg [`VRX_JOB_W-1:0] job_desc_reg;
   reg [`VRX_JOB_W-1:0] job_desc_next;
-  reg burst_reg;
-  reg burst_next;
-  reg [1:0] burst_type_reg;
-  reg [1:0] burst_type_next;
-  reg [7:0] end_status_reg;
-  reg [7:0] end_status_next;
-  reg release_reg;
-  reg release_next;
-  reg [NOTE_W-1:0] note_reg;
-  reg [NOTE_W-1:0] note_next;
 
-  // Outputs
-  reg [NC-1:0] ev_detect_reg;
-  reg [NC-1:0] ev_sync_fail_reg;
-  reg [NC-1:0] ev_header_error_reg;
-  reg [NC-1:0] ev_packet_reg;
-  reg [NC-1:0] ev_end_overflow_reg;
-  reg [NC-1:0] ev_end_overrun_reg;
-  reg [NC-1:0] ev_packet_end_reg;
-  reg st_valid_reg;
-  reg st_end_valid_reg;
-  reg [2:0] st_ch_reg;
-  reg [25:0] st_header_reg;
-  reg [19:0] st_freq_reg;
-  reg [19:0] st_time_reg;
-  reg [15:0] st_rssi_reg;
-  reg [15:0] st_snr_reg;
-  reg [7:0] st_end_status_reg;
-  reg credit_release_reg;
+  reg activate;
+  reg start_detect;
+  reg start_solve;
+  reg start_ofdm;
+  reg burst_valid;
+  wire burst_ready;
 
-  // Channel picks
+  reg [NC-1:0] sel_mask;
+  integer c;
+  always @(*) begin
+    for (c = 0; c < NC; c = c + 1) sel_mask[c] = (sel_reg == c[2:0]);
+  end
+
   function [2:0] lowest;
     input [NC-1:0] bits;
     integer i;
@@ -346,16 +199,6 @@ module vrx_sync #(
     end
   endfunction
 
-  reg [NC-1:0] sel_mask;
-  integer c;
-  always @(*) begin
-    for (c = 0; c < NC; c = c + 1) sel_mask[c] = (sel_reg == c[2:0]);
-  end
-
-  wire [NC-1:0] off_pending = off_request_reg & active_reg & ~cancel_reg;
-  wire [NC-1:0] on_pending = cfg_enable & ~active_reg & ~cancel_reg;
-  wire record_open = (proc_reg == P_IDLE) & ~|off_pending & ~|on_pending;
-
   // Record fields. The neighbour powers wait for the fractional estimate, and the
   // record type, mode and size repeat what the channel context already holds.
   wire [2:0] pk_ch = pk_record[`VRX_PK_CH];
@@ -363,97 +206,131 @@ module vrx_sync #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`VRX_PK_W-1:0] pk_unused = pk_record;
   wire [`VRX_OF_W-1:0] of_unused = of_record;
+  wire [31:0] cap_index_unused = cap_index[sel_reg*32+:32];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Mode-dependent values of the working channel
-  wire [12:0] n_value = 13'd1 << cur_sf_reg;
-  wire [BIN_W-1:0] n_mask = n_value[BIN_W-1:0] - 12'd1;
-  wire [BIN_W-1:0] n_half = n_value[BIN_W:1];
-  wire [3:0] k_value = 4'd1 << cur_log2k_reg;
-  wire [3:0] preamble_limit = 4'd9 - k_value;
-  wire [1:0] hdr_mod = cur_hdr_reg[1:0];
-  wire [1:0] m_code = cur_hdr_reg[3:2];
-  wire [9:0] nsym_m1 = cur_hdr_reg[13:4];
-  wire [8:0] m_value = 9'd64 << m_code;
-  wire [DIST_W-1:0] m_dist = {{(DIST_W - 9) {1'b0}}, m_value};
-  wire [DIST_W-1:0] n_dist = {{(DIST_W - 13) {1'b0}}, n_value};
-  wire [DIST_W-1:0] symbol_dist = m_dist + {{(DIST_W - 6) {1'b0}}, m_value[8:3]};
+  // Context store
+  wire [CTX_W-1:0] load_work;
+  wire load_active;
+  wire load_cancel;
+  wire load_outstanding;
+  wire load_gen;
+  wire [NC-1:0] off_pending;
+  wire [NC-1:0] on_pending;
+  wire store = (proc_reg == P_STORE);
 
-  // Frequency word of the offset, nu = -f 2^32 / N
-  wire [OFF_W-1:0] f_negated = {OFF_W{1'b0}} - cur_f_reg;
-  wire [31:0] nu = {{(32 - OFF_W) {f_negated[OFF_W-1]}}, f_negated} << (6'd32 - {2'b00, cur_sf_reg});
-
-  // LLR beats of one payload symbol, ceil(D b / 8) with D = 42 M / 64
-  wire [2:0] bits_log2 = (hdr_mod == `VRX_MOD_BPSK) ? 3'd0 :
-      (hdr_mod == `VRX_MOD_QPSK) ? 3'd1 : 3'd2;
-  wire [2:0] beat_shift = {1'b0, m_code} + bits_log2;
-  reg [7:0] payload_beats;
-  always @(*) begin
-    case (beat_shift)
-      3'd0: payload_beats = 8'd6;
-      3'd1: payload_beats = 8'd11;
-      3'd2: payload_beats = 8'd21;
-      3'd3: payload_beats = 8'd42;
-      default: payload_beats = 8'd84;
-    endcase
-  end
-
-  // Peak within one bin of a reference, differences taken modulo N
-  function near;
-    input [BIN_W-1:0] diff;
-    input [BIN_W-1:0] mask;
-    begin
-      near = (diff == {BIN_W{1'b0}}) | (diff == {{(BIN_W - 1) {1'b0}}, 1'b1}) | (diff == mask);
-    end
-  endfunction
-
-  // Header decode
-  wire [9:0] symbol_word;
-  wire [25:0] header_inserted;
-  wire pad_inserted;
-  wire header_good;
-
-  vrx_sync_header u_header (
-      .bin        (rec_bin_reg),
-      .sf         (cur_sf_reg),
-      .word       (word_reg),
-      .position   (cur_pos_reg),
-      .header_in  (cur_hdr_reg),
-      .pad_in     (cur_pad_reg),
-      .symbol_word(symbol_word),
-      .header_out (header_inserted),
-      .pad_out    (pad_inserted),
-      .header_good(header_good)
+  vrx_sync_store #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_store (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_enable       (cfg_enable),
+      .sel              (sel_reg),
+      .activate         (activate),
+      .store            (store),
+      .store_off        (store && event_reg == EV_OFF),
+      .store_work       (work_reg),
+      .store_active     (cur_active_reg),
+      .store_cancel     (cur_cancel_reg),
+      .store_outstanding(cur_outstanding_reg),
+      .store_gen        (cur_gen_reg),
+      .load_work        (load_work),
+      .load_active      (load_active),
+      .load_cancel      (load_cancel),
+      .load_outstanding (load_outstanding),
+      .load_gen         (load_gen),
+      .off_pending      (off_pending),
+      .on_pending       (on_pending),
+      .ch_active        (ch_active),
+      .ch_cancel        (ch_cancel),
+      .ch_state         (ch_state),
+      .ch_pending       (ch_pending)
   );
 
+  wire record_open = (proc_reg == P_IDLE) & ~|off_pending & ~|on_pending;
+
+  // Working fields
+  wire [3:0] cur_sf = work_reg[`VRX_CTX_SF];
+  wire [1:0] cur_rate = work_reg[`VRX_CTX_RATE];
+  wire [1:0] cur_log2k = work_reg[`VRX_CTX_LOG2K];
+  wire cur_eq = work_reg[`VRX_CTX_EQ];
+  wire [4:0] cur_llr_shift = work_reg[`VRX_CTX_LLR_SHIFT];
+  wire [IDX_W-1:0] cur_start = work_reg[`VRX_CTX_START];
+  wire [SLOT_W-1:0] cur_slot = work_reg[`VRX_CTX_SLOT];
+  wire [OFF_W-1:0] cur_f = work_reg[`VRX_CTX_F];
+  wire [OFF_W-1:0] cur_t = work_reg[`VRX_CTX_T];
+  wire [15:0] cur_rssi = work_reg[`VRX_CTX_RSSI];
+  wire [15:0] cur_snr = work_reg[`VRX_CTX_SNR];
+  wire [63:0] cur_cap_ts = work_reg[`VRX_CTX_CAP_TS];
+  wire [31:0] cur_offset = work_reg[`VRX_CTX_OFFSET];
+  wire [25:0] cur_hdr = work_reg[`VRX_CTX_HDR];
+  wire [SENT_W-1:0] cur_sent = work_reg[`VRX_CTX_SENT];
+  wire [31:0] cur_phase = work_reg[`VRX_CTX_PHASE];
+  wire [31:0] cur_sequence = work_reg[`VRX_CTX_SEQUENCE];
+  wire cur_reserved = work_reg[`VRX_CTX_RESERVED];
+  wire cur_open = work_reg[`VRX_CTX_OPEN];
+  wire [2:0] cur_state = work_reg[`VRX_CTX_STATE];
+
+  wire [DIST_W-1:0] plan_dist = plan_reg[`VRX_PLAN_DIST];
+  wire [2:0] job_type = plan_reg[`VRX_PLAN_TYPE];
+  wire [1:0] burst_type = plan_reg[`VRX_PLAN_BURST_TYPE];
+  wire [7:0] end_status = plan_reg[`VRX_PLAN_END_STATUS];
+
+  wire [12:0] n_value = 13'd1 << cur_sf;
+  wire [DIST_W-1:0] n_dist = {{(DIST_W - 13) {1'b0}}, n_value};
+  wire [1:0] m_code = cur_hdr[3:2];
+  wire [9:0] nsym_m1 = cur_hdr[13:4];
+  wire [8:0] m_value = 9'd64 << m_code;
+  wire [DIST_W-1:0] m_dist = {{(DIST_W - 9) {1'b0}}, m_value};
+
+  // Frequency word of the offset, nu = -f 2^32 / N
+  wire [OFF_W-1:0] f_negated = {OFF_W{1'b0}} - cur_f;
+  wire [31:0] nu = {{(32 - OFF_W) {f_negated[OFF_W-1]}}, f_negated} << (6'd32 - {2'b00, cur_sf});
+
+  // Window advance, index modulo INDEX_MOD and slot modulo RING_LEN
+  wire [SLOT_W+2:0] slot_less_one = sum_slot_reg - RING_LEN;
+  wire [SLOT_W+2:0] slot_less_two = sum_slot_reg - {RING_LEN[SLOT_W+1:0], 1'b0};
+  wire index_wraps = sum_index_reg[IDX_W-1] & sum_index_reg[IDX_W-2];
+  wire [25:0] off_diff = cur_start[25:0] - plan_reg[`VRX_PLAN_CAP_WORK];
+
+  // Mode fields of the channel being enabled
+  wire [3:0] cfg_sf_selected = cfg_sf[sel_reg*4+:4];
+  wire [1:0] cfg_bw_selected = cfg_bw[sel_reg*2+:2];
+  wire [1:0] cfg_log2k_selected = cfg_det_log2k[sel_reg*2+:2];
+
   // Preamble levels
-  reg db_acc_start;
-  reg db_acc_first;
-  reg db_conv_start;
+  wire detect_acc_start;
+  wire detect_acc_first;
+  wire detect_conv_start;
+  wire solve_acc_start;
+  wire solve_conv_start;
   wire db_done;
-  wire [SUM_TOTAL_W-1:0] db_sum_total;
-  wire [SUM_PEAK_W-1:0] db_sum_peak;
+  wire [47:0] db_sum_total;
+  wire [35:0] db_sum_peak;
   wire [EXP_W-1:0] db_sum_exp;
   wire [15:0] db_rssi;
   wire [15:0] db_snr;
 
+  // A capture takes its levels from one window, so it converts with K = 1
+  wire [1:0] db_log2k = (cur_state == `VRX_STATE_HEADER) ? 2'd0 : cur_log2k;
+
   vrx_sync_db #(
-      .SUM_TOTAL_W(SUM_TOTAL_W),
-      .SUM_PEAK_W (SUM_PEAK_W)
+      .SUM_TOTAL_W(48),
+      .SUM_PEAK_W (36)
   ) u_db (
       .clk          (clk),
       .rst_n        (rst_n),
-      .acc_start    (db_acc_start),
-      .acc_first    (db_acc_first),
+      .acc_start    (detect_acc_start | solve_acc_start),
+      .acc_first    (detect_acc_first | solve_acc_start),
       .acc_total    (rec_total_reg),
       .acc_peak     (rec_peak_reg),
       .acc_exp      (rec_exp_reg),
-      .conv_start   (db_conv_start),
-      .conv_log2k   (cur_log2k_reg),
-      .conv_sf      (cur_sf_reg),
-      .sum_total_in (cur_sum_total_reg),
-      .sum_peak_in  (cur_sum_peak_reg),
-      .sum_exp_in   (cur_sum_exp_reg),
+      .conv_start   (detect_conv_start | solve_conv_start),
+      .conv_log2k   (db_log2k),
+      .conv_sf      (cur_sf),
+      .sum_total_in (work_reg[`VRX_CTX_SUM_TOTAL]),
+      .sum_peak_in  (work_reg[`VRX_CTX_SUM_PEAK]),
+      .sum_exp_in   (work_reg[`VRX_CTX_SUM_EXP]),
       .done         (db_done),
       .sum_total_out(db_sum_total),
       .sum_peak_out (db_sum_peak),
@@ -462,24 +339,98 @@ module vrx_sync #(
       .snr          (db_snr)
   );
 
+  // Step units
+  wire detect_write;
+  wire detect_done;
+  wire [CTX_W-1:0] detect_work;
+  wire [PLAN_W-1:0] detect_plan;
+  wire solve_write;
+  wire solve_done;
+  wire [CTX_W-1:0] solve_work;
+  wire [PLAN_W-1:0] solve_plan;
+  wire ofdm_write;
+  wire ofdm_done;
+  wire [CTX_W-1:0] ofdm_work;
+  wire [PLAN_W-1:0] ofdm_plan;
+
+  vrx_sync_detect u_detect (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (start_detect),
+      .work_in      (work_reg),
+      .rec_bin      (rec_bin_reg),
+      .rec_par      (rec_par_reg),
+      .rec_exp      (rec_exp_reg),
+      .rec_peak     (rec_peak_reg),
+      .db_acc_start (detect_acc_start),
+      .db_acc_first (detect_acc_first),
+      .db_conv_start(detect_conv_start),
+      .db_done      (db_done),
+      .db_sum_total (db_sum_total),
+      .db_sum_peak  (db_sum_peak),
+      .db_sum_exp   (db_sum_exp),
+      .db_rssi      (db_rssi),
+      .db_snr       (db_snr),
+      .work_write   (detect_write),
+      .work_out     (detect_work),
+      .done         (detect_done),
+      .plan_out     (detect_plan)
+  );
+
+  vrx_sync_solve u_solve (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (start_solve),
+      .work_in      (work_reg),
+      .rec_bin      (rec_bin_reg),
+      .rec_exp      (rec_exp_reg),
+      .rec_peak     (rec_peak_reg),
+      .cap_timestamp(cap_timestamp[sel_reg*64+:64]),
+      .cap_index    (cap_index[sel_reg*32+:26]),
+      .cfg_cap_k    (cfg_cap_k[sel_reg*3+:3]),
+      .cfg_cap_thr  (cfg_cap_thr[sel_reg*12+:12]),
+      .db_acc_start (solve_acc_start),
+      .db_conv_start(solve_conv_start),
+      .db_done      (db_done),
+      .db_sum_total (db_sum_total),
+      .db_sum_peak  (db_sum_peak),
+      .db_sum_exp   (db_sum_exp),
+      .db_rssi      (db_rssi),
+      .db_snr       (db_snr),
+      .work_write   (solve_write),
+      .work_out     (solve_work),
+      .done         (solve_done),
+      .plan_out     (solve_plan)
+  );
+
+  vrx_sync_ofdm u_ofdm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (start_ofdm),
+      .work_in   (work_reg),
+      .nu        (nu),
+      .work_write(ofdm_write),
+      .work_out  (ofdm_work),
+      .done      (ofdm_done),
+      .plan_out  (ofdm_plan)
+  );
+
   // Control bursts
-  reg burst_valid;
-  wire burst_ready;
-  wire [19:0] f_q6 = {cur_f_reg[OFF_W-1], cur_f_reg, 6'd0};
-  wire [19:0] t_q6 = {cur_t_reg[OFF_W-1], cur_t_reg, 6'd0};
-  wire [63:0] meta_word1 = {cur_sequence_reg, cur_offset_reg};
+  wire [19:0] f_q6 = {cur_f[OFF_W-1], cur_f, 6'd0};
+  wire [19:0] t_q6 = {cur_t[OFF_W-1], cur_t, 6'd0};
+  wire [63:0] meta_word1 = {cur_sequence, cur_offset};
   wire [63:0] meta_word2 = {24'd0, t_q6, f_q6};
-  wire [63:0] meta_word3 = {cur_rate_reg, cur_sf_reg, cur_hdr_reg, cur_snr_reg, cur_rssi_reg};
-  wire [63:0] end_word = {cur_sequence_reg, {(24 - SENT_W) {1'b0}}, cur_sent_reg, end_status_reg};
-  wire [255:0] burst_data = (burst_type_reg == `VRX_BURST_META) ?
-      {meta_word3, meta_word2, meta_word1, cur_cap_ts_reg} : {192'd0, end_word};
+  wire [63:0] meta_word3 = {cur_rate, cur_sf, cur_hdr, cur_snr, cur_rssi};
+  wire [63:0] end_word = {cur_sequence, {(24 - SENT_W) {1'b0}}, cur_sent, end_status};
+  wire [255:0] burst_data = (burst_type == `VRX_BURST_META) ?
+      {meta_word3, meta_word2, meta_word1, cur_cap_ts} : {192'd0, end_word};
 
   vrx_sync_burst u_burst (
       .clk        (clk),
       .rst_n      (rst_n),
       .req_valid  (burst_valid),
       .req_ready  (burst_ready),
-      .req_type   (burst_type_reg),
+      .req_type   (burst_type),
       .req_ch     (sel_reg),
       .req_data   (burst_data),
       .m_ctl_valid(m_ctl_valid),
@@ -490,97 +441,24 @@ module vrx_sync #(
       .m_ctl_type (m_ctl_type)
   );
 
-  wire [CTX_W-1:0] cur_packed = {
-    cur_sf_reg,
-    cur_rate_reg,
-    cur_s1_reg,
-    cur_s2_reg,
-    cur_log2k_reg,
-    cur_eq_reg,
-    cur_llr_shift_reg,
-    cur_start_reg,
-    cur_slot_reg,
-    cur_count_reg,
-    cur_b0_reg,
-    cur_run_sum_reg,
-    cur_sum_total_reg,
-    cur_sum_peak_reg,
-    cur_sum_exp_reg,
-    cur_d1_bin_reg,
-    cur_d1_power_reg,
-    cur_d1_exp_reg,
-    cur_f_reg,
-    cur_t_reg,
-    cur_rssi_reg,
-    cur_snr_reg,
-    cur_cap_ts_reg,
-    cur_offset_reg,
-    cur_hdr_reg,
-    cur_pad_reg,
-    cur_pos_reg,
-    cur_sent_reg,
-    cur_phase_reg,
-    cur_sequence_reg,
-    cur_reserved_reg,
-    cur_open_reg
-  };
-
-  wire [CTX_W-1:0] ctx_selected = ctx_reg[sel_reg*CTX_W+:CTX_W];
-  wire [3:0] cfg_sf_selected = cfg_sf[sel_reg*4+:4];
-  wire [1:0] cfg_bw_selected = cfg_bw[sel_reg*2+:2];
-
-  // Window advance, index modulo INDEX_MOD and slot modulo RING_LEN
-  wire [SLOT_W+2:0] slot_less_one = sum_slot_reg - RING_LEN;
-  wire [SLOT_W+2:0] slot_less_two = sum_slot_reg - {RING_LEN[SLOT_W+1:0], 1'b0};
-  wire index_wraps = sum_index_reg[IDX_W-1] & sum_index_reg[IDX_W-2];
-
-  // Rounded mean offset, (sum + K/2) >>> log2 K
-  wire [4:0] run_sum_biased = cur_run_sum_reg + {1'b0, k_value[3:1]};
-  wire [4:0] cur_run_sum_rounded = $signed(run_sum_biased) >>> cur_log2k_reg;
-
-  // Offset solution pieces. The power of the larger exponent is shifted up, and
-  // anything past 32 bits collapses into one bit that still orders correctly.
-  wire [EXP_W-1:0] exp_gap = (rec_exp_reg >= cur_d1_exp_reg) ? rec_exp_reg - cur_d1_exp_reg :
-      cur_d1_exp_reg - rec_exp_reg;
-  wire [POWER_W-1:0] power_larger = (rec_exp_reg >= cur_d1_exp_reg) ? rec_peak_reg :
-      cur_d1_power_reg;
-  wire [POWER_W+29:0] power_shifted = {30'd0, power_larger} << {exp_gap, 1'b0};
-  wire [POWER_W:0] power_scaled = {|power_shifted[POWER_W+29:POWER_W], power_shifted[POWER_W-1:0]};
-  wire [BIN_W-1:0] down_sum = (stronger_reg ? rec_bin_reg : cur_d1_bin_reg) & n_mask;
-  wire down_edge = (down_sum >= n_half - 12'd1) & (down_sum <= n_half + 12'd1);
-  wire down_positive = down_edge ? stronger_reg : (down_sum <= n_half);
-  wire [BIN_W-1:0] time_mod = (cur_b0_reg - cur_f_reg[BIN_W-1:0]) & n_mask;
-  wire [OFF_W-1:0] time_signed = (time_mod >= n_half) ? {1'b0, time_mod} - n_value :
-      {1'b0, time_mod};
-
-  wire [25:0] off_diff = cur_start_reg[25:0] - cap_work_reg;
-
-  wire job_ofdm = (job_type_reg == `VRX_TYPE_TRAINING) | (job_type_reg == `VRX_TYPE_PAYLOAD);
+  // Job descriptor
+  wire job_ofdm = (job_type == `VRX_TYPE_TRAINING) | (job_type == `VRX_TYPE_PAYLOAD);
+  wire job_corrected = job_ofdm | (job_type == `VRX_TYPE_HEADER);
   reg [15:0] job_aux;
   always @(*) begin
     job_aux = 16'd0;
-    job_aux[`VRX_AUX_MOD] = hdr_mod;
-    job_aux[`VRX_AUX_LAST] = job_last_reg;
-    job_aux[`VRX_AUX_EQ_CAPTURE] = cur_eq_reg;
-    job_aux[`VRX_AUX_TRAIN_INDEX] = job_train_reg;
-    job_aux[`VRX_AUX_LLR_SHIFT] = cur_llr_shift_reg;
+    job_aux[`VRX_AUX_MOD] = cur_hdr[1:0];
+    job_aux[`VRX_AUX_LAST] = plan_reg[`VRX_PLAN_LAST];
+    job_aux[`VRX_AUX_EQ_CAPTURE] = cur_eq;
+    job_aux[`VRX_AUX_TRAIN_INDEX] = plan_reg[`VRX_PLAN_TRAIN];
+    job_aux[`VRX_AUX_LLR_SHIFT] = cur_llr_shift;
   end
 
-  wire job_corrected = job_ofdm | (job_type_reg == `VRX_TYPE_HEADER);
-
   always @(*) begin
-    active_next = active_reg;
-    cancel_next = cancel_reg;
-    outstanding_next = outstanding_reg;
-    gen_next = gen_reg;
-    state_next = state_reg;
-    ctx_next = ctx_reg;
-    off_request_next = (off_request_reg | (~cfg_enable & active_reg & ~cancel_reg)) &
-        ~(sel_mask & {NC{proc_reg == P_STORE && event_reg == EV_OFF}});
-
     proc_next = proc_reg;
     event_next = event_reg;
     sel_next = sel_reg;
+    unit_next = unit_reg;
     rec_bin_next = rec_bin_reg;
     rec_par_next = rec_par_reg;
     rec_exp_next = rec_exp_reg;
@@ -588,74 +466,20 @@ module vrx_sync #(
     rec_total_next = rec_total_reg;
     rec_gen_next = rec_gen_reg;
     rec_cause_next = rec_cause_reg;
-
-    cur_sf_next = cur_sf_reg;
-    cur_rate_next = cur_rate_reg;
-    cur_s1_next = cur_s1_reg;
-    cur_s2_next = cur_s2_reg;
-    cur_log2k_next = cur_log2k_reg;
-    cur_eq_next = cur_eq_reg;
-    cur_llr_shift_next = cur_llr_shift_reg;
-    cur_start_next = cur_start_reg;
-    cur_slot_next = cur_slot_reg;
-    cur_count_next = cur_count_reg;
-    cur_b0_next = cur_b0_reg;
-    cur_run_sum_next = cur_run_sum_reg;
-    cur_sum_total_next = cur_sum_total_reg;
-    cur_sum_peak_next = cur_sum_peak_reg;
-    cur_sum_exp_next = cur_sum_exp_reg;
-    cur_d1_bin_next = cur_d1_bin_reg;
-    cur_d1_power_next = cur_d1_power_reg;
-    cur_d1_exp_next = cur_d1_exp_reg;
-    cur_f_next = cur_f_reg;
-    cur_t_next = cur_t_reg;
-    cur_rssi_next = cur_rssi_reg;
-    cur_snr_next = cur_snr_reg;
-    cur_cap_ts_next = cur_cap_ts_reg;
-    cur_offset_next = cur_offset_reg;
-    cur_hdr_next = cur_hdr_reg;
-    cur_pad_next = cur_pad_reg;
-    cur_pos_next = cur_pos_reg;
-    cur_sent_next = cur_sent_reg;
-    cur_phase_next = cur_phase_reg;
-    cur_sequence_next = cur_sequence_reg;
-    cur_reserved_next = cur_reserved_reg;
-    cur_open_next = cur_open_reg;
-    cur_state_next = cur_state_reg;
+    work_next = work_reg;
     cur_active_next = cur_active_reg;
     cur_cancel_next = cur_cancel_reg;
     cur_outstanding_next = cur_outstanding_reg;
     cur_gen_next = cur_gen_reg;
-
-    diff_a_next = diff_a_reg;
-    diff_b_next = diff_b_reg;
-    cmp_a_next = cmp_a_reg;
-    cmp_b_next = cmp_b_reg;
-    stronger_next = stronger_reg;
-    f2_next = f2_reg;
-    word_next = word_reg;
-    step_next = step_reg;
-    dist_next = dist_reg;
+    plan_next = plan_reg;
+    has_job_next = has_job_reg;
     sum_index_next = sum_index_reg;
     sum_slot_next = sum_slot_reg;
-    cap_work_next = cap_work_reg;
-    need_offset_next = need_offset_reg;
-    has_job_next = has_job_reg;
-    job_type_next = job_type_reg;
-    job_mode_next = job_mode_reg;
-    job_last_next = job_last_reg;
-    job_train_next = job_train_reg;
-    job_reserve_next = job_reserve_reg;
     job_desc_next = job_desc_reg;
-    burst_next = burst_reg;
-    burst_type_next = burst_type_reg;
-    end_status_next = end_status_reg;
-    release_next = release_reg;
-    note_next = note_reg;
-
-    db_acc_start = 1'b0;
-    db_acc_first = 1'b0;
-    db_conv_start = 1'b0;
+    activate = 1'b0;
+    start_detect = 1'b0;
+    start_solve = 1'b0;
+    start_ofdm = 1'b0;
     burst_valid = 1'b0;
 
     case (proc_reg)
@@ -696,95 +520,41 @@ module vrx_sync #(
       end
 
       P_LOAD: begin
-        {cur_sf_next,
-         cur_rate_next,
-         cur_s1_next,
-         cur_s2_next,
-         cur_log2k_next,
-         cur_eq_next,
-         cur_llr_shift_next,
-         cur_start_next,
-         cur_slot_next,
-         cur_count_next,
-         cur_b0_next,
-         cur_run_sum_next,
-         cur_sum_total_next,
-         cur_sum_peak_next,
-         cur_sum_exp_next,
-         cur_d1_bin_next,
-         cur_d1_power_next,
-         cur_d1_exp_next,
-         cur_f_next,
-         cur_t_next,
-         cur_rssi_next,
-         cur_snr_next,
-         cur_cap_ts_next,
-         cur_offset_next,
-         cur_hdr_next,
-         cur_pad_next,
-         cur_pos_next,
-         cur_sent_next,
-         cur_phase_next,
-         cur_sequence_next,
-         cur_reserved_next,
-         cur_open_next} = ctx_selected;
-        cur_state_next = state_reg[sel_reg*3+:3];
-        cur_active_next = |(active_reg & sel_mask);
-        cur_cancel_next = |(cancel_reg & sel_mask);
-        cur_outstanding_next = |(outstanding_reg & sel_mask);
-        cur_gen_next = |(gen_reg & sel_mask);
-        need_offset_next = 1'b0;
+        work_next = load_work;
+        cur_active_next = load_active;
+        cur_cancel_next = load_cancel;
+        cur_outstanding_next = load_outstanding;
+        cur_gen_next = load_gen;
+        plan_next = {PLAN_W{1'b0}};
         has_job_next = 1'b0;
-        job_last_next = 1'b0;
-        job_train_next = 1'b0;
-        job_reserve_next = 8'd0;
-        burst_next = 1'b0;
-        release_next = 1'b0;
-        note_next = {NOTE_W{1'b0}};
         proc_next = P_CHECK;
       end
 
       P_CHECK: begin
         case (event_reg)
 
-          // Enable: the channel starts afresh on a new generation
+          // Enable: the channel starts afresh on a new generation. Out-of-range
+          // mode fields act as the nearest legal value.
           EV_ON: begin
-            cur_sf_next = (cfg_sf_selected < SF_MIN) ? SF_MIN :
+            work_next = {CTX_W{1'b0}};
+            work_next[`VRX_CTX_SF] = (cfg_sf_selected < SF_MIN) ? SF_MIN :
                 (cfg_sf_selected > SF_MAX) ? SF_MAX : cfg_sf_selected;
-            cur_rate_next = (cfg_bw_selected > RATE_MAX) ? RATE_MAX : cfg_bw_selected;
-            cur_s1_next = cfg_s1[sel_reg*12+:12];
-            cur_s2_next = cfg_s2[sel_reg*12+:12];
-            cur_log2k_next = cfg_det_log2k[sel_reg*2+:2];
-            cur_eq_next = |(cfg_eq_capture & sel_mask);
-            cur_llr_shift_next = cfg_llr_shift[sel_reg*5+:5];
-            cur_start_next = INDEX_START;
-            cur_slot_next = START_SLOT;
-            cur_count_next = 4'd0;
-            cur_b0_next = {BIN_W{1'b0}};
-            cur_run_sum_next = 5'd0;
-            cur_sum_total_next = {SUM_TOTAL_W{1'b0}};
-            cur_sum_peak_next = {SUM_PEAK_W{1'b0}};
-            cur_sum_exp_next = {EXP_W{1'b0}};
-            cur_f_next = {OFF_W{1'b0}};
-            cur_t_next = {OFF_W{1'b0}};
-            cur_hdr_next = 26'd0;
-            cur_pad_next = 1'b0;
-            cur_pos_next = 7'd0;
-            cur_sent_next = {SENT_W{1'b0}};
-            cur_phase_next = 32'd0;
-            cur_sequence_next = 32'd0;
-            cur_reserved_next = 1'b0;
-            cur_open_next = 1'b0;
-            cur_state_next = `VRX_STATE_SEARCH;
+            work_next[`VRX_CTX_RATE] = (cfg_bw_selected > RATE_MAX) ? RATE_MAX : cfg_bw_selected;
+            work_next[`VRX_CTX_LOG2K] = (cfg_log2k_selected < LOG2K_MIN) ? LOG2K_MIN :
+                (cfg_log2k_selected > LOG2K_MAX) ? LOG2K_MAX : cfg_log2k_selected;
+            work_next[`VRX_CTX_S1] = cfg_s1[sel_reg*12+:12];
+            work_next[`VRX_CTX_S2] = cfg_s2[sel_reg*12+:12];
+            work_next[`VRX_CTX_EQ] = |(cfg_eq_capture & sel_mask);
+            work_next[`VRX_CTX_LLR_SHIFT] = cfg_llr_shift[sel_reg*5+:5];
+            work_next[`VRX_CTX_START] = INDEX_START;
+            work_next[`VRX_CTX_SLOT] = START_SLOT;
+            work_next[`VRX_CTX_STATE] = `VRX_STATE_SEARCH;
             cur_active_next = 1'b1;
             cur_cancel_next = 1'b0;
             cur_gen_next = ~cur_gen_reg;
-            // vrx_sched takes no job for an inactive channel, so the channel goes
-            // active before its first job is offered
-            active_next = active_reg | sel_mask;
-            state_next[sel_reg*3+:3] = `VRX_STATE_SEARCH;
-            job_type_next = `VRX_TYPE_SEARCH;
-            job_mode_next = `VRX_MODE_UP;
+            activate = 1'b1;
+            plan_next[`VRX_PLAN_TYPE] = `VRX_TYPE_SEARCH;
+            plan_next[`VRX_PLAN_MODE] = `VRX_MODE_UP;
             has_job_next = 1'b1;
             proc_next = P_JOB_PREP;
           end
@@ -801,352 +571,142 @@ module vrx_sync #(
 
           default: begin
             if (!cur_active_reg || !cur_outstanding_reg || (cur_gen_reg != rec_gen_reg) ||
-                (event_reg == EV_PEAK && cur_state_reg >= `VRX_STATE_TRAINING) ||
-                (event_reg == EV_SYMBOL && cur_state_reg < `VRX_STATE_TRAINING)) begin
+                (event_reg == EV_PEAK && cur_state >= `VRX_STATE_TRAINING) ||
+                (event_reg == EV_SYMBOL && cur_state < `VRX_STATE_TRAINING)) begin
               proc_next = P_IDLE;
             end else begin
               cur_outstanding_next = 1'b0;
               if (cur_cancel_reg) begin
-                // A job that finished its burst still counts as sent
-                if (event_reg == EV_SYMBOL && cur_state_reg == `VRX_STATE_PAYLOAD)
-                  cur_sent_next = cur_sent_reg + 1'b1;
-                if (event_reg == EV_PEAK && cur_state_reg == `VRX_STATE_HEADER)
-                  cur_reserved_next = 1'b1;
+                // A job that finished its burst still counts as sent, and a
+                // finished first header job holds the packet reservation
+                if (event_reg == EV_SYMBOL && cur_state == `VRX_STATE_PAYLOAD)
+                  work_next[`VRX_CTX_SENT] = cur_sent + 1'b1;
+                if (event_reg == EV_PEAK && cur_state == `VRX_STATE_HEADER)
+                  work_next[`VRX_CTX_RESERVED] = 1'b1;
                 proc_next = P_CLOSE;
               end else if (event_reg == EV_ABORT) begin
                 proc_next = P_ABORT;
-              end else if (event_reg == EV_SYMBOL) begin
-                proc_next = P_OFDM_STEP;
               end else begin
-                case (cur_state_reg)
-                  `VRX_STATE_SEARCH: proc_next = P_SEARCH_DIFF;
-                  `VRX_STATE_DOWN: proc_next = P_DOWN_ALIGN;
-                  `VRX_STATE_HEADER: proc_next = P_HDR_WORD;
-                  default: proc_next = P_SYNC_DIFF;
-                endcase
+                if (event_reg == EV_SYMBOL) begin
+                  unit_next  = U_OFDM;
+                  start_ofdm = 1'b1;
+                end else if (cur_state == `VRX_STATE_DOWN || cur_state == `VRX_STATE_HEADER) begin
+                  unit_next   = U_SOLVE;
+                  start_solve = 1'b1;
+                end else begin
+                  unit_next = U_DETECT;
+                  start_detect = 1'b1;
+                end
+                proc_next = P_UNIT;
               end
             end
           end
         endcase
       end
 
-      // Search run
-      P_SEARCH_DIFF: begin
-        diff_a_next = (rec_bin_reg - cur_b0_reg) & n_mask;
-        proc_next   = P_SEARCH_RUN;
-      end
-
-      P_SEARCH_RUN: begin
-        job_type_next = `VRX_TYPE_SEARCH;
-        job_mode_next = `VRX_MODE_UP;
-        dist_next = n_dist;
-        if (!rec_par_reg) begin
-          cur_count_next = 4'd0;
-          proc_next = P_ADV_SUM;
-        end else begin
-          db_acc_start = 1'b1;
-          if (cur_count_reg != 4'd0 && near(diff_a_reg, n_mask)) begin
-            cur_count_next = cur_count_reg + 4'd1;
-            cur_run_sum_next = cur_run_sum_reg +
-                ((diff_a_reg == n_mask) ? 5'h1F : {4'd0, diff_a_reg[0]});
-          end else begin
-            db_acc_first = 1'b1;
-            cur_count_next = 4'd1;
-            cur_b0_next = rec_bin_reg & n_mask;
-            cur_run_sum_next = 5'd0;
+      P_UNIT: begin
+        case (unit_reg)
+          U_DETECT: begin
+            if (detect_write) work_next = detect_work;
+            if (detect_done) begin
+              plan_next = detect_plan;
+              proc_next = P_ADV_SUM;
+            end
           end
-          proc_next = P_SEARCH_ACC;
-        end
-      end
-
-      P_SEARCH_ACC: begin
-        if (db_done) begin
-          cur_sum_total_next = db_sum_total;
-          cur_sum_peak_next = db_sum_peak;
-          cur_sum_exp_next = db_sum_exp;
-          proc_next = (cur_count_reg == k_value) ? P_DETECT_ROUND : P_ADV_SUM;
-        end
-      end
-
-      // Detection: U = b0 + round(sum d / K), the grid moves forward by (N - U) mod N
-      P_DETECT_ROUND: begin
-        cur_b0_next = (cur_b0_reg + {{(BIN_W - 5) {cur_run_sum_rounded[4]}}, cur_run_sum_rounded}) &
-            n_mask;
-        db_conv_start = 1'b1;
-        proc_next = P_DETECT_CONV;
-      end
-
-      P_DETECT_CONV: begin
-        dist_next = n_dist + {{(DIST_W - BIN_W) {1'b0}}, (n_value[BIN_W-1:0] - cur_b0_reg) & n_mask};
-        if (db_done) begin
-          cur_rssi_next = db_rssi;
-          cur_snr_next = db_snr;
-          cur_state_next = `VRX_STATE_ALIGN;
-          cur_count_next = 4'd0;
-          note_next[NOTE_DETECT] = 1'b1;
-          job_type_next = `VRX_TYPE_SYNC;
-          job_mode_next = `VRX_MODE_UP;
-          proc_next = P_ADV_SUM;
-        end
-      end
-
-      // Remaining preamble and the sync word, with U' = 0 in this release
-      P_SYNC_DIFF: begin
-        diff_a_next = (rec_bin_reg - cur_s1_reg) & n_mask;
-        diff_b_next = (rec_bin_reg - cur_s2_reg) & n_mask;
-        proc_next   = P_SYNC_CHECK;
-      end
-
-      P_SYNC_CHECK: begin
-        dist_next = n_dist;
-        job_type_next = `VRX_TYPE_SYNC;
-        job_mode_next = `VRX_MODE_UP;
-        if (cur_state_reg == `VRX_STATE_ALIGN && cur_count_reg < preamble_limit && near(
-                rec_bin_reg & n_mask, n_mask
-            )) begin
-          cur_count_next = cur_count_reg + 4'd1;
-        end else if (cur_state_reg == `VRX_STATE_ALIGN && near(diff_a_reg, n_mask)) begin
-          cur_state_next = `VRX_STATE_SYNC;
-        end else if (cur_state_reg == `VRX_STATE_SYNC && near(diff_b_reg, n_mask)) begin
-          cur_state_next = `VRX_STATE_DOWN;
-          cur_count_next = 4'd0;
-          job_mode_next  = `VRX_MODE_DOWN;
-        end else begin
-          note_next[NOTE_SYNC_FAIL] = 1'b1;
-          cur_state_next = `VRX_STATE_SEARCH;
-          cur_count_next = 4'd0;
-          job_type_next = `VRX_TYPE_SEARCH;
-        end
-        proc_next = P_ADV_SUM;
-      end
-
-      // Down windows and the offset solution
-      P_DOWN_ALIGN: begin
-        if (cur_count_reg == 4'd0) begin
-          cur_d1_bin_next = rec_bin_reg & n_mask;
-          cur_d1_power_next = rec_peak_reg;
-          cur_d1_exp_next = rec_exp_reg;
-          cur_count_next = 4'd1;
-          dist_next = n_dist;
-          job_type_next = `VRX_TYPE_SYNC;
-          job_mode_next = `VRX_MODE_DOWN;
-          proc_next = P_ADV_SUM;
-        end else begin
-          if (rec_exp_reg >= cur_d1_exp_reg) begin
-            cmp_a_next = power_scaled;
-            cmp_b_next = {1'b0, cur_d1_power_reg};
-          end else begin
-            cmp_a_next = {1'b0, rec_peak_reg};
-            cmp_b_next = power_scaled;
+          U_SOLVE: begin
+            if (solve_write) work_next = solve_work;
+            if (solve_done) begin
+              plan_next = solve_plan;
+              proc_next = P_ADV_SUM;
+            end
           end
-          proc_next = P_DOWN_SOLVE;
-        end
-      end
-
-      P_DOWN_SOLVE: begin
-        stronger_next = (cmp_a_reg > cmp_b_reg);
-        proc_next = P_DOWN_FREQ;
-      end
-
-      // s = U' + D', f = s/2 or s/2 - N/2, the sign from the stronger window near N/2
-      P_DOWN_FREQ: begin
-        if (down_positive) f2_next = {{(OFF_W + 1 - BIN_W) {1'b0}}, down_sum};
-        else f2_next = {{(OFF_W + 1 - BIN_W) {1'b0}}, down_sum} - {1'b0, n_value};
-        proc_next = P_DOWN_ROUND;
-      end
-
-      P_DOWN_ROUND: begin
-        cur_f_next = f2_reg[OFF_W:1] + {{(OFF_W - 1) {1'b0}}, f2_reg[0]};
-        proc_next  = P_DOWN_HEAD;
-      end
-
-      P_DOWN_HEAD: begin
-        cur_t_next = time_signed;
-        dist_next = n_dist + {{(DIST_W - OFF_W) {cur_f_reg[OFF_W-1]}}, cur_f_reg};
-        cur_cap_ts_next = cap_timestamp[sel_reg*64+:64];
-        cap_work_next = cap_index[sel_reg*32+:26];
-        cur_state_next = `VRX_STATE_HEADER;
-        cur_count_next = 4'd0;
-        cur_hdr_next = 26'd0;
-        cur_pad_next = 1'b0;
-        cur_pos_next = 7'd0;
-        cur_reserved_next = 1'b0;
-        need_offset_next = 1'b1;
-        job_type_next = `VRX_TYPE_HEADER;
-        job_mode_next = `VRX_MODE_UP;
-        job_reserve_next = `VRX_PACKET_RESERVE;
-        proc_next = P_ADV_SUM;
-      end
-
-      // Header symbols
-      P_HDR_WORD: begin
-        word_next = symbol_word;
-        if (cur_count_reg == 4'd0) cur_reserved_next = 1'b1;
-        proc_next = P_HDR_INSERT;
-      end
-
-      P_HDR_INSERT: begin
-        cur_hdr_next = header_inserted;
-        cur_pad_next = pad_inserted;
-        cur_pos_next = cur_pos_reg + {3'd0, cur_sf_reg} - 7'd2;
-        cur_count_next = cur_count_reg + 4'd1;
-        dist_next = n_dist;
-        job_type_next = `VRX_TYPE_HEADER;
-        job_mode_next = `VRX_MODE_UP;
-        proc_next = (cur_count_reg == 4'd7) ? P_HDR_CHECK : P_ADV_SUM;
-      end
-
-      P_HDR_CHECK: begin
-        cur_count_next = 4'd0;
-        if (header_good) begin
-          note_next[NOTE_PACKET] = 1'b1;
-          burst_next = 1'b1;
-          burst_type_next = `VRX_BURST_META;
-          cur_reserved_next = 1'b0;
-          cur_open_next = 1'b1;
-          cur_sent_next = {SENT_W{1'b0}};
-          cur_phase_next = 32'd0;
-          cur_state_next = `VRX_STATE_TRAINING;
-          dist_next = n_dist + {{(DIST_W - 6) {1'b0}}, m_value[8:3]} - {{(DIST_W - 2) {1'b0}}, 2'd2};
-          job_type_next = `VRX_TYPE_TRAINING;
-          job_mode_next = `VRX_MODE_ROTATE;
-          job_train_next = 1'b0;
-        end else begin
-          note_next[NOTE_HEADER_ERROR] = 1'b1;
-          release_next = cur_reserved_reg;
-          cur_reserved_next = 1'b0;
-          cur_state_next = `VRX_STATE_SEARCH;
-          dist_next = n_dist;
-          job_type_next = `VRX_TYPE_SEARCH;
-          job_mode_next = `VRX_MODE_UP;
-        end
-        proc_next = P_ADV_SUM;
-      end
-
-      // OFDM symbols, phase step nu 9M/8 = (8 nu + nu) << (log2 M - 3)
-      P_OFDM_STEP: begin
-        step_next = {nu[28:0], 3'd0} + nu;
-        proc_next = P_OFDM_SHIFT;
-      end
-
-      P_OFDM_SHIFT: begin
-        step_next = step_reg << (3'd3 + {1'b0, m_code});
-        proc_next = P_OFDM_NEXT;
-      end
-
-      P_OFDM_NEXT: begin
-        dist_next = symbol_dist;
-        job_mode_next = `VRX_MODE_ROTATE;
-        cur_phase_next = cur_phase_reg + step_reg;
-        if (cur_state_reg == `VRX_STATE_TRAINING) begin
-          if (cur_count_reg == 4'd0) begin
-            cur_count_next = 4'd1;
-            job_type_next  = `VRX_TYPE_TRAINING;
-            job_train_next = 1'b1;
-          end else begin
-            cur_count_next = 4'd0;
-            cur_state_next = `VRX_STATE_PAYLOAD;
-            job_type_next = `VRX_TYPE_PAYLOAD;
-            job_last_next = (nsym_m1 == 10'd0);
-            job_reserve_next = payload_beats;
+          default: begin
+            if (ofdm_write) work_next = ofdm_work;
+            if (ofdm_done) begin
+              plan_next = ofdm_plan;
+              proc_next = P_ADV_SUM;
+            end
           end
-        end else begin
-          cur_sent_next = cur_sent_reg + 1'b1;
-          if (cur_sent_reg == {1'b0, nsym_m1}) begin
-            end_status_next = `VRX_END_OK;
-            burst_next = 1'b1;
-            burst_type_next = `VRX_BURST_END;
-            note_next[NOTE_PACKET_END] = 1'b1;
-            cur_open_next = 1'b0;
-            cur_state_next = `VRX_STATE_SEARCH;
-            cur_count_next = 4'd0;
-            cur_phase_next = 32'd0;
-            dist_next = m_dist + {{(DIST_W - 2) {1'b0}}, 2'd2};
-            job_type_next = `VRX_TYPE_SEARCH;
-            job_mode_next = `VRX_MODE_UP;
-          end else begin
-            job_type_next = `VRX_TYPE_PAYLOAD;
-            job_last_next = (cur_sent_reg + 1'b1 == {1'b0, nsym_m1});
-            job_reserve_next = payload_beats;
-          end
-        end
-        proc_next = P_ADV_SUM;
+        endcase
       end
 
       // A job ended without a result, search restarts after the lost window
       P_ABORT: begin
-        if (cur_open_reg) begin
-          end_status_next = (rec_cause_reg == `VRX_ABORT_OVERRUN) ? `VRX_END_OVERRUN :
-              `VRX_END_OVERFLOW;
-          burst_next = 1'b1;
-          burst_type_next = `VRX_BURST_END;
-          note_next[NOTE_PACKET_END] = 1'b1;
-          note_next[NOTE_END_OVERRUN] = (rec_cause_reg == `VRX_ABORT_OVERRUN);
-          note_next[NOTE_END_OVERFLOW] = (rec_cause_reg != `VRX_ABORT_OVERRUN);
-          cur_open_next = 1'b0;
-          cur_phase_next = 32'd0;
-          dist_next = m_dist;
+        if (cur_open) begin
+          plan_next[`VRX_PLAN_END_STATUS] = (rec_cause_reg == `VRX_ABORT_OVERRUN) ?
+              `VRX_END_OVERRUN : `VRX_END_OVERFLOW;
+          plan_next[`VRX_PLAN_BURST] = 1'b1;
+          plan_next[`VRX_PLAN_BURST_TYPE] = `VRX_BURST_END;
+          plan_next[`VRX_PLAN_NOTE_LSB+`VRX_NOTE_PACKET_END] = 1'b1;
+          plan_next[`VRX_PLAN_NOTE_LSB+`VRX_NOTE_END_OVERRUN] =
+              (rec_cause_reg == `VRX_ABORT_OVERRUN);
+          plan_next[`VRX_PLAN_NOTE_LSB+`VRX_NOTE_END_OVERFLOW] =
+              (rec_cause_reg != `VRX_ABORT_OVERRUN);
+          plan_next[`VRX_PLAN_DIST] = m_dist;
+          work_next[`VRX_CTX_OPEN] = 1'b0;
+          work_next[`VRX_CTX_PHASE] = 32'd0;
         end else begin
-          release_next = cur_reserved_reg;
-          cur_reserved_next = 1'b0;
-          dist_next = n_dist;
+          plan_next[`VRX_PLAN_RELEASE] = cur_reserved;
+          plan_next[`VRX_PLAN_DIST] = n_dist;
+          work_next[`VRX_CTX_RESERVED] = 1'b0;
         end
-        cur_state_next = `VRX_STATE_SEARCH;
-        cur_count_next = 4'd0;
-        job_type_next = `VRX_TYPE_SEARCH;
-        job_mode_next = `VRX_MODE_UP;
+        work_next[`VRX_CTX_STATE] = `VRX_STATE_SEARCH;
+        work_next[`VRX_CTX_COUNT] = 4'd0;
+        plan_next[`VRX_PLAN_TYPE] = `VRX_TYPE_SEARCH;
+        plan_next[`VRX_PLAN_MODE] = `VRX_MODE_UP;
         proc_next = P_ADV_SUM;
       end
 
       // Disable completes once nothing is outstanding
       P_CLOSE: begin
-        if (cur_open_reg) begin
-          end_status_next = (cur_state_reg == `VRX_STATE_PAYLOAD &&
-                             cur_sent_reg == {1'b0, nsym_m1} + 1'b1) ? `VRX_END_OK :
-              `VRX_END_DISABLED;
-          burst_next = 1'b1;
-          burst_type_next = `VRX_BURST_END;
-          note_next[NOTE_PACKET_END] = 1'b1;
-          cur_open_next = 1'b0;
+        if (cur_open) begin
+          plan_next[`VRX_PLAN_END_STATUS] = (cur_state == `VRX_STATE_PAYLOAD &&
+                                             cur_sent == {1'b0, nsym_m1} + 1'b1) ?
+              `VRX_END_OK : `VRX_END_DISABLED;
+          plan_next[`VRX_PLAN_BURST] = 1'b1;
+          plan_next[`VRX_PLAN_BURST_TYPE] = `VRX_BURST_END;
+          plan_next[`VRX_PLAN_NOTE_LSB+`VRX_NOTE_PACKET_END] = 1'b1;
+          work_next[`VRX_CTX_OPEN] = 1'b0;
         end
-        release_next = cur_reserved_reg;
-        cur_reserved_next = 1'b0;
+        plan_next[`VRX_PLAN_RELEASE] = cur_reserved;
+        work_next[`VRX_CTX_RESERVED] = 1'b0;
+        work_next[`VRX_CTX_STATE] = `VRX_STATE_IDLE;
         cur_active_next = 1'b0;
         cur_cancel_next = 1'b0;
-        cur_state_next = `VRX_STATE_IDLE;
         proc_next = P_BURST;
       end
 
       P_ADV_SUM: begin
-        sum_index_next = {1'b0, cur_start_reg} + {{(IDX_W + 1 - DIST_W) {1'b0}}, dist_reg};
-        sum_slot_next = {3'd0, cur_slot_reg} + {1'b0, dist_reg};
+        sum_index_next = {1'b0, cur_start} + {{(IDX_W + 1 - DIST_W) {1'b0}}, plan_dist};
+        sum_slot_next = {3'd0, cur_slot} + {1'b0, plan_dist};
         has_job_next = 1'b1;
         proc_next = P_ADV_WRAP;
       end
 
       P_ADV_WRAP: begin
-        cur_start_next = index_wraps ? {2'b00, sum_index_reg[IDX_W-3:0]} : sum_index_reg[IDX_W-1:0];
-        if (!slot_less_two[SLOT_W+2]) cur_slot_next = slot_less_two[SLOT_W-1:0];
-        else if (!slot_less_one[SLOT_W+2]) cur_slot_next = slot_less_one[SLOT_W-1:0];
-        else cur_slot_next = sum_slot_reg[SLOT_W-1:0];
-        proc_next = need_offset_reg ? P_OFF_DIFF : P_BURST;
+        work_next[`VRX_CTX_START] = index_wraps ? {2'b00, sum_index_reg[IDX_W-3:0]} :
+            sum_index_reg[IDX_W-1:0];
+        if (!slot_less_two[SLOT_W+2]) work_next[`VRX_CTX_SLOT] = slot_less_two[SLOT_W-1:0];
+        else if (!slot_less_one[SLOT_W+2]) work_next[`VRX_CTX_SLOT] = slot_less_one[SLOT_W-1:0];
+        else work_next[`VRX_CTX_SLOT] = sum_slot_reg[SLOT_W-1:0];
+        proc_next = plan_reg[`VRX_PLAN_NEED_OFFSET] ? P_OFF_DIFF : P_BURST;
       end
 
       // OFFSET = header start minus captured index in Q25.6. The INDEX_MOD wrap drops
       // out of the low 26 bits because 3 x 2^30 is a multiple of 2^26.
       P_OFF_DIFF: begin
-        cur_offset_next = {off_diff[25:0], 6'd0};
+        work_next[`VRX_CTX_OFFSET] = {off_diff, 6'd0};
         proc_next = P_BURST;
       end
 
       P_BURST: begin
-        if (!burst_reg) begin
+        if (!plan_reg[`VRX_PLAN_BURST]) begin
           proc_next = has_job_reg ? P_JOB_PREP : P_STORE;
         end else begin
           burst_valid = 1'b1;
           if (burst_ready) begin
-            burst_next = 1'b0;
-            if (burst_type_reg == `VRX_BURST_END) cur_sequence_next = cur_sequence_reg + 32'd1;
+            plan_next[`VRX_PLAN_BURST] = 1'b0;
+            if (burst_type == `VRX_BURST_END) work_next[`VRX_CTX_SEQUENCE] = cur_sequence + 32'd1;
             proc_next = has_job_reg ? P_JOB_PREP : P_STORE;
           end
         end
@@ -1156,16 +716,16 @@ module vrx_sync #(
         job_desc_next = {`VRX_JOB_W{1'b0}};
         job_desc_next[`VRX_JOB_CH] = sel_reg;
         job_desc_next[`VRX_JOB_GEN] = cur_gen_reg;
-        job_desc_next[`VRX_JOB_TYPE] = job_type_reg;
-        job_desc_next[`VRX_JOB_MODE] = job_mode_reg;
-        job_desc_next[`VRX_JOB_LOG2N] = job_ofdm ? 4'd6 + {2'b00, m_code} : cur_sf_reg;
-        job_desc_next[`VRX_JOB_RATE] = cur_rate_reg;
-        job_desc_next[`VRX_JOB_START] = cur_start_reg;
-        job_desc_next[`VRX_JOB_SLOT] = cur_slot_reg;
+        job_desc_next[`VRX_JOB_TYPE] = job_type;
+        job_desc_next[`VRX_JOB_MODE] = plan_reg[`VRX_PLAN_MODE];
+        job_desc_next[`VRX_JOB_LOG2N] = job_ofdm ? 4'd6 + {2'b00, m_code} : cur_sf;
+        job_desc_next[`VRX_JOB_RATE] = cur_rate;
+        job_desc_next[`VRX_JOB_START] = cur_start;
+        job_desc_next[`VRX_JOB_SLOT] = cur_slot;
         job_desc_next[`VRX_JOB_FREQ] = job_corrected ? nu : 32'd0;
-        job_desc_next[`VRX_JOB_PHASE] = job_ofdm ? cur_phase_reg : 32'd0;
+        job_desc_next[`VRX_JOB_PHASE] = job_ofdm ? cur_phase : 32'd0;
         job_desc_next[`VRX_JOB_AUX] = job_ofdm ? job_aux : 16'd0;
-        job_desc_next[`VRX_JOB_RESERVE] = job_reserve_reg;
+        job_desc_next[`VRX_JOB_RESERVE] = plan_reg[`VRX_PLAN_RESERVE];
         proc_next = P_JOB;
       end
 
@@ -1176,36 +736,18 @@ module vrx_sync #(
         end
       end
 
-      P_STORE: begin
-        ctx_next[sel_reg*CTX_W+:CTX_W] = cur_packed;
-        state_next[sel_reg*3+:3] = cur_state_reg;
-        active_next = (active_reg & ~sel_mask) | (sel_mask & {NC{cur_active_reg}});
-        cancel_next = (cancel_reg & ~sel_mask) | (sel_mask & {NC{cur_cancel_reg}});
-        outstanding_next = (outstanding_reg & ~sel_mask) | (sel_mask & {NC{cur_outstanding_reg}});
-        gen_next = (gen_reg & ~sel_mask) | (sel_mask & {NC{cur_gen_reg}});
-        proc_next = P_IDLE;
-      end
+      P_STORE: proc_next = P_IDLE;
 
       default: proc_next = P_IDLE;
     endcase
   end
 
-  // Store-step pulses
-  wire store = (proc_reg == P_STORE);
-  wire [NC-1:0] store_mask = sel_mask & {NC{store}};
-
   always @(posedge clk) begin
     if (!rst_n) begin
-      active_reg <= {NC{1'b0}};
-      cancel_reg <= {NC{1'b0}};
-      outstanding_reg <= {NC{1'b0}};
-      gen_reg <= {NC{1'b0}};
-      off_request_reg <= {NC{1'b0}};
-      state_reg <= {3 * NC{1'b0}};
-      ctx_reg <= {NC * CTX_W{1'b0}};
       proc_reg <= P_IDLE;
       event_reg <= EV_ON;
       sel_reg <= 3'd0;
+      unit_reg <= U_DETECT;
       rec_bin_reg <= {BIN_W{1'b0}};
       rec_par_reg <= 1'b0;
       rec_exp_reg <= {EXP_W{1'b0}};
@@ -1213,96 +755,21 @@ module vrx_sync #(
       rec_total_reg <= {TOTAL_W{1'b0}};
       rec_gen_reg <= 1'b0;
       rec_cause_reg <= 2'd0;
-      cur_sf_reg <= SF_MIN;
-      cur_rate_reg <= 2'd0;
-      cur_s1_reg <= 12'd0;
-      cur_s2_reg <= 12'd0;
-      cur_log2k_reg <= 2'd0;
-      cur_eq_reg <= 1'b0;
-      cur_llr_shift_reg <= 5'd0;
-      cur_start_reg <= {IDX_W{1'b0}};
-      cur_slot_reg <= {SLOT_W{1'b0}};
-      cur_count_reg <= 4'd0;
-      cur_b0_reg <= {BIN_W{1'b0}};
-      cur_run_sum_reg <= 5'd0;
-      cur_sum_total_reg <= {SUM_TOTAL_W{1'b0}};
-      cur_sum_peak_reg <= {SUM_PEAK_W{1'b0}};
-      cur_sum_exp_reg <= {EXP_W{1'b0}};
-      cur_d1_bin_reg <= {BIN_W{1'b0}};
-      cur_d1_power_reg <= {POWER_W{1'b0}};
-      cur_d1_exp_reg <= {EXP_W{1'b0}};
-      cur_f_reg <= {OFF_W{1'b0}};
-      cur_t_reg <= {OFF_W{1'b0}};
-      cur_rssi_reg <= 16'd0;
-      cur_snr_reg <= 16'd0;
-      cur_cap_ts_reg <= 64'd0;
-      cur_offset_reg <= 32'd0;
-      cur_hdr_reg <= 26'd0;
-      cur_pad_reg <= 1'b0;
-      cur_pos_reg <= 7'd0;
-      cur_sent_reg <= {SENT_W{1'b0}};
-      cur_phase_reg <= 32'd0;
-      cur_sequence_reg <= 32'd0;
-      cur_reserved_reg <= 1'b0;
-      cur_open_reg <= 1'b0;
-      cur_state_reg <= `VRX_STATE_IDLE;
+      work_reg <= {CTX_W{1'b0}};
       cur_active_reg <= 1'b0;
       cur_cancel_reg <= 1'b0;
       cur_outstanding_reg <= 1'b0;
       cur_gen_reg <= 1'b0;
-      diff_a_reg <= {BIN_W{1'b0}};
-      diff_b_reg <= {BIN_W{1'b0}};
-      cmp_a_reg <= {(POWER_W + 1) {1'b0}};
-      cmp_b_reg <= {(POWER_W + 1) {1'b0}};
-      stronger_reg <= 1'b0;
-      f2_reg <= {(OFF_W + 1) {1'b0}};
-      word_reg <= 10'd0;
-      step_reg <= 32'd0;
-      dist_reg <= {DIST_W{1'b0}};
+      plan_reg <= {PLAN_W{1'b0}};
+      has_job_reg <= 1'b0;
       sum_index_reg <= {(IDX_W + 1) {1'b0}};
       sum_slot_reg <= {(SLOT_W + 3) {1'b0}};
-      cap_work_reg <= 26'd0;
-      need_offset_reg <= 1'b0;
-      has_job_reg <= 1'b0;
-      job_type_reg <= `VRX_TYPE_SEARCH;
-      job_mode_reg <= `VRX_MODE_UP;
-      job_last_reg <= 1'b0;
-      job_train_reg <= 1'b0;
-      job_reserve_reg <= 8'd0;
       job_desc_reg <= {`VRX_JOB_W{1'b0}};
-      burst_reg <= 1'b0;
-      burst_type_reg <= `VRX_BURST_META;
-      end_status_reg <= `VRX_END_OK;
-      release_reg <= 1'b0;
-      note_reg <= {NOTE_W{1'b0}};
-      ev_detect_reg <= {NC{1'b0}};
-      ev_sync_fail_reg <= {NC{1'b0}};
-      ev_header_error_reg <= {NC{1'b0}};
-      ev_packet_reg <= {NC{1'b0}};
-      ev_end_overflow_reg <= {NC{1'b0}};
-      ev_end_overrun_reg <= {NC{1'b0}};
-      ev_packet_end_reg <= {NC{1'b0}};
-      st_valid_reg <= 1'b0;
-      st_end_valid_reg <= 1'b0;
-      st_ch_reg <= 3'd0;
-      st_header_reg <= 26'd0;
-      st_freq_reg <= 20'd0;
-      st_time_reg <= 20'd0;
-      st_rssi_reg <= 16'd0;
-      st_snr_reg <= 16'd0;
-      st_end_status_reg <= 8'd0;
-      credit_release_reg <= 1'b0;
     end else begin
-      active_reg <= active_next;
-      cancel_reg <= cancel_next;
-      outstanding_reg <= outstanding_next;
-      gen_reg <= gen_next;
-      off_request_reg <= off_request_next;
-      state_reg <= state_next;
-      ctx_reg <= ctx_next;
       proc_reg <= proc_next;
       event_reg <= event_next;
       sel_reg <= sel_next;
+      unit_reg <= unit_next;
       rec_bin_reg <= rec_bin_next;
       rec_par_reg <= rec_par_next;
       rec_exp_reg <= rec_exp_next;
@@ -1310,94 +777,55 @@ module vrx_sync #(
       rec_total_reg <= rec_total_next;
       rec_gen_reg <= rec_gen_next;
       rec_cause_reg <= rec_cause_next;
-      cur_sf_reg <= cur_sf_next;
-      cur_rate_reg <= cur_rate_next;
-      cur_s1_reg <= cur_s1_next;
-      cur_s2_reg <= cur_s2_next;
-      cur_log2k_reg <= cur_log2k_next;
-      cur_eq_reg <= cur_eq_next;
-      cur_llr_shift_reg <= cur_llr_shift_next;
-      cur_start_reg <= cur_start_next;
-      cur_slot_reg <= cur_slot_next;
-      cur_count_reg <= cur_count_next;
-      cur_b0_reg <= cur_b0_next;
-      cur_run_sum_reg <= cur_run_sum_next;
-      cur_sum_total_reg <= cur_sum_total_next;
-      cur_sum_peak_reg <= cur_sum_peak_next;
-      cur_sum_exp_reg <= cur_sum_exp_next;
-      cur_d1_bin_reg <= cur_d1_bin_next;
-      cur_d1_power_reg <= cur_d1_power_next;
-      cur_d1_exp_reg <= cur_d1_exp_next;
-      cur_f_reg <= cur_f_next;
-      cur_t_reg <= cur_t_next;
-      cur_rssi_reg <= cur_rssi_next;
-      cur_snr_reg <= cur_snr_next;
-      cur_cap_ts_reg <= cur_cap_ts_next;
-      cur_offset_reg <= cur_offset_next;
-      cur_hdr_reg <= cur_hdr_next;
-      cur_pad_reg <= cur_pad_next;
-      cur_pos_reg <= cur_pos_next;
-      cur_sent_reg <= cur_sent_next;
-      cur_phase_reg <= cur_phase_next;
-      cur_sequence_reg <= cur_sequence_next;
-      cur_reserved_reg <= cur_reserved_next;
-      cur_open_reg <= cur_open_next;
-      cur_state_reg <= cur_state_next;
+      work_reg <= work_next;
       cur_active_reg <= cur_active_next;
       cur_cancel_reg <= cur_cancel_next;
       cur_outstanding_reg <= cur_outstanding_next;
       cur_gen_reg <= cur_gen_next;
-      diff_a_reg <= diff_a_next;
-      diff_b_reg <= diff_b_next;
-      cmp_a_reg <= cmp_a_next;
-      cmp_b_reg <= cmp_b_next;
-      stronger_reg <= stronger_next;
-      f2_reg <= f2_next;
-      word_reg <= word_next;
-      step_reg <= step_next;
-      dist_reg <= dist_next;
+      plan_reg <= plan_next;
+      has_job_reg <= has_job_next;
       sum_index_reg <= sum_index_next;
       sum_slot_reg <= sum_slot_next;
-      cap_work_reg <= cap_work_next;
-      need_offset_reg <= need_offset_next;
-      has_job_reg <= has_job_next;
-      job_type_reg <= job_type_next;
-      job_mode_reg <= job_mode_next;
-      job_last_reg <= job_last_next;
-      job_train_reg <= job_train_next;
-      job_reserve_reg <= job_reserve_next;
       job_desc_reg <= job_desc_next;
-      burst_reg <= burst_next;
-      burst_type_reg <= burst_type_next;
-      end_status_reg <= end_status_next;
-      release_reg <= release_next;
-      note_reg <= note_next;
-      ev_detect_reg <= store_mask & {NC{note_reg[NOTE_DETECT]}};
-      ev_sync_fail_reg <= store_mask & {NC{note_reg[NOTE_SYNC_FAIL]}};
-      ev_header_error_reg <= store_mask & {NC{note_reg[NOTE_HEADER_ERROR]}};
-      ev_packet_reg <= store_mask & {NC{note_reg[NOTE_PACKET]}};
-      ev_end_overflow_reg <= store_mask & {NC{note_reg[NOTE_END_OVERFLOW]}};
-      ev_end_overrun_reg <= store_mask & {NC{note_reg[NOTE_END_OVERRUN]}};
-      ev_packet_end_reg <= store_mask & {NC{note_reg[NOTE_PACKET_END]}};
-      st_valid_reg <= store & note_reg[NOTE_PACKET];
-      st_end_valid_reg <= store & note_reg[NOTE_PACKET_END];
-      credit_release_reg <= store & release_reg;
-      if (store) begin
-        st_ch_reg <= sel_reg;
-        st_header_reg <= cur_hdr_reg;
-        st_freq_reg <= f_q6;
-        st_time_reg <= t_q6;
-        st_rssi_reg <= cur_rssi_reg;
-        st_snr_reg <= cur_snr_reg;
-        st_end_status_reg <= end_status_reg;
-      end
     end
   end
 
-  assign ch_active = active_reg;
-  assign ch_cancel = cancel_reg;
-  assign ch_state = state_reg;
-  assign ch_pending = cfg_enable & (cancel_reg | off_request_reg);
+  // Event pulses and status
+  vrx_sync_status #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_status (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .store               (store),
+      .sel                 (sel_reg),
+      .note                (plan_reg[`VRX_PLAN_NOTE]),
+      .release_credits     (plan_reg[`VRX_PLAN_RELEASE]),
+      .header              (cur_hdr),
+      .freq                (f_q6),
+      .time_offset         (t_q6),
+      .rssi                (cur_rssi),
+      .snr                 (cur_snr),
+      .end_status          (end_status),
+      .ev_detect           (ev_detect),
+      .ev_sync_fail        (ev_sync_fail),
+      .ev_header_error     (ev_header_error),
+      .ev_packet           (ev_packet),
+      .ev_capture          (ev_capture),
+      .ev_end_overflow     (ev_end_overflow),
+      .ev_end_overrun      (ev_end_overrun),
+      .ev_packet_end       (ev_packet_end),
+      .st_valid            (st_valid),
+      .st_ch               (st_ch),
+      .st_header           (st_header),
+      .st_freq             (st_freq),
+      .st_time             (st_time),
+      .st_rssi             (st_rssi),
+      .st_snr              (st_snr),
+      .st_end_valid        (st_end_valid),
+      .st_end_ch           (st_end_ch),
+      .st_end_status       (st_end_status),
+      .credit_release_valid(credit_release_valid)
+  );
 
   assign abort_ready = record_open;
   assign pk_ready = record_open & ~abort_valid;
@@ -1405,28 +833,6 @@ module vrx_sync #(
 
   assign job_valid = (proc_reg == P_JOB);
   assign job_desc = job_desc_reg;
-
-  assign credit_release_valid = credit_release_reg;
   assign credit_release_count = `VRX_PACKET_RESERVE;
-
-  assign ev_detect = ev_detect_reg;
-  assign ev_sync_fail = ev_sync_fail_reg;
-  assign ev_header_error = ev_header_error_reg;
-  assign ev_packet = ev_packet_reg;
-  assign ev_capture = {NC{1'b0}};
-  assign ev_end_overflow = ev_end_overflow_reg;
-  assign ev_end_overrun = ev_end_overrun_reg;
-  assign ev_packet_end = ev_packet_end_reg;
-
-  assign st_valid = st_valid_reg;
-  assign st_ch = st_ch_reg;
-  assign st_header = st_header_reg;
-  assign st_freq = st_freq_reg;
-  assign st_time = st_time_reg;
-  assign st_rssi = st_rssi_reg;
-  assign st_snr = st_snr_reg;
-  assign st_end_valid = st_end_valid_reg;
-  assign st_end_ch = st_ch_reg;
-  assign st_end_status = st_end_status_reg;
 
 endmodule

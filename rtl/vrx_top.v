@@ -300,6 +300,8 @@ module vrx_top #(
       .cfg_sf              (cfg_sf),
       .cfg_bw              (cfg_bw),
       .cfg_det_log2k       (cfg_det_log2k),
+      .cfg_cap_k           (cfg_cap_k),
+      .cfg_cap_thr         (cfg_cap_thr),
       .cfg_s1              (cfg_s1),
       .cfg_s2              (cfg_s2),
       .cfg_llr_shift       (cfg_llr_shift),

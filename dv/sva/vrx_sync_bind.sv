@@ -6,7 +6,9 @@ bind vrx_sync vrx_sync_sva #(
 ) u_sync_sva (
     .clk                 (clk),
     .rst_n               (rst_n),
+    .cfg_enable          (cfg_enable),
     .ch_active           (ch_active),
+    .ch_pending          (ch_pending),
     .ch_cancel           (ch_cancel),
     .ch_state            (ch_state),
     .job_valid           (job_valid),
@@ -33,9 +35,10 @@ bind vrx_sync vrx_sync_sva #(
     .ev_detect           (ev_detect),
     .ev_packet           (ev_packet),
     .ev_packet_end       (ev_packet_end),
+    .ev_capture          (ev_capture),
     .proc_reg            (proc_reg),
     .burst_valid         (burst_valid),
     .burst_ready         (burst_ready),
-    .burst_type_reg      (burst_type_reg),
+    .burst_req_type      (burst_type),
     .sel_reg             (sel_reg)
 );

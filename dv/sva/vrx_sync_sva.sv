@@ -8,7 +8,9 @@ module vrx_sync_sva #(
 ) (
     input logic                      clk,
     input logic                      rst_n,
+    input logic [  NUM_CHANNELS-1:0] cfg_enable,
     input logic [  NUM_CHANNELS-1:0] ch_active,
+    input logic [  NUM_CHANNELS-1:0] ch_pending,
     input logic [  NUM_CHANNELS-1:0] ch_cancel,
     input logic [3*NUM_CHANNELS-1:0] ch_state,
     input logic                      job_valid,
@@ -35,10 +37,11 @@ module vrx_sync_sva #(
     input logic [  NUM_CHANNELS-1:0] ev_detect,
     input logic [  NUM_CHANNELS-1:0] ev_packet,
     input logic [  NUM_CHANNELS-1:0] ev_packet_end,
-    input logic [               4:0] proc_reg,
+    input logic [  NUM_CHANNELS-1:0] ev_capture,
+    input logic [               3:0] proc_reg,
     input logic                      burst_valid,
     input logic                      burst_ready,
-    input logic [               1:0] burst_type_reg,
+    input logic [               1:0] burst_req_type,
     input logic [               2:0] sel_reg
 );
 
@@ -46,7 +49,8 @@ module vrx_sync_sva #(
   localparam int RING_LOG2 = (MAX_SF > 9) ? MAX_SF : 9;
   localparam longint RING_LEN = 3 << (RING_LOG2 - 1);
   localparam longint INDEX_MOD = 64'hC000_0000;
-  localparam int LAST_STEP = 29;
+  localparam int LAST_STEP = 12;
+  localparam int ACTIVATION_LIMIT = 256;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -63,8 +67,9 @@ module vrx_sync_sva #(
   a_job_hold :
   assert property (job_valid && !job_ready |=> job_valid && $stable(job_desc));
   a_ctl_hold :
-  assert property (m_ctl_valid && !m_ctl_ready |=>
-      m_ctl_valid && $stable({m_ctl_data, m_ctl_last, m_ctl_ch, m_ctl_type}));
+  assert property (m_ctl_valid && !m_ctl_ready |=> m_ctl_valid && $stable(
+      {m_ctl_data, m_ctl_last, m_ctl_ch, m_ctl_type}
+  ));
 
   // Jobs only for active channels that are not being cancelled
   a_job_channel :
@@ -77,18 +82,41 @@ module vrx_sync_sva #(
   assert property (job_valid |-> job_desc[`VRX_JOB_TYPE] <= `VRX_TYPE_PAYLOAD &&
       job_desc[`VRX_JOB_MODE] <= `VRX_MODE_DOWN && job_desc[`VRX_JOB_LOG2N] >= 6 &&
       job_desc[`VRX_JOB_LOG2N] <= MAX_SF)
-  else $error("vrx_sync: job type %0d mode %0d size %0d", job_desc[`VRX_JOB_TYPE],
-              job_desc[`VRX_JOB_MODE], job_desc[`VRX_JOB_LOG2N]);
+  else
+    $error(
+        "vrx_sync: job type %0d mode %0d size %0d",
+        job_desc[`VRX_JOB_TYPE],
+        job_desc[`VRX_JOB_MODE],
+        job_desc[`VRX_JOB_LOG2N]
+    );
   a_credit_release :
   assert property (credit_release_valid |-> credit_release_count == `VRX_PACKET_RESERVE);
   a_events_one_channel :
-  assert property ($onehot0(ev_detect) && $onehot0(ev_packet) && $onehot0(ev_packet_end));
+  assert property ($onehot0(
+      ev_detect
+  ) && $onehot0(
+      ev_packet
+  ) && $onehot0(
+      ev_packet_end
+  ) && $onehot0(
+      ev_capture
+  ));
 
   genvar g;
   generate
     for (g = 0; g < NC; g++) begin : g_state
       a_idle_iff_inactive :
       assert property ((ch_state[g*3+:3] == `VRX_STATE_IDLE) == !ch_active[g]);
+
+      // An enable that is not held pending takes effect within 256 cycles
+      int enable_wait;
+      always @(posedge clk) begin
+        if (!rst_n || !cfg_enable[g] || ch_active[g] || ch_pending[g]) enable_wait <= 0;
+        else enable_wait <= enable_wait + 1;
+      end
+      a_activation_bound :
+      assert property (enable_wait < ACTIVATION_LIMIT)
+      else $error("vrx_sync: channel %0d not active %0d cycles after its enable", g, enable_wait);
     end
   endgenerate
 
@@ -153,8 +181,15 @@ module vrx_sync_sva #(
         end else begin
           a_window_in_ring :
           assert (behind(last_end[job_ch], start) < RING_LEN)
-          else $error("vrx_sync: window %h lies %0d behind the channel position %h", start,
-                      behind(last_end[job_ch], start), last_end[job_ch]);
+          else
+            $error(
+                "vrx_sync: window %h lies %0d behind the channel position %h",
+                start,
+                behind(
+                    last_end[job_ch], start
+                ),
+                last_end[job_ch]
+            );
         end
         outstanding[job_ch] <= 1'b1;
         outstanding_gen[job_ch] <= job_desc[`VRX_JOB_GEN];
@@ -164,7 +199,7 @@ module vrx_sync_sva #(
 
       // Exactly one end status for every accepted header
       if (burst_valid && burst_ready && sel_reg < NC) begin
-        if (burst_type_reg == `VRX_BURST_META) begin
+        if (burst_req_type == `VRX_BURST_META) begin
           a_meta_once :
           assert (!open_packet[sel_reg])
           else $error("vrx_sync: second metadata burst on channel %0d", sel_reg);
@@ -187,7 +222,8 @@ module vrx_sync_sva #(
         a_burst_length :
         assert (m_ctl_last == ((m_ctl_type == `VRX_BURST_META) ?
                                ((in_burst ? burst_beats : 0) == `VRX_META_BEATS - 1) : 1'b1))
-        else $error("vrx_sync: control burst of type %0d ends at beat %0d", m_ctl_type, burst_beats);
+        else
+          $error("vrx_sync: control burst of type %0d ends at beat %0d", m_ctl_type, burst_beats);
         a_burst_type :
         assert (m_ctl_type == `VRX_BURST_META || m_ctl_type == `VRX_BURST_END)
         else $error("vrx_sync: control burst of type %0d", m_ctl_type);

@@ -55,16 +55,46 @@ task automatic run_tests();
   go();
   done("detect_k4_sf8");
 
+  // DET_LOG2K 3 acts as 2 and 0 as 1, so these detect with K = 4 and K = 2
+  begin_test();
+  packet(0, 7, 3, 3 * N7 + 37, 5, 1, 0, 2);
+  go();
+  if (r_k(0) != 4) fail("reference K is not 4");
+  done("k8_clamped");
+
+  begin_test();
+  packet(0, 7, 0, 3 * N7 + 37, 5, 1, 0, 2);
+  go();
+  done("k1_clamped");
+
   if (MAX_SF >= 9) begin
-    // Search windows start 5 samples late, so U = f - 5 is negative and the
-    // aligned grid keeps the first sync window even after the last preamble window
+    // Search windows start 5 samples late, so U = f - 5 is negative
     begin_test();
     packet(0, 9, 3, 2 * 512 + 5, 3, 0, 2, 2);
     go();
-    done("detect_k8_sf9");
+    done("k8_clamped_sf9");
   end else begin
-    $display("SKIP detect_k8_sf9: needs MAX_SF 9 or more, run in the default build");
+    $display("SKIP k8_clamped_sf9: needs MAX_SF 9 or more, run in the default build");
   end
+
+  // SF below 7 acts as 7 and BW 3 as 2, SF above MAX_SF as MAX_SF (search jobs only)
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  sc[0].sf = 5;
+  sc[0].bw = 3;
+  sc[0].truth_geometry = 0;
+  go();
+  done("sf_low_bw_clamped");
+
+  begin_test();
+  sc[0] = default_scen();
+  sc[0].packet = 0;
+  sc[0].sf = 15;
+  sc[0].budget = 12;
+  want_packets[0] = 0;
+  want_ends[0] = 0;
+  go();
+  done("sf_high_clamped");
 
   if (MAX_SF >= 12) begin
     begin_test();
@@ -391,6 +421,166 @@ task automatic run_tests();
   sc[0].budget = 60;
   go();
   done("generation_drops_stale_record");
+
+  // The 5 reserved beats come back exactly once for every header that does not end good
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 3);
+  sc[0].trig_state = ST_HEADER;
+  sc[0].trig_index = 5;
+  sc[0].trig_cause = `VRX_ABORT_OVERRUN;
+  want_packets[0] = 0;
+  want_ends[0] = 0;
+  go();
+  if (got_credits != 5) fail($sformatf("%0d credits returned, expected 5", got_credits));
+  done("credit_release_on_abort");
+
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  sc[0].crc_flip = 8'h01;
+  want_packets[0] = 0;
+  want_ends[0] = 0;
+  go();
+  if (got_credits != 5 * got_ev_header_error[0])
+    fail($sformatf("%0d credits returned for %0d header errors", got_credits, got_ev_header_error[0]));
+  done("credit_release_on_crc");
+
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 3, 0, 2);
+  want_packets[0] = 0;
+  want_ends[0] = 0;
+  go();
+  if (got_credits != 5 * got_ev_header_error[0])
+    fail($sformatf("%0d credits returned for %0d header errors", got_credits, got_ev_header_error[0]));
+  done("credit_release_on_field_check");
+
+  // Disable in HEADER: the packet is not open, so no end status, and the beats come back
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  sc[0].trig_state = ST_HEADER;
+  sc[0].trig_index = 4;
+  sc[0].trig_kind = TRIG_DISABLE_RECORD;
+  want_packets[0] = 0;
+  want_ends[0] = 0;
+  go();
+  if (got_credits != 5) fail($sformatf("%0d credits returned, expected 5", got_credits));
+  if (ch_active[0]) fail("channel still active after the disable");
+  done("disable_in_header");
+
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  sc[0].trig_state = ST_HEADER;
+  sc[0].trig_index = 0;
+  sc[0].trig_kind = TRIG_DISABLE_RECORD;
+  want_packets[0] = 0;
+  want_ends[0] = 0;
+  go();
+  if (got_credits != 5) fail($sformatf("%0d credits returned, expected 5", got_credits));
+  done("disable_in_first_header_finishes");
+
+  // A cancelled first header job was never charged by vrx_sync, the scheduler returns it
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  sc[0].trig_state = ST_HEADER;
+  sc[0].trig_index = 0;
+  sc[0].trig_kind = TRIG_DISABLE_CANCEL;
+  want_packets[0] = 0;
+  want_ends[0] = 0;
+  go();
+  if (got_credits != 0) fail($sformatf("%0d credits returned, expected 0", got_credits));
+  done("disable_in_first_header_cancelled");
+
+  // A disable after the packet has closed sends no second end status
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  sc[0].trig_state = ST_SEARCH;
+  sc[0].trig_index = TRIG_AFTER_END;
+  sc[0].trig_kind = TRIG_DISABLE_RECORD;
+  go();
+  if (exp_bursts[0].size() == 0 && got_bursts[0] != 2)
+    fail($sformatf("%0d bursts, expected metadata and one end status", got_bursts[0]));
+  done("disable_after_last_symbol");
+
+  // Two quick disable and enable pairs while a job is out: one restart, one
+  // generation step, and stale records of the old generation stay out
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  sc[0].trig_state = ST_SEARCH;
+  sc[0].trig_index = 2;
+  sc[0].trig_kind = TRIG_DOUBLE_REENABLE;
+  ov_stale[3] = 1;
+  ov_stale[6] = 1;
+  sc[0].budget = 60;
+  go();
+  if (r_gen[0] != 1'b0) fail("reference generation did not step twice over two activations");
+  done("reenable_pending");
+
+  // Every channel enabled at once while a record is in flight
+  begin_test();
+  for (int c = 0; c < NC; c++) begin
+    sc[c] = default_scen();
+    sc[c].packet = 0;
+    sc[c].budget = 4;
+  end
+  enable(0);
+  serve_enable = 1;
+  repeat (60) @(posedge clk);
+  for (int c = 1; c < NC; c++) enable(c);
+  begin
+    int waited;
+    waited = 0;
+    while (ch_active != {NC{1'b1}} && waited < 400) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (ch_active != {NC{1'b1}}) fail("a channel was not active 400 cycles after its enable");
+    else if (waited > 256) fail($sformatf("activation took %0d cycles", waited));
+  end
+  run_until_budget();
+  for (int c = 0; c < NC; c++) want_packets[c] = 0;
+  done("enable_all_within_256");
+
+  // Capture of a stronger preamble that starts in header window 2
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  sc[0].cap_lead = sc[0].lead + 14 * N7 + 50;
+  sc[0].cap_f = -9;
+  sc[0].cap_amp = sc[0].amp * 16;
+  sc[0].budget = 70;
+  go();
+  if (got_ev_capture[0] != 1) fail($sformatf("%0d captures, expected 1", got_ev_capture[0]));
+  if (got_credits != 5) fail($sformatf("%0d credits returned, expected 5", got_credits));
+  done("capture_stronger");
+
+  // Exactly CAP_THR times the preamble power is not stronger
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  sc[0].cap_lead = sc[0].lead + 14 * N7 + 50;
+  sc[0].cap_f = -9;
+  sc[0].cap_amp = sc[0].amp * 4;
+  sc[0].truth_geometry = 0;
+  sc[0].budget = 70;
+  want_packets[0] = -1;
+  want_ends[0] = -1;
+  go();
+  if (got_ev_capture[0] != 0) fail($sformatf("%0d captures, expected none", got_ev_capture[0]));
+  done("capture_too_weak");
+
+  // Stronger windows whose bins jump never make CAP_K = 3 in a row
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  sc[0].cap_lead = sc[0].lead + 14 * N7 + 50;
+  sc[0].cap_f = -9;
+  sc[0].cap_amp = sc[0].amp * 16;
+  sc[0].cap_k = 3;
+  sc[0].truth_geometry = 0;
+  sc[0].budget = 70;
+  ov_hdr_bin[3] = 20;
+  ov_hdr_bin[5] = 100;
+  want_packets[0] = -1;
+  want_ends[0] = -1;
+  go();
+  if (got_ev_capture[0] != 0) fail($sformatf("%0d captures, expected none", got_ev_capture[0]));
+  done("capture_not_consecutive");
 
   // Channels interleaved
   if (NC >= 3 && MAX_SF >= 9) begin

@@ -31,6 +31,8 @@ module tb_sync;
   logic [4*NC-1:0] cfg_sf;
   logic [2*NC-1:0] cfg_bw;
   logic [2*NC-1:0] cfg_det_log2k;
+  logic [3*NC-1:0] cfg_cap_k;
+  logic [12*NC-1:0] cfg_cap_thr;
   logic [12*NC-1:0] cfg_s1;
   logic [12*NC-1:0] cfg_s2;
   logic [5*NC-1:0] cfg_llr_shift;
@@ -93,6 +95,8 @@ module tb_sync;
       .cfg_sf              (cfg_sf),
       .cfg_bw              (cfg_bw),
       .cfg_det_log2k       (cfg_det_log2k),
+      .cfg_cap_k           (cfg_cap_k),
+      .cfg_cap_thr         (cfg_cap_thr),
       .cfg_s1              (cfg_s1),
       .cfg_s2              (cfg_s2),
       .cfg_llr_shift       (cfg_llr_shift),
@@ -266,6 +270,11 @@ module tb_sync;
     longint amp;
     int  budget;
     longint lead2;
+    longint cap_lead;
+    longint cap_f;
+    longint cap_amp;
+    int  cap_k;
+    int  cap_thr;
     bit  truth_t;
     bit  truth_geometry;
     int  trig_state;
@@ -280,6 +289,10 @@ module tb_sync;
   localparam int TRIG_REENABLE_CANCEL = 3;
   localparam int TRIG_STALE = 4;
   localparam int TRIG_TOGGLE = 5;
+  localparam int TRIG_DOUBLE_REENABLE = 6;
+
+  // Trigger index of the first search window after a packet end
+  localparam int TRIG_AFTER_END = -2;
 
   scen_t sc[NC];
 
@@ -290,6 +303,7 @@ module tb_sync;
   int ov_stale[int];
   int ov_exp[int];
   int ov_bin[int];
+  int ov_hdr_bin[int];
   int freeze_at[NC];
 
   // ---------------------------------------------------------------------------
@@ -324,6 +338,11 @@ module tb_sync;
   bit r_open[NC];
   int r_seq[NC];
   longint r_detect_start[NC];
+  longint r_pre_peak[NC];
+  int r_pre_exp[NC];
+  int r_limit[NC];
+  int r_cap_run[NC];
+  int r_cap_bin[NC];
 
   bit exp_job_valid[NC];
   bit [`VRX_JOB_W-1:0] exp_job[NC];
@@ -344,6 +363,7 @@ module tb_sync;
   int r_ev_overflow[NC];
   int r_ev_overrun[NC];
   int r_ev_packet_end[NC];
+  int r_ev_capture[NC];
   int r_credits;
 
   int got_ev_detect[NC];
@@ -353,6 +373,7 @@ module tb_sync;
   int got_ev_overflow[NC];
   int got_ev_overrun[NC];
   int got_ev_packet_end[NC];
+  int got_ev_capture[NC];
   int got_credits;
   int got_bursts[NC];
   int jobs_seen[NC];
@@ -369,8 +390,21 @@ module tb_sync;
     return sf;
   endfunction
 
+  // DET_LOG2K 0 acts as 1 and 3 as 2
   function automatic int r_k(input int ch);
-    return 1 << sc[ch].log2k;
+    int log2k;
+    log2k = sc[ch].log2k;
+    if (log2k < 1) log2k = 1;
+    if (log2k > 2) log2k = 2;
+    return 1 << log2k;
+  endfunction
+
+  // 16 P 4^e against CAP_THR P_preamble 4^e_preamble, exactly
+  function automatic bit capture_stronger(input int ch, input longint peak, input int e);
+    bit [127:0] window_level, preamble_level;
+    window_level = 128'(peak) << (4 + 2 * e);
+    preamble_level = (128'(sc[ch].cap_thr) * 128'(r_pre_peak[ch])) << (2 * r_pre_exp[ch]);
+    return window_level > preamble_level;
   endfunction
 
   function automatic int r_m(input int ch);
@@ -499,6 +533,9 @@ module tb_sync;
           r_rssi[ch] = 10.0 * $log10(r_sum_t[ch] / (real'(k) * real'(n) * real'(n)));
           r_snr[ch] = 10.0 * $log10(r_sum_p[ch] / (r_sum_t[ch] - r_sum_p[ch]));
           r_detect_start[ch] = s;
+          r_pre_peak[ch] = peak;
+          r_pre_exp[ch] = e;
+          r_limit[ch] = 9 - k;
           r_ev_detect[ch]++;
           r_state[ch] = ST_ALIGN;
           r_count[ch] = 0;
@@ -508,7 +545,7 @@ module tb_sync;
         end
       end
       ST_ALIGN, ST_SYNC: begin
-        if (r_state[ch] == ST_ALIGN && r_count[ch] < 9 - k && within_one(bin, n)) begin
+        if (r_state[ch] == ST_ALIGN && r_count[ch] < r_limit[ch] && within_one(bin, n)) begin
           r_count[ch]++;
           expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s + n, 0, 0, 0, 0);
         end else if (r_state[ch] == ST_ALIGN && within_one(bin - sc[ch].s1, n)) begin
@@ -545,6 +582,7 @@ module tb_sync;
           r_h0[ch] = s + n + r_f[ch];
           r_state[ch] = ST_HEADER;
           r_count[ch] = 0;
+          r_cap_run[ch] = 0;
           r_hdr[ch] = '0;
           expect_job(ch, `VRX_TYPE_HEADER, `VRX_MODE_UP, r_h0[ch], freq_word(r_f[ch], r_sf(ch)), 0,
                      0, 5);
@@ -552,10 +590,39 @@ module tb_sync;
       end
       ST_HEADER: begin
         int v, w;
+        if (r_count[ch] == 0) r_reserved[ch] = 1;
+        if (sc[ch].cap_k != 0) begin
+          if (!capture_stronger(ch, peak, e)) r_cap_run[ch] = 0;
+          else if (r_cap_run[ch] > 0 && within_one(bin - r_cap_bin[ch], n)) r_cap_run[ch]++;
+          else begin
+            r_cap_run[ch] = 1;
+            r_cap_bin[ch] = bin;
+          end
+          if (r_cap_run[ch] == sc[ch].cap_k) begin
+            // The stronger preamble peaks at U = b + f + t' = b on the aligned grid
+            r_ev_capture[ch]++;
+            r_credits += 5;
+            r_reserved[ch] = 0;
+            r_u[ch] = bin;
+            r_sum_t[ch] = real'(total) * scale;
+            r_sum_p[ch] = real'(peak) * scale;
+            r_rssi[ch] = 10.0 * $log10(r_sum_t[ch] / (real'(n) * real'(n)));
+            r_snr[ch] = 10.0 * $log10(r_sum_p[ch] / (r_sum_t[ch] - r_sum_p[ch]));
+            r_detect_start[ch] = s - r_f[ch];
+            r_pre_peak[ch] = peak;
+            r_pre_exp[ch] = e;
+            r_limit[ch] = 9 - sc[ch].cap_k;
+            r_cap_run[ch] = 0;
+            r_state[ch] = ST_ALIGN;
+            r_count[ch] = 0;
+            expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s - r_f[ch] + n + pmod(n - bin, n), 0, 0, 0,
+                       0);
+            return;
+          end
+        end
         v = ((bin + 2) >> 2) % (1 << (r_sf(ch) - 2));
         w = v ^ (v >> 1);
         r_hdr[ch] |= 80'(w) << (r_count[ch] * (r_sf(ch) - 2));
-        if (r_count[ch] == 0) r_reserved[ch] = 1;
         r_count[ch]++;
         if (r_count[ch] < 8) begin
           expect_job(ch, `VRX_TYPE_HEADER, `VRX_MODE_UP, s + n, freq_word(r_f[ch], r_sf(ch)), 0, 0,
@@ -568,7 +635,7 @@ module tb_sync;
           b.word[0] = r_cap_ts[ch];
           b.word[1] = {32'(r_seq[ch]), 32'(offset * 64)};
           b.word[2] = {24'd0, 20'(r_t[ch] * 64), 20'(r_f[ch] * 64)};
-          b.word[3] = {2'(sc[ch].bw), 4'(r_sf(ch)), r_hdr[ch][25:0], 32'd0};
+          b.word[3] = {2'((sc[ch].bw > 2) ? 2 : sc[ch].bw), 4'(r_sf(ch)), r_hdr[ch][25:0], 32'd0};
           b.rssi = r_rssi[ch];
           b.snr = r_snr[ch];
           exp_bursts[ch].push_back(b);
@@ -677,20 +744,17 @@ module tb_sync;
 
   // The window sees its majority symbol, and a neighbour with the same chirp adds
   // coherently because the chirp is periodic in N
-  function automatic peak_t env_peak(input int ch, input bit [`VRX_JOB_W-1:0] d, input longint start);
-    peak_t r;
+  function automatic void packet_view(input int ch, input bit [`VRX_JOB_W-1:0] d, input longint rel,
+                                      input longint f, input longint amp, output bit matched,
+                                      output int bin, output real truth_peak);
     int n, sf, mode;
-    longint rel, k0, dd, f_eff, freq, shift, shift1, overlap;
+    longint k0, dd, f_eff, freq, shift, shift1, overlap;
     int content, content1;
-    bit majority_first;
-    real truth_peak, truth_total;
     sf = int'(d[`VRX_JOB_LOG2N]);
     n = 1 << sf;
     mode = int'(d[`VRX_JOB_MODE]);
     freq = longint'($signed(d[`VRX_JOB_FREQ]));
-    f_eff = sc[ch].f + freq / (64'd1 << (32 - sf));
-    rel = start - (r_base[ch] + sc[ch].lead);
-    if (sc[ch].lead2 != 0 && rel >= packet_length(ch)) rel = start - (r_base[ch] + sc[ch].lead2);
+    f_eff = f + freq / (64'd1 << (32 - sf));
     k0 = floor_div(rel, n);
     dd = pmod(rel, n);
     content = 0;
@@ -701,8 +765,7 @@ module tb_sync;
       symbol_content(ch, k0, sf, content, shift);
       symbol_content(ch, k0 + 1, sf, content1, shift1);
     end
-    majority_first = (n - dd) >= dd;
-    if (majority_first) begin
+    if ((n - dd) >= dd) begin
       overlap = n - dd;
       if (content1 == content && shift1 == shift) overlap = n;
     end else begin
@@ -711,19 +774,51 @@ module tb_sync;
       content = content1;
       shift = shift1;
     end
+    matched = (content == 1 && mode == `VRX_MODE_UP) || (content == 2 && mode == `VRX_MODE_DOWN);
+    bin = 0;
+    truth_peak = 0.0;
+    if (matched) begin
+      if (content == 1) bin = int'(pmod(f_eff + dd + shift, n));
+      else bin = int'(pmod(f_eff - dd, n));
+      truth_peak = real'(amp) * (real'(overlap) / n) ** 2;
+    end
+  endfunction
+
+  // A second, capturing packet adds its own view, and the stronger peak wins
+  function automatic peak_t env_peak(input int ch, input bit [`VRX_JOB_W-1:0] d, input longint start);
+    peak_t r;
+    int n, bin, bin2;
+    longint rel;
+    bit matched, matched2;
+    real truth_peak, truth_peak2, truth_total;
+    n = 1 << int'(d[`VRX_JOB_LOG2N]);
+    rel = start - (r_base[ch] + sc[ch].lead);
+    if (sc[ch].lead2 != 0 && rel >= packet_length(ch)) rel = start - (r_base[ch] + sc[ch].lead2);
+    packet_view(ch, d, rel, sc[ch].f, sc[ch].amp, matched, bin, truth_peak);
+    matched2 = 0;
+    truth_peak2 = 0.0;
+    if (sc[ch].cap_lead != 0)
+      packet_view(ch, d, start - (r_base[ch] + sc[ch].cap_lead), sc[ch].cap_f, sc[ch].cap_amp,
+                  matched2, bin2, truth_peak2);
     r.e = 2 + int'($urandom_range(0, 3));
-    if ((content == 1 && mode == `VRX_MODE_UP) || (content == 2 && mode == `VRX_MODE_DOWN)) begin
+    if (matched || matched2) begin
       r.par = 1;
-      if (content == 1) r.bin = int'(pmod(f_eff + dd + shift, n));
-      else r.bin = int'(pmod(f_eff - dd, n));
-      truth_peak = real'(sc[ch].amp) * (real'(overlap) / n) ** 2;
-      truth_total = truth_peak * 1.02 + real'(sc[ch].amp) * 0.002 * $urandom_range(1, 9);
+      truth_total = (truth_peak + truth_peak2) * 1.02 +
+          real'(sc[ch].amp) * 0.002 * $urandom_range(1, 9);
+      if (matched2 && truth_peak2 > truth_peak) begin
+        r.bin = bin2;
+        truth_peak = truth_peak2;
+      end else begin
+        r.bin = bin;
+      end
     end else begin
       r.par = 0;
       r.bin = int'($urandom_range(0, n - 1));
       truth_peak = real'(sc[ch].amp) * 0.0005;
       truth_total = truth_peak * 40.0;
     end
+    // A mantissa square stays below 2^31, as it would in the peak unit
+    while (truth_peak / (4.0 ** r.e) >= 2.0 ** 31) r.e++;
     r.peak = longint'(truth_peak / (4.0 ** r.e));
     r.total = longint'(truth_total / (4.0 ** r.e));
     return r;
@@ -856,7 +951,8 @@ module tb_sync;
     j = (r_state[ch] == ST_TRAINING) ? r_count[ch] : r_sent[ch] + 2;
     truth = r_h0[ch] + 8 * n + j * 9 * m / 8 + m / 8 - 2;
     if (pmod(r_h0[ch] - (r_base[ch] + sc[ch].lead), INDEX_MOD) != 12 * n &&
-        pmod(r_h0[ch] - (r_base[ch] + sc[ch].lead2), INDEX_MOD) != 12 * n)
+        pmod(r_h0[ch] - (r_base[ch] + sc[ch].lead2), INDEX_MOD) != 12 * n &&
+        (sc[ch].cap_lead == 0 || pmod(r_h0[ch] - (r_base[ch] + sc[ch].cap_lead), INDEX_MOD) != 12 * n))
       fail($sformatf("ch%0d header start is off the packet on air", ch));
     if (start != truth) fail($sformatf("ch%0d OFDM window %0d at %0d, expected %0d", ch, j, start, truth));
   endfunction
@@ -911,6 +1007,8 @@ module tb_sync;
       if (ov_par.exists(key)) p.par = ov_par[key][0];
       if (ov_delta.exists(key)) p.bin = p.bin + ov_delta[key];
       if (ov_bin.exists(key)) p.bin = ov_bin[key];
+      if (r_state[ch] == ST_HEADER && ov_hdr_bin.exists(ch * 1000 + r_count[ch]))
+        p.bin = ov_hdr_bin[ch * 1000 + r_count[ch]];
       if (ov_exp.exists(key)) begin
         p.peak = p.peak >> (2 * (ov_exp[key] - p.e));
         p.total = p.total >> (2 * (ov_exp[key] - p.e));
@@ -940,6 +1038,17 @@ module tb_sync;
     end
     if (!ch_cancel[ch]) fail($sformatf("ch%0d ch_cancel not raised by a disable", ch));
     if (!ch_active[ch]) fail($sformatf("ch%0d went inactive with a job outstanding", ch));
+    if (kind == TRIG_DOUBLE_REENABLE) begin
+      enable(ch);
+      repeat (5) @(posedge clk);
+      disable_channel(ch);
+      repeat (5) @(posedge clk);
+      enable(ch);
+      repeat (30) @(posedge clk);
+      if (!ch_pending[ch]) fail($sformatf("ch%0d second enable during the disable is not pending", ch));
+      if (!ch_active[ch] || !ch_cancel[ch])
+        fail($sformatf("ch%0d pending enable took effect before the job retired", ch));
+    end
     if (kind == TRIG_REENABLE_CANCEL) begin
       enable(ch);
       repeat (30) @(posedge clk);
@@ -947,7 +1056,8 @@ module tb_sync;
       if (!ch_active[ch] || !ch_cancel[ch])
         fail($sformatf("ch%0d pending enable took effect before the job retired", ch));
     end
-    retire(ch, (kind == TRIG_DISABLE_RECORD) ? -1 : `VRX_ABORT_CANCEL);
+    retire(ch, (kind == TRIG_DISABLE_RECORD || kind == TRIG_DOUBLE_REENABLE) ? -1 :
+           `VRX_ABORT_CANCEL);
     waited = 0;
     while ((ch_cancel[ch] || ch_pending[ch]) && waited < 200) begin
       @(posedge clk);
@@ -955,7 +1065,7 @@ module tb_sync;
     end
     repeat (40) @(posedge clk);
     if (ch_cancel[ch] || ch_pending[ch]) fail($sformatf("ch%0d disable did not complete", ch));
-    if (ch_active[ch] != (kind == TRIG_REENABLE_CANCEL))
+    if (ch_active[ch] != (kind == TRIG_REENABLE_CANCEL || kind == TRIG_DOUBLE_REENABLE))
       fail($sformatf("ch%0d ch_active %0d after the disable", ch, ch_active[ch]));
   endtask
 
@@ -1018,7 +1128,8 @@ module tb_sync;
               cycle - held_cycle[c] > 10 + $urandom_range(0, 60)) begin
             int key;
             key = c * 1000 + held_number[c];
-            if (sc[c].trig_state == r_state[c] && trigger_index(c) == sc[c].trig_index) begin
+            if (sc[c].trig_state == r_state[c] && (trigger_index(c) == sc[c].trig_index ||
+                (sc[c].trig_index == TRIG_AFTER_END && r_ev_packet_end[c] > 0))) begin
               sc[c].trig_state = -1;
               case (sc[c].trig_kind)
                 TRIG_ABORT: retire(c, sc[c].trig_cause);
@@ -1112,12 +1223,14 @@ module tb_sync;
     header_start = r_base[ch] + sc[ch].lead + 12 * n;
     h = header_word(sc[ch].mod, sc[ch].mcode, sc[ch].nsym, sc[ch].reserved, sc[ch].crc_flip);
     if (beat_words[3][57:32] !== h) fail($sformatf("ch%0d header %h, sent %h", ch, beat_words[3][57:32], h));
-    if ($signed(beat_words[2][19:0]) != sc[ch].f * 64)
+    if ($signed(beat_words[2][19:0]) != ((r_ev_capture[ch] > 0) ? sc[ch].cap_f : sc[ch].f) * 64)
       fail($sformatf("ch%0d F %0d, sent f %0d bins", ch, $signed(beat_words[2][19:0]), sc[ch].f));
     if (sc[ch].truth_t && r_ev_packet[ch] == 1 &&
-        $signed(beat_words[2][39:20]) != smod(r_detect_start[ch] - (r_base[ch] + sc[ch].lead), n) * 64)
+        $signed(beat_words[2][39:20]) != smod(r_detect_start[ch] - (r_base[ch] +
+                                                   ((r_ev_capture[ch] > 0) ? sc[ch].cap_lead : sc[ch].lead)), n) * 64)
       fail($sformatf("ch%0d T %0d against the search grid", ch, $signed(beat_words[2][39:20])));
     if (r_ev_packet[ch] > 1) header_start = r_base[ch] + sc[ch].lead2 + 12 * n;
+    if (r_ev_capture[ch] > 0) header_start = r_base[ch] + sc[ch].cap_lead + 12 * n;
     offset = longint'($signed(beat_words[1][31:0])) / 64;
     cap = r_cap_idx[ch];
     if (pmod(cap + offset - header_start, INDEX_MOD) != 0 || pmod(cap, 256) != 0)
@@ -1134,8 +1247,9 @@ module tb_sync;
         got_ev_overflow[c] += int'(ev_end_overflow[c]);
         got_ev_overrun[c] += int'(ev_end_overrun[c]);
         got_ev_packet_end[c] += int'(ev_packet_end[c]);
+        got_ev_capture[c] += int'(ev_capture[c]);
       end
-      if ($countones({ev_detect, ev_sync_fail, ev_header_error, ev_packet}) > 1 || ev_capture != 0)
+      if ($countones({ev_detect, ev_sync_fail, ev_header_error, ev_packet, ev_capture}) > 1)
         fail("more than one event pulse in a cycle");
       if (credit_release_valid) got_credits += int'(credit_release_count);
       if (st_valid && st_ch < NC) begin
@@ -1177,6 +1291,11 @@ module tb_sync;
     s.amp = 64'd1 << 34;
     s.budget = 0;
     s.lead2 = 0;
+    s.cap_lead = 0;
+    s.cap_f = 0;
+    s.cap_amp = 0;
+    s.cap_k = 2;
+    s.cap_thr = 'h40;
     s.truth_t = 1;
     s.truth_geometry = 1;
     s.trig_state = -1;
@@ -1194,6 +1313,8 @@ module tb_sync;
     cfg_sf = '0;
     cfg_bw = '0;
     cfg_det_log2k = '0;
+    cfg_cap_k = '0;
+    cfg_cap_thr = '0;
     cfg_s1 = '0;
     cfg_s2 = '0;
     cfg_llr_shift = '0;
@@ -1215,6 +1336,7 @@ module tb_sync;
     ov_stale.delete();
     ov_exp.delete();
     ov_bin.delete();
+    ov_hdr_bin.delete();
     r_credits = 0;
     got_credits = 0;
     job_ready_pct = 70;
@@ -1245,6 +1367,8 @@ module tb_sync;
       r_ev_overflow[c] = 0;
       r_ev_overrun[c] = 0;
       r_ev_packet_end[c] = 0;
+      r_ev_capture[c] = 0;
+      got_ev_capture[c] = 0;
       got_ev_detect[c] = 0;
       got_ev_sync_fail[c] = 0;
       got_ev_header_error[c] = 0;
@@ -1266,6 +1390,8 @@ module tb_sync;
     cfg_sf[ch*4+:4] = 4'(sc[ch].sf);
     cfg_bw[ch*2+:2] = 2'(sc[ch].bw);
     cfg_det_log2k[ch*2+:2] = 2'(sc[ch].log2k);
+    cfg_cap_k[ch*3+:3] = 3'(sc[ch].cap_k);
+    cfg_cap_thr[ch*12+:12] = 12'(sc[ch].cap_thr);
     cfg_s1[ch*12+:12] = 12'(sc[ch].s1);
     cfg_s2[ch*12+:12] = 12'(sc[ch].s2);
     cfg_llr_shift[ch*5+:5] = 5'(sc[ch].llr_shift);
@@ -1282,6 +1408,7 @@ module tb_sync;
   task automatic disable_channel(input int ch);
     @(negedge clk);
     cfg_enable[ch] = 1'b0;
+    r_pending[ch] = 0;
     if (r_active[ch]) begin
       if (r_out[ch]) r_cancel[ch] = 1;
       else ref_close(ch);
@@ -1322,6 +1449,8 @@ module tb_sync;
         fail($sformatf("ch%0d ev_end_overflow %0d, expected %0d", c, got_ev_overflow[c], r_ev_overflow[c]));
       if (got_ev_overrun[c] != r_ev_overrun[c])
         fail($sformatf("ch%0d ev_end_overrun %0d, expected %0d", c, got_ev_overrun[c], r_ev_overrun[c]));
+      if (got_ev_capture[c] != r_ev_capture[c])
+        fail($sformatf("ch%0d ev_capture %0d, expected %0d", c, got_ev_capture[c], r_ev_capture[c]));
       if (got_ev_packet_end[c] != r_ev_packet_end[c])
         fail($sformatf("ch%0d ev_packet_end %0d, expected %0d", c, got_ev_packet_end[c],
                        r_ev_packet_end[c]));

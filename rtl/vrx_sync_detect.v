@@ -1,0 +1,221 @@
+// Search run, detection and sync-word steps of the shared receive machine. A
+// search record extends or restarts the channel's run, and the K-th window of
+// a run gives the rounded up-chirp peak U, the preamble levels and the aligned
+// grid. Aligned records then count the remaining preamble windows and check
+// the two sync-word shifts.
+`include "vrx_defs.vh"
+`include "vrx_sync_ctx.vh"
+
+module vrx_sync_detect (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      start,
+    input  wire [    `VRX_CTX_W-1:0] work_in,
+    input  wire [   `VRX_FFT_AW-1:0] rec_bin,
+    input  wire                      rec_par,
+    input  wire [`VRX_FFT_EXP_W-1:0] rec_exp,
+    input  wire [  `VRX_POWER_W-1:0] rec_peak,
+    output wire                      db_acc_start,
+    output wire                      db_acc_first,
+    output wire                      db_conv_start,
+    input  wire                      db_done,
+    input  wire [              47:0] db_sum_total,
+    input  wire [              35:0] db_sum_peak,
+    input  wire [`VRX_FFT_EXP_W-1:0] db_sum_exp,
+    input  wire [              15:0] db_rssi,
+    input  wire [              15:0] db_snr,
+    output wire                      work_write,
+    output reg  [    `VRX_CTX_W-1:0] work_out,
+    output wire                      done,
+    output reg  [   `VRX_PLAN_W-1:0] plan_out
+);
+
+  localparam BIN_W = `VRX_FFT_AW;
+  localparam DIST_W = 15;
+
+  localparam [2:0] D_IDLE = 3'd0;
+  localparam [2:0] D_SEARCH_DIFF = 3'd1;
+  localparam [2:0] D_SEARCH_RUN = 3'd2;
+  localparam [2:0] D_SEARCH_ACC = 3'd3;
+  localparam [2:0] D_DETECT_ROUND = 3'd4;
+  localparam [2:0] D_DETECT_CONV = 3'd5;
+  localparam [2:0] D_SYNC_DIFF = 3'd6;
+  localparam [2:0] D_SYNC_CHECK = 3'd7;
+
+  reg [2:0] step_reg;
+  reg [2:0] step_next;
+  reg [BIN_W-1:0] diff_a_reg;
+  reg [BIN_W-1:0] diff_a_next;
+  reg [BIN_W-1:0] diff_b_reg;
+  reg [BIN_W-1:0] diff_b_next;
+  reg done_flag;
+  reg acc_start;
+  reg acc_first;
+  reg conv_start;
+
+  // Context fields
+  wire [3:0] sf = work_in[`VRX_CTX_SF];
+  wire [1:0] log2k = work_in[`VRX_CTX_LOG2K];
+  wire [11:0] s1 = work_in[`VRX_CTX_S1];
+  wire [11:0] s2 = work_in[`VRX_CTX_S2];
+  wire [3:0] count = work_in[`VRX_CTX_COUNT];
+  wire [BIN_W-1:0] b0 = work_in[`VRX_CTX_B0];
+  wire [4:0] run_sum = work_in[`VRX_CTX_RUN_SUM];
+  wire [3:0] pre_limit = work_in[`VRX_CTX_PRE_LIMIT];
+  wire [2:0] state = work_in[`VRX_CTX_STATE];
+
+  wire [12:0] n_value = 13'd1 << sf;
+  wire [BIN_W-1:0] n_mask = n_value[BIN_W-1:0] - 12'd1;
+  wire [DIST_W-1:0] n_dist = {{(DIST_W - 13) {1'b0}}, n_value};
+  wire [3:0] k_value = 4'd1 << log2k;
+  wire [BIN_W-1:0] bin_masked = rec_bin & n_mask;
+
+  // Rounded mean offset, (sum + K/2) >>> log2 K
+  wire [4:0] run_sum_biased = run_sum + {1'b0, k_value[3:1]};
+  wire [4:0] run_sum_rounded = $signed(run_sum_biased) >>> log2k;
+
+  function near;
+    input [BIN_W-1:0] diff;
+    input [BIN_W-1:0] mask;
+    begin
+      near = (diff == {BIN_W{1'b0}}) | (diff == {{(BIN_W - 1) {1'b0}}, 1'b1}) | (diff == mask);
+    end
+  endfunction
+
+  always @(*) begin
+    step_next = step_reg;
+    diff_a_next = diff_a_reg;
+    diff_b_next = diff_b_reg;
+    work_out = work_in;
+    plan_out = {`VRX_PLAN_W{1'b0}};
+    plan_out[`VRX_PLAN_TYPE] = `VRX_TYPE_SEARCH;
+    plan_out[`VRX_PLAN_MODE] = `VRX_MODE_UP;
+    plan_out[`VRX_PLAN_DIST] = n_dist;
+    done_flag = 1'b0;
+    acc_start = 1'b0;
+    acc_first = 1'b0;
+    conv_start = 1'b0;
+
+    case (step_reg)
+      D_IDLE: begin
+        if (start) step_next = (state == `VRX_STATE_SEARCH) ? D_SEARCH_DIFF : D_SYNC_DIFF;
+      end
+
+      // Search run
+      D_SEARCH_DIFF: begin
+        diff_a_next = (rec_bin - b0) & n_mask;
+        step_next   = D_SEARCH_RUN;
+      end
+
+      D_SEARCH_RUN: begin
+        if (!rec_par) begin
+          work_out[`VRX_CTX_COUNT] = 4'd0;
+          done_flag = 1'b1;
+          step_next = D_IDLE;
+        end else begin
+          acc_start = 1'b1;
+          if (count != 4'd0 && near(diff_a_reg, n_mask)) begin
+            work_out[`VRX_CTX_COUNT] = count + 4'd1;
+            work_out[`VRX_CTX_RUN_SUM] = run_sum +
+                ((diff_a_reg == n_mask) ? 5'h1F : {4'd0, diff_a_reg[0]});
+          end else begin
+            acc_first = 1'b1;
+            work_out[`VRX_CTX_COUNT] = 4'd1;
+            work_out[`VRX_CTX_B0] = bin_masked;
+            work_out[`VRX_CTX_RUN_SUM] = 5'd0;
+          end
+          step_next = D_SEARCH_ACC;
+        end
+      end
+
+      D_SEARCH_ACC: begin
+        if (db_done) begin
+          work_out[`VRX_CTX_SUM_TOTAL] = db_sum_total;
+          work_out[`VRX_CTX_SUM_PEAK]  = db_sum_peak;
+          work_out[`VRX_CTX_SUM_EXP]   = db_sum_exp;
+          if (count == k_value) begin
+            step_next = D_DETECT_ROUND;
+          end else begin
+            done_flag = 1'b1;
+            step_next = D_IDLE;
+          end
+        end
+      end
+
+      // U = b0 + round(sum d / K), and the detecting window is the capture reference
+      D_DETECT_ROUND: begin
+        work_out[`VRX_CTX_B0] = (b0 + {{(BIN_W - 5) {run_sum_rounded[4]}}, run_sum_rounded}) &
+            n_mask;
+        work_out[`VRX_CTX_PRE_POWER] = rec_peak;
+        work_out[`VRX_CTX_PRE_EXP] = rec_exp;
+        work_out[`VRX_CTX_PRE_LIMIT] = 4'd9 - k_value;
+        conv_start = 1'b1;
+        step_next = D_DETECT_CONV;
+      end
+
+      // The aligned grid starts (N - U) mod N after the next window
+      D_DETECT_CONV: begin
+        plan_out[`VRX_PLAN_DIST] = n_dist + {{(DIST_W - BIN_W) {1'b0}}, (n_value[BIN_W-1:0] - b0) &
+            n_mask};
+        plan_out[`VRX_PLAN_TYPE] = `VRX_TYPE_SYNC;
+        plan_out[`VRX_PLAN_NOTE_LSB+`VRX_NOTE_DETECT] = 1'b1;
+        if (db_done) begin
+          work_out[`VRX_CTX_RSSI] = db_rssi;
+          work_out[`VRX_CTX_SNR] = db_snr;
+          work_out[`VRX_CTX_STATE] = `VRX_STATE_ALIGN;
+          work_out[`VRX_CTX_COUNT] = 4'd0;
+          done_flag = 1'b1;
+          step_next = D_IDLE;
+        end
+      end
+
+      // Remaining preamble and the sync word, with U' = 0 in this release
+      D_SYNC_DIFF: begin
+        diff_a_next = (rec_bin - s1) & n_mask;
+        diff_b_next = (rec_bin - s2) & n_mask;
+        step_next   = D_SYNC_CHECK;
+      end
+
+      D_SYNC_CHECK: begin
+        plan_out[`VRX_PLAN_TYPE] = `VRX_TYPE_SYNC;
+        if (state == `VRX_STATE_ALIGN && count < pre_limit && near(bin_masked, n_mask)) begin
+          work_out[`VRX_CTX_COUNT] = count + 4'd1;
+        end else if (state == `VRX_STATE_ALIGN && near(diff_a_reg, n_mask)) begin
+          work_out[`VRX_CTX_STATE] = `VRX_STATE_SYNC;
+        end else if (state == `VRX_STATE_SYNC && near(diff_b_reg, n_mask)) begin
+          work_out[`VRX_CTX_STATE] = `VRX_STATE_DOWN;
+          work_out[`VRX_CTX_COUNT] = 4'd0;
+          plan_out[`VRX_PLAN_MODE] = `VRX_MODE_DOWN;
+        end else begin
+          work_out[`VRX_CTX_STATE] = `VRX_STATE_SEARCH;
+          work_out[`VRX_CTX_COUNT] = 4'd0;
+          plan_out[`VRX_PLAN_TYPE] = `VRX_TYPE_SEARCH;
+          plan_out[`VRX_PLAN_NOTE_LSB+`VRX_NOTE_SYNC_FAIL] = 1'b1;
+        end
+        done_flag = 1'b1;
+        step_next = D_IDLE;
+      end
+
+      default: step_next = D_IDLE;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_reg   <= D_IDLE;
+      diff_a_reg <= {BIN_W{1'b0}};
+      diff_b_reg <= {BIN_W{1'b0}};
+    end else begin
+      step_reg   <= step_next;
+      diff_a_reg <= diff_a_next;
+      diff_b_reg <= diff_b_next;
+    end
+  end
+
+  assign work_write = (step_reg != D_IDLE);
+  assign done = done_flag;
+  assign db_acc_start = acc_start;
+  assign db_acc_first = acc_first;
+  assign db_conv_start = conv_start;
+
+endmodule
