@@ -50,15 +50,24 @@ elab:
 synth:
 	@python3 syn/synth.py
 
-# Each test target runs on its own, so one failure does not hide the others
+# Each test target runs on its own, so one failure does not hide the others.
+# The top-level cases take longest, so they run beside the unit tests.
 test:
 	@[ -n "$(TEST_TARGETS)" ] || { echo "test: no test targets found"; echo "0 passed, 1 failed"; exit 1; }
+	@mkdir -p build
 	@passed=0; failed=0; names=""; \
-	for target in $(TEST_TARGETS); do \
+	top=$(filter test-top,$(TEST_TARGETS)); \
+	if [ -n "$$top" ]; then $(MAKE) --no-print-directory test-top > build/test-top.log 2>&1 & top_pid=$$!; fi; \
+	for target in $(filter-out test-top,$(TEST_TARGETS)); do \
 	  echo "=== $$target"; \
 	  if $(MAKE) --no-print-directory $$target; then passed=$$((passed + 1)); \
 	  else failed=$$((failed + 1)); names="$$names $$target"; fi; \
 	done; \
+	if [ -n "$$top" ]; then \
+	  echo "=== test-top"; \
+	  if wait $$top_pid; then passed=$$((passed + 1)); else failed=$$((failed + 1)); names="$$names test-top"; fi; \
+	  cat build/test-top.log; \
+	fi; \
 	[ -z "$$names" ] || echo "failed:$$names"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]

@@ -175,8 +175,10 @@ beat are zero and their TKEEP bits are clear.
 
 Equalized-symbol burst (TUSER 2), one per payload symbol in capture mode
 (CH_CONFIG.EQ_CAPTURE), instead of the LLR burst: ``D/2`` beats, each with two
-data subcarriers in order, ``{Im z1, Re z1, Im z0, Re z0}`` as signed Q3.12. This
-burst type is not built yet.
+data subcarriers in order, ``{Im z1, Re z1, Im z0, Re z0}`` as signed Q3.12
+(4,096 is 1.0), rounded half away from zero and clamped to plus or minus 32,767.
+A subcarrier with ``H = 0`` gives ``z = 0``. For verification a component matches
+when it is within ``16 + |expected|/128`` of the model's value.
 
 End-status burst (TUSER 3), one beat: bits [7:0] STATUS, [18:8] the number of
 payload symbols sent, [31:19] zero, [63:32] the SEQUENCE of the packet's

@@ -16,7 +16,7 @@ REPORTS = FLOW_WORK / "reports" / "asap7" / "vrx" / "base"
 STA_OUT = BUILD / "sta"
 
 MULT_INSTANCES = 4
-SRAM_LIMIT_BITS = 1.25 * 2**20
+SRAM_LIMIT_BITS = 1_250_000
 RAM_WRAPPERS = ("vrx_ram_sp", "vrx_ram_1r1w")
 MACRO_PREFIXES = ("fakeram", "fakeregfile")
 SLANG_ARGS = "-D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions"

@@ -74,7 +74,7 @@ def build(variant, jobs, rtl_list):
         "--x-assign", "unique", "--x-initial", "unique",
         "--timescale", "1ps/1ps", "-Wno-fatal",
         "--top-module", "vrx_tb", "-Mdir", str(out / "obj"), "-o", "vrx_tb",
-        "--build-jobs", str(jobs),
+        "--build-jobs", str(jobs), "-MAKEFLAGS", "OPT_FAST=-O2",
     ]
     cmd += [f"+define+{name}={value}" for name, value in BUILDS[variant].items()]
     cmd += ["-f", str(rtl_list)]
@@ -95,6 +95,14 @@ def load_case(path):
         raise ValueError(f"name {case['name']} does not match the file name")
     if case.get("build") not in BUILDS:
         raise ValueError(f"unknown build {case.get('build')!r}")
+    patterns = case.get("expect_log", [])
+    if not isinstance(patterns, list) or not all(isinstance(item, str) for item in patterns):
+        raise ValueError("expect_log must be a list of regular expressions")
+    for pattern in patterns:
+        try:
+            re.compile(pattern)
+        except re.error as error:
+            raise ValueError(f"expect_log pattern {pattern!r}: {error}") from error
     return case
 
 
@@ -214,6 +222,12 @@ def run_case(path, build_errors):
     if sim.returncode != 0:
         return False, "exit status {} after TEST PASSED: {}".format(
             sim.returncode, last_error(text, "no error text")), seconds
+
+    # Every expect_log pattern must match some line of the simulation output
+    lines = text.splitlines()
+    for pattern in case.get("expect_log", []):
+        if not any(re.search(pattern, line) for line in lines):
+            return False, f"no output line matches expect_log {pattern!r}", seconds
     return True, "", seconds
 
 
