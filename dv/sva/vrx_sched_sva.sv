@@ -89,6 +89,62 @@ module vrx_sched_sva #(
   a_overflow_has_record :
   assert property (|ev_overflow |-> |pending_reg || abort_valid);
 
+  // Preemption bookkeeping
+  // A job is preempted twice when it is preempted, dispatched again with the
+  // same descriptor and preempted once more. A new job of the channel clears
+  // the record, because the slot then holds another job.
+  logic [`VRX_JOB_W-1:0] running_desc;
+  logic [`VRX_JOB_W-1:0] victim_desc;
+  logic [2:0] victim_ch;
+  logic [`VRX_JOB_W-1:0] preempted_desc[NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0] preempted_once;
+  logic [NUM_CHANNELS-1:0] preempted_rerun;
+  logic victim_repeat;
+  // Two-state counts start at zero and run across resets
+  int unsigned preempt_cycles;
+  int unsigned preempted_twice;
+
+  assign victim_desc = disp_valid && disp_ready ? disp_desc : running_desc;
+  assign victim_ch = victim_desc[`VRX_JOB_CH];
+  assign victim_repeat = preempted_once[victim_ch] && preempted_rerun[victim_ch] &&
+      preempted_desc[victim_ch] == victim_desc;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running_desc <= '0;
+      preempted_once <= '0;
+      preempted_rerun <= '0;
+    end else begin
+      if (disp_valid && disp_ready) begin
+        running_desc <= disp_desc;
+        if (preempted_once[disp_ch] && preempted_desc[disp_ch] == disp_desc)
+          preempted_rerun[disp_ch] <= 1'b1;
+      end
+      if (job_valid && job_ready) begin
+        preempted_once[job_ch]  <= 1'b0;
+        preempted_rerun[job_ch] <= 1'b0;
+      end
+      if (preempt) begin
+        preempt_cycles <= preempt_cycles + 1;
+        if (victim_repeat) preempted_twice <= preempted_twice + 1;
+        if (!preempted_once[victim_ch]) begin
+          preempted_once[victim_ch] <= 1'b1;
+          preempted_desc[victim_ch] <= victim_desc;
+        end
+      end
+    end
+  end
+
+  a_preempt_search :
+  assert property (preempt |-> victim_desc[`VRX_JOB_TYPE] == `VRX_TYPE_SEARCH);
+  a_preempt_once :
+  assert property (preempt |-> !victim_repeat);
+
+  final begin
+    $display("PREEMPTIONS %0d", preempt_cycles);
+    $display("PREEMPTED_TWICE %0d", preempted_twice);
+  end
+
   // Coverage of the interesting decisions
   c_preempt :
   cover property (preempt);
