@@ -1,8 +1,9 @@
 // APB register file, interrupt, timestamp counter and output path.
-// The slave has no wait states. We decode the address in the access phase
-// and return read data from the current register values, so a read returns the
-// value before any event counted at the same clock edge. Channel registers sit
-// in one vrx_regs_channel per channel, and the output path in vrx_out_merge.
+// The slave has no wait states. In the setup phase we decode the address into
+// registers and sample the read data from the next-state values, which are the
+// register values of the access phase, and the access phase then writes and
+// answers from those registers. Channel registers sit in one vrx_regs_channel
+// per channel, and the output path in vrx_out_merge.
 module vrx_regs #(
     parameter NUM_CHANNELS = 8,
     parameter MAX_SF = 12
@@ -107,16 +108,28 @@ module vrx_regs #(
   localparam GLOBAL_DROPPED_ABSENT = 6'd16;
 
   // Channel word offsets in use
+  localparam CHANNEL_STATUS = 5'd5;
   localparam CHANNEL_LAST_CONFIG = 5'd9;
   localparam CHANNEL_FIRST_COUNTER = 5'd16;
   localparam CHANNEL_LAST_COUNTER = 5'd26;
 
+  // Writable global registers, one select bit each
+  localparam WRITE_TICK_CYCLES = 0;
+  localparam WRITE_IRQ_RAW = 1;
+  localparam WRITE_IRQ_ENABLE = 2;
+  localparam WRITE_LOAD_LO = 3;
+  localparam WRITE_LOAD_HI = 4;
+  localparam WRITE_FFT_BUSY = 5;
+  localparam WRITE_FFT_CYCLES = 6;
+  localparam WRITE_DROPPED_ABSENT = 7;
+  localparam GLOBAL_WRITES = 8;
+
   // Constants
   localparam [31:0] ID_VALUE = 32'h5652_5801;
-  localparam [31:0] BUILD_VALUE = MAX_SF * 16 + NUM_CHANNELS;
+  localparam [31:0] BUILD_VALUE = (MAX_SF << 4) + NUM_CHANNELS;
   localparam [15:0] TICK_RESET = 16'd1200;
   localparam [15:0] TICK_MIN = 16'd16;
-  localparam IRQ_W = 4 * NUM_CHANNELS;
+  localparam IRQ_W = NUM_CHANNELS << 2;
   localparam [32:0] IRQ_LIMIT = 33'd1 << IRQ_W;
   localparam [31:0] IRQ_MASK = IRQ_LIMIT[31:0] - 32'd1;
 
@@ -145,13 +158,22 @@ module vrx_regs #(
   reg  [               31:0] load_low_reg;
   reg  [               31:0] load_high_reg;
 
+  // Decode registers, loaded in the setup phase and clear otherwise
+  reg  [  GLOBAL_WRITES-1:0] global_write_reg;
+  reg  [   NUM_CHANNELS-1:0] channel_write_reg;
+  reg  [                4:0] channel_offset_reg;
+  reg                        copy_reg;
+  reg  [   NUM_CHANNELS-1:0] status_read_reg;
+  reg                        error_reg;
+  reg  [               31:0] read_data_reg;
+
   reg                        global_mapped;
+  reg  [  GLOBAL_WRITES-1:0] global_write_select;
   reg  [               31:0] global_data;
   reg  [               31:0] channel_data;
+  reg  [                3:0] status_live;
 
-  wire                       access;
-  wire                       write_access;
-  wire                       read_access;
+  wire                       decode;
   wire                       global_space;
   wire [                5:0] global_offset;
   wire                       channel_space;
@@ -159,16 +181,26 @@ module vrx_regs #(
   wire [                4:0] channel_offset;
   wire                       channel_offset_mapped;
   wire [   NUM_CHANNELS-1:0] channel_select;
-  wire                       channel_mapped;
   wire                       mapped;
-  wire                       global_write;
+  wire                       copy_select;
   wire [               31:0] strobe_mask;
   wire [               31:0] irq_clear;
   wire [               31:0] irq_events;
   wire [               31:0] irq_status;
+  wire [               31:0] irq_raw_next;
+  wire [               31:0] irq_enable_write;
+  wire [               31:0] irq_enable_next;
+  wire [               15:0] tick_next;
   wire [               31:0] tick_write;
+  wire [               31:0] load_low_write;
+  wire [               31:0] load_low_next;
   wire [               31:0] load_high_write;
+  wire [               31:0] load_high_next;
   wire                       timestamp_load;
+  wire                       timestamp_low_ones_next;
+  wire [               31:0] timestamp_low_count;
+  wire [               31:0] timestamp_low_next;
+  wire [               31:0] timestamp_high_next;
   wire [               31:0] fft_busy_count;
   wire [               31:0] fft_cycles_count;
   wire [               31:0] dropped_absent_count;
@@ -177,9 +209,9 @@ module vrx_regs #(
   genvar channel;
 
   // Address decode
-  assign access = s_apb_psel & s_apb_penable & ready_reg;
-  assign write_access = access & s_apb_pwrite;
-  assign read_access = access & ~s_apb_pwrite;
+  // An access phase with PREADY low also decodes. That only happens in the
+  // first cycle after reset, and the transfer then completes one cycle later.
+  assign decode = s_apb_psel & ~(s_apb_penable & ready_reg);
 
   assign global_space = s_apb_paddr[11:8] == 4'd0;
   assign global_offset = s_apb_paddr[7:2];
@@ -190,29 +222,64 @@ module vrx_regs #(
       (channel_offset >= CHANNEL_FIRST_COUNTER && channel_offset <= CHANNEL_LAST_COUNTER);
 
   always @* begin
+    global_mapped = global_space;
+    global_write_select = {GLOBAL_WRITES{1'b0}};
     case (global_offset)
-      GLOBAL_ID, GLOBAL_BUILD, GLOBAL_TICK_CYCLES, GLOBAL_IRQ_RAW, GLOBAL_IRQ_ENABLE,
-          GLOBAL_IRQ_STATUS, GLOBAL_TIMESTAMP_LO, GLOBAL_TIMESTAMP_HI, GLOBAL_TIMESTAMP_LOAD_LO,
-          GLOBAL_TIMESTAMP_LOAD_HI, GLOBAL_FFT_BUSY, GLOBAL_FFT_CYCLES, GLOBAL_DROPPED_ABSENT:
-      global_mapped = global_space;
+      GLOBAL_ID, GLOBAL_BUILD, GLOBAL_IRQ_STATUS, GLOBAL_TIMESTAMP_LO, GLOBAL_TIMESTAMP_HI: ;
+      GLOBAL_TICK_CYCLES: global_write_select[WRITE_TICK_CYCLES] = global_space;
+      GLOBAL_IRQ_RAW: global_write_select[WRITE_IRQ_RAW] = global_space;
+      GLOBAL_IRQ_ENABLE: global_write_select[WRITE_IRQ_ENABLE] = global_space;
+      GLOBAL_TIMESTAMP_LOAD_LO: global_write_select[WRITE_LOAD_LO] = global_space;
+      GLOBAL_TIMESTAMP_LOAD_HI: global_write_select[WRITE_LOAD_HI] = global_space;
+      GLOBAL_FFT_BUSY: global_write_select[WRITE_FFT_BUSY] = global_space;
+      GLOBAL_FFT_CYCLES: global_write_select[WRITE_FFT_CYCLES] = global_space;
+      GLOBAL_DROPPED_ABSENT: global_write_select[WRITE_DROPPED_ABSENT] = global_space;
       default: global_mapped = 1'b0;
     endcase
   end
 
-  assign channel_mapped = |channel_select;
-  assign mapped = global_mapped | channel_mapped;
-  assign global_write = write_access & global_mapped;
+  assign mapped = global_mapped | (|channel_select);
+  assign copy_select = decode && !s_apb_pwrite && global_mapped &&
+      global_offset == GLOBAL_TIMESTAMP_LO;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      global_write_reg   <= {GLOBAL_WRITES{1'b0}};
+      channel_write_reg  <= {NUM_CHANNELS{1'b0}};
+      channel_offset_reg <= 5'd0;
+      copy_reg           <= 1'b0;
+      status_read_reg    <= {NUM_CHANNELS{1'b0}};
+      error_reg          <= 1'b0;
+      read_data_reg      <= 32'd0;
+    end else begin
+      global_write_reg <= global_write_select & {GLOBAL_WRITES{decode & s_apb_pwrite}};
+      channel_write_reg <= channel_select & {NUM_CHANNELS{decode & s_apb_pwrite}};
+      channel_offset_reg <= channel_offset;
+      copy_reg <= copy_select;
+      status_read_reg <= (decode && !s_apb_pwrite && channel_offset == CHANNEL_STATUS) ?
+          channel_select : {NUM_CHANNELS{1'b0}};
+      error_reg <= decode & ~mapped;
+      read_data_reg <= (decode && !s_apb_pwrite) ? (global_data | channel_data) : 32'd0;
+    end
+  end
+
   assign strobe_mask = {
     {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
   };
 
   // Global registers
-  assign irq_clear = (global_write && global_offset == GLOBAL_IRQ_RAW) ?
-      (s_apb_pwdata & strobe_mask) : 32'd0;
+  assign irq_clear = global_write_reg[WRITE_IRQ_RAW] ? (s_apb_pwdata & strobe_mask) : 32'd0;
+  assign irq_raw_next = (irq_raw_reg & ~irq_clear) | (irq_events & IRQ_MASK);
   assign irq_status = irq_raw_reg & irq_enable_reg;
+  assign irq_enable_write = merge_bytes(irq_enable_reg, s_apb_pwdata, s_apb_pstrb) & IRQ_MASK;
+  assign irq_enable_next = global_write_reg[WRITE_IRQ_ENABLE] ? irq_enable_write : irq_enable_reg;
   assign tick_write = merge_bytes({16'd0, tick_reg}, s_apb_pwdata, s_apb_pstrb);
+  assign tick_next = global_write_reg[WRITE_TICK_CYCLES] ? tick_write[15:0] : tick_reg;
+  assign load_low_write = merge_bytes(load_low_reg, s_apb_pwdata, s_apb_pstrb);
+  assign load_low_next = global_write_reg[WRITE_LOAD_LO] ? load_low_write : load_low_reg;
+  assign timestamp_load = global_write_reg[WRITE_LOAD_HI];
   assign load_high_write = merge_bytes(load_high_reg, s_apb_pwdata, s_apb_pstrb);
-  assign timestamp_load = global_write && global_offset == GLOBAL_TIMESTAMP_LOAD_HI;
+  assign load_high_next = timestamp_load ? load_high_write : load_high_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -224,27 +291,26 @@ module vrx_regs #(
       load_low_reg   <= 32'd0;
       load_high_reg  <= 32'd0;
     end else begin
-      ready_reg   <= 1'b1;
-      irq_raw_reg <= (irq_raw_reg & ~irq_clear) | (irq_events & IRQ_MASK);
-      irq_reg     <= |irq_status;
-      if (global_write && global_offset == GLOBAL_TICK_CYCLES) begin
-        tick_reg <= tick_write[15:0];
-      end
-      if (global_write && global_offset == GLOBAL_IRQ_ENABLE) begin
-        irq_enable_reg <= merge_bytes(irq_enable_reg, s_apb_pwdata, s_apb_pstrb) & IRQ_MASK;
-      end
-      if (global_write && global_offset == GLOBAL_TIMESTAMP_LOAD_LO) begin
-        load_low_reg <= merge_bytes(load_low_reg, s_apb_pwdata, s_apb_pstrb);
-      end
-      if (timestamp_load) begin
-        load_high_reg <= load_high_write;
-      end
+      ready_reg      <= 1'b1;
+      tick_reg       <= tick_next;
+      irq_raw_reg    <= irq_raw_next;
+      irq_enable_reg <= irq_enable_next;
+      irq_reg        <= |irq_status;
+      load_low_reg   <= load_low_next;
+      load_high_reg  <= load_high_next;
     end
   end
 
   // Timestamp counter
   // The high half adds a carry flag registered one cycle ahead, which keeps the
   // 64-bit count to one 32-bit increment per stage.
+  assign timestamp_low_count = timestamp_low_reg + 32'd1;
+  assign timestamp_low_next = timestamp_load ? load_low_reg : timestamp_low_count;
+  assign timestamp_low_ones_next = timestamp_load ? &load_low_reg :
+      timestamp_low_reg == 32'hFFFF_FFFE;
+  assign timestamp_high_next = timestamp_load ? load_high_next :
+      timestamp_high_reg + {31'd0, timestamp_low_ones_reg};
+
   always @(posedge clk) begin
     if (!rst_n) begin
       timestamp_low_reg      <= 32'd0;
@@ -252,16 +318,10 @@ module vrx_regs #(
       timestamp_low_ones_reg <= 1'b0;
       timestamp_copy_reg     <= 32'd0;
     end else begin
-      if (timestamp_load) begin
-        timestamp_low_reg      <= load_low_reg;
-        timestamp_high_reg     <= load_high_write;
-        timestamp_low_ones_reg <= &load_low_reg;
-      end else begin
-        timestamp_low_reg      <= timestamp_low_reg + 32'd1;
-        timestamp_high_reg     <= timestamp_high_reg + {31'd0, timestamp_low_ones_reg};
-        timestamp_low_ones_reg <= timestamp_low_reg == 32'hFFFF_FFFE;
-      end
-      if (read_access && global_mapped && global_offset == GLOBAL_TIMESTAMP_LO) begin
+      timestamp_low_reg <= timestamp_low_next;
+      timestamp_high_reg <= timestamp_high_next;
+      timestamp_low_ones_reg <= timestamp_low_ones_next;
+      if (copy_reg) begin
         timestamp_copy_reg <= timestamp_high_reg;
       end
     end
@@ -271,31 +331,31 @@ module vrx_regs #(
   vrx_regs_counter u_fft_busy (
       .clk         (clk),
       .rst_n       (rst_n),
-      .write_en    (global_write && global_offset == GLOBAL_FFT_BUSY),
+      .write_en    (global_write_reg[WRITE_FFT_BUSY]),
       .write_data  (s_apb_pwdata),
       .write_strobe(s_apb_pstrb),
       .count_en    (fft_owned),
-      .value       (fft_busy_count)
+      .read_value  (fft_busy_count)
   );
 
   vrx_regs_counter u_fft_cycles (
       .clk         (clk),
       .rst_n       (rst_n),
-      .write_en    (global_write && global_offset == GLOBAL_FFT_CYCLES),
+      .write_en    (global_write_reg[WRITE_FFT_CYCLES]),
       .write_data  (s_apb_pwdata),
       .write_strobe(s_apb_pstrb),
       .count_en    (1'b1),
-      .value       (fft_cycles_count)
+      .read_value  (fft_cycles_count)
   );
 
   vrx_regs_counter u_dropped_absent (
       .clk         (clk),
       .rst_n       (rst_n),
-      .write_en    (global_write && global_offset == GLOBAL_DROPPED_ABSENT),
+      .write_en    (global_write_reg[WRITE_DROPPED_ABSENT]),
       .write_data  (s_apb_pwdata),
       .write_strobe(s_apb_pstrb),
       .count_en    (ev_absent),
-      .value       (dropped_absent_count)
+      .read_value  (dropped_absent_count)
   );
 
   // Channel registers
@@ -311,8 +371,8 @@ module vrx_regs #(
         vrx_regs_channel u_channel (
             .clk            (clk),
             .rst_n          (rst_n),
-            .write_en       (write_access && channel_select[channel]),
-            .write_offset   (channel_offset),
+            .write_en       (channel_write_reg[channel]),
+            .write_offset   (channel_offset_reg),
             .write_data     (s_apb_pwdata),
             .write_strobe   (s_apb_pstrb),
             .read_offset    (channel_offset),
@@ -329,8 +389,6 @@ module vrx_regs #(
             .ev_saturated   (ev_saturated[channel]),
             .ev_packet_end  (ev_packet_end[channel]),
             .ev_overflow    (ev_overflow[channel]),
-            .ch_state       (ch_state[3*channel+:3]),
-            .ch_pending     (ch_pending[channel]),
             .header_update  (st_valid && st_ch == CHANNEL),
             .st_header      (st_header),
             .st_freq        (st_freq),
@@ -362,25 +420,27 @@ module vrx_regs #(
     end
   endgenerate
 
-  // Read data
+  // Read data of the setup phase
   always @* begin
     global_data = 32'd0;
-    case (global_offset)
-      GLOBAL_ID:                global_data = ID_VALUE;
-      GLOBAL_BUILD:             global_data = BUILD_VALUE;
-      GLOBAL_TICK_CYCLES:       global_data = {16'd0, tick_reg};
-      GLOBAL_IRQ_RAW:           global_data = irq_raw_reg;
-      GLOBAL_IRQ_ENABLE:        global_data = irq_enable_reg;
-      GLOBAL_IRQ_STATUS:        global_data = irq_status;
-      GLOBAL_TIMESTAMP_LO:      global_data = timestamp_low_reg;
-      GLOBAL_TIMESTAMP_HI:      global_data = timestamp_copy_reg;
-      GLOBAL_TIMESTAMP_LOAD_LO: global_data = load_low_reg;
-      GLOBAL_TIMESTAMP_LOAD_HI: global_data = load_high_reg;
-      GLOBAL_FFT_BUSY:          global_data = fft_busy_count;
-      GLOBAL_FFT_CYCLES:        global_data = fft_cycles_count;
-      GLOBAL_DROPPED_ABSENT:    global_data = dropped_absent_count;
-      default:                  global_data = 32'd0;
-    endcase
+    if (global_space) begin
+      case (global_offset)
+        GLOBAL_ID:                global_data = ID_VALUE;
+        GLOBAL_BUILD:             global_data = BUILD_VALUE;
+        GLOBAL_TICK_CYCLES:       global_data = {16'd0, tick_next};
+        GLOBAL_IRQ_RAW:           global_data = irq_raw_next;
+        GLOBAL_IRQ_ENABLE:        global_data = irq_enable_next;
+        GLOBAL_IRQ_STATUS:        global_data = irq_raw_next & irq_enable_next;
+        GLOBAL_TIMESTAMP_LO:      global_data = timestamp_low_next;
+        GLOBAL_TIMESTAMP_HI:      global_data = timestamp_copy_reg;
+        GLOBAL_TIMESTAMP_LOAD_LO: global_data = load_low_next;
+        GLOBAL_TIMESTAMP_LOAD_HI: global_data = load_high_next;
+        GLOBAL_FFT_BUSY:          global_data = fft_busy_count;
+        GLOBAL_FFT_CYCLES:        global_data = fft_cycles_count;
+        GLOBAL_DROPPED_ABSENT:    global_data = dropped_absent_count;
+        default:                  global_data = 32'd0;
+      endcase
+    end
   end
 
   always @* begin : read_channel
@@ -391,10 +451,20 @@ module vrx_regs #(
     end
   end
 
-  assign s_apb_prdata = (read_access && mapped) ? (global_mapped ? global_data : channel_data) :
-      32'd0;
+  // STATE and PENDING are inputs whose next value we cannot see, so CH_STATUS
+  // takes them live in the access phase.
+  always @* begin : read_status
+    integer index;
+    status_live = 4'd0;
+    for (index = 0; index < NUM_CHANNELS; index = index + 1) begin
+      status_live = status_live | ({ch_pending[index], ch_state[3*index+:3]} &
+          {4{status_read_reg[index]}});
+    end
+  end
+
+  assign s_apb_prdata = {read_data_reg[31:4], read_data_reg[3:0] | status_live};
   assign s_apb_pready = ready_reg;
-  assign s_apb_pslverr = access & ~mapped;
+  assign s_apb_pslverr = error_reg;
 
   // Outputs
   assign irq = irq_reg;

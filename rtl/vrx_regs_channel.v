@@ -1,4 +1,8 @@
-// Registers of one channel
+// Registers of one channel.
+// Every register word has a next-state word, and the read mux selects from
+// those: vrx_regs samples the read at the end of the APB setup phase, and the
+// next-state word is exactly what the register holds in the access phase.
+// STATE and PENDING of CH_STATUS read as zero here and are added by vrx_regs.
 module vrx_regs_channel (
     input  wire        clk,
     input  wire        rst_n,
@@ -22,9 +26,7 @@ module vrx_regs_channel (
     input  wire        ev_saturated,
     input  wire        ev_packet_end,
     input  wire        ev_overflow,
-    // state and packet status
-    input  wire [ 2:0] ch_state,
-    input  wire        ch_pending,
+    // packet status
     input  wire        header_update,
     input  wire [25:0] st_header,
     input  wire [19:0] st_freq,
@@ -64,11 +66,15 @@ module vrx_regs_channel (
   localparam OFFSET_COUNTER = 5'd16;
   localparam COUNTERS = 11;
 
-  // Reset values
-  localparam CONFIG_RESET = 32'h0002_20C0;
-  localparam SYNC_WORD_RESET = 32'h0020_0010;
-  localparam THRESHOLD_RESET = 32'h0040_00A0;
-  localparam GAIN_RESET = 32'h000C_0100;
+  // Reset values and defined bits
+  localparam [31:0] CONFIG_RESET = 32'h0002_20C0;
+  localparam [31:0] SYNC_WORD_RESET = 32'h0020_0010;
+  localparam [31:0] THRESHOLD_RESET = 32'h0040_00A0;
+  localparam [31:0] GAIN_RESET = 32'h000C_0100;
+  localparam [31:0] CONFIG_BITS = 32'h0007_37F1;
+  localparam [31:0] SYNC_WORD_BITS = 32'h0FFF_0FFF;
+  localparam [31:0] THRESHOLD_BITS = 32'h0FFF_0FFF;
+  localparam [31:0] GAIN_BITS = 32'h001F_FFFF;
 
   localparam STATUS_OVERFLOW_BIT = 4;
 
@@ -85,41 +91,47 @@ module vrx_regs_channel (
     end
   endfunction
 
-  reg                    enable_reg;
-  reg  [            3:0] sf_reg;
-  reg  [            1:0] bw_reg;
-  reg                    eq_capture_reg;
-  reg  [            1:0] det_log2k_reg;
-  reg  [            2:0] cap_k_reg;
-  reg  [           11:0] s1_reg;
-  reg  [           11:0] s2_reg;
-  reg  [           11:0] par_thr_reg;
-  reg  [           11:0] cap_thr_reg;
-  reg  [           31:0] nco_freq_reg;
-  reg  [           15:0] gain_reg;
-  reg  [            4:0] llr_shift_reg;
-  reg                    overflow_reg;
-  reg  [            7:0] end_status_reg;
-  reg  [           25:0] header_reg;
-  reg  [           19:0] freq_reg;
-  reg  [           19:0] time_reg;
-  reg  [           15:0] rssi_reg;
-  reg  [           15:0] snr_reg;
+  reg                 enable_reg;
+  reg  [         3:0] sf_reg;
+  reg  [         1:0] bw_reg;
+  reg                 eq_capture_reg;
+  reg  [         1:0] det_log2k_reg;
+  reg  [         2:0] cap_k_reg;
+  reg  [        11:0] s1_reg;
+  reg  [        11:0] s2_reg;
+  reg  [        11:0] par_thr_reg;
+  reg  [        11:0] cap_thr_reg;
+  reg  [        31:0] nco_freq_reg;
+  reg  [        15:0] gain_reg;
+  reg  [         4:0] llr_shift_reg;
+  reg                 overflow_reg;
+  reg  [         7:0] end_status_reg;
+  reg  [        25:0] header_reg;
+  reg  [        19:0] freq_reg;
+  reg  [        19:0] time_reg;
+  reg  [        15:0] rssi_reg;
+  reg  [        15:0] snr_reg;
 
-  wire [           31:0] config_word;
-  wire [           31:0] sync_word;
-  wire [           31:0] threshold_word;
-  wire [           31:0] gain_word;
-  wire [           31:0] status_word;
-  wire [           31:0] config_write;
-  wire [           31:0] sync_word_write;
-  wire [           31:0] threshold_write;
-  wire [           31:0] nco_freq_write;
-  wire [           31:0] gain_write;
-  wire                   overflow_clear;
+  wire [        31:0] config_word;
+  wire [        31:0] sync_word;
+  wire [        31:0] threshold_word;
+  wire [        31:0] gain_word;
+  wire [        31:0] config_next;
+  wire [        31:0] sync_word_next;
+  wire [        31:0] threshold_next;
+  wire [        31:0] nco_freq_next;
+  wire [        31:0] gain_next;
+  wire                overflow_clear;
+  wire                overflow_next;
+  wire [         7:0] end_status_next;
+  wire [        25:0] header_next;
+  wire [        19:0] freq_next;
+  wire [        19:0] time_next;
+  wire [        15:0] rssi_next;
+  wire [        15:0] snr_next;
 
-  wire [   COUNTERS-1:0] counter_events;
-  wire [32*COUNTERS-1:0] counter_values;
+  wire [COUNTERS-1:0] counter_events;
+  wire [        31:0] counter_value   [0:COUNTERS-1];
 
   genvar counter_index;
 
@@ -130,17 +142,34 @@ module vrx_regs_channel (
   assign sync_word = {4'd0, s2_reg, 4'd0, s1_reg};
   assign threshold_word = {4'd0, cap_thr_reg, 4'd0, par_thr_reg};
   assign gain_word = {11'd0, llr_shift_reg, gain_reg};
-  assign status_word = {16'd0, end_status_reg, 3'd0, overflow_reg, ch_pending, ch_state};
 
-  assign config_write = merge_bytes(config_word, write_data, write_strobe);
-  assign sync_word_write = merge_bytes(sync_word, write_data, write_strobe);
-  assign threshold_write = merge_bytes(threshold_word, write_data, write_strobe);
-  assign nco_freq_write = merge_bytes(nco_freq_reg, write_data, write_strobe);
-  assign gain_write = merge_bytes(gain_word, write_data, write_strobe);
+  // Writes
+  assign config_next = (write_en && write_offset == OFFSET_CONFIG) ? merge_bytes(
+      config_word, write_data, write_strobe
+  ) & CONFIG_BITS : config_word;
+  assign sync_word_next = (write_en && write_offset == OFFSET_SYNC_WORD) ? merge_bytes(
+      sync_word, write_data, write_strobe
+  ) & SYNC_WORD_BITS : sync_word;
+  assign threshold_next = (write_en && write_offset == OFFSET_THRESHOLD) ? merge_bytes(
+      threshold_word, write_data, write_strobe
+  ) & THRESHOLD_BITS : threshold_word;
+  assign nco_freq_next = (write_en && write_offset == OFFSET_NCO_FREQ) ? merge_bytes(
+      nco_freq_reg, write_data, write_strobe
+  ) : nco_freq_reg;
+  assign gain_next = (write_en && write_offset == OFFSET_GAIN) ? merge_bytes(
+      gain_word, write_data, write_strobe
+  ) & GAIN_BITS : gain_word;
 
-  // A new overflow wins over a clear in the same cycle
+  // Status, where a new overflow wins over a clear in the same cycle
   assign overflow_clear = write_en && write_offset == OFFSET_STATUS && write_strobe[0] &&
       write_data[STATUS_OVERFLOW_BIT];
+  assign overflow_next = ev_overflow | (overflow_reg & ~overflow_clear);
+  assign end_status_next = end_update ? st_end_status : end_status_reg;
+  assign header_next = header_update ? st_header : header_reg;
+  assign freq_next = header_update ? st_freq : freq_reg;
+  assign time_next = header_update ? st_time : time_reg;
+  assign rssi_next = header_update ? st_rssi : rssi_reg;
+  assign snr_next = header_update ? st_snr : snr_reg;
 
   // Configuration
   always @(posedge clk) begin
@@ -158,30 +187,20 @@ module vrx_regs_channel (
       nco_freq_reg   <= 32'd0;
       gain_reg       <= GAIN_RESET[15:0];
       llr_shift_reg  <= GAIN_RESET[20:16];
-    end else if (write_en) begin
-      if (write_offset == OFFSET_CONFIG) begin
-        enable_reg     <= config_write[0];
-        sf_reg         <= config_write[7:4];
-        bw_reg         <= config_write[9:8];
-        eq_capture_reg <= config_write[10];
-        det_log2k_reg  <= config_write[13:12];
-        cap_k_reg      <= config_write[18:16];
-      end
-      if (write_offset == OFFSET_SYNC_WORD) begin
-        s1_reg <= sync_word_write[11:0];
-        s2_reg <= sync_word_write[27:16];
-      end
-      if (write_offset == OFFSET_THRESHOLD) begin
-        par_thr_reg <= threshold_write[11:0];
-        cap_thr_reg <= threshold_write[27:16];
-      end
-      if (write_offset == OFFSET_NCO_FREQ) begin
-        nco_freq_reg <= nco_freq_write;
-      end
-      if (write_offset == OFFSET_GAIN) begin
-        gain_reg      <= gain_write[15:0];
-        llr_shift_reg <= gain_write[20:16];
-      end
+    end else begin
+      enable_reg     <= config_next[0];
+      sf_reg         <= config_next[7:4];
+      bw_reg         <= config_next[9:8];
+      eq_capture_reg <= config_next[10];
+      det_log2k_reg  <= config_next[13:12];
+      cap_k_reg      <= config_next[18:16];
+      s1_reg         <= sync_word_next[11:0];
+      s2_reg         <= sync_word_next[27:16];
+      par_thr_reg    <= threshold_next[11:0];
+      cap_thr_reg    <= threshold_next[27:16];
+      nco_freq_reg   <= nco_freq_next;
+      gain_reg       <= gain_next[15:0];
+      llr_shift_reg  <= gain_next[20:16];
     end
   end
 
@@ -196,17 +215,13 @@ module vrx_regs_channel (
       rssi_reg       <= 16'd0;
       snr_reg        <= 16'd0;
     end else begin
-      overflow_reg <= ev_overflow | (overflow_reg & ~overflow_clear);
-      if (end_update) begin
-        end_status_reg <= st_end_status;
-      end
-      if (header_update) begin
-        header_reg <= st_header;
-        freq_reg   <= st_freq;
-        time_reg   <= st_time;
-        rssi_reg   <= st_rssi;
-        snr_reg    <= st_snr;
-      end
+      overflow_reg   <= overflow_next;
+      end_status_reg <= end_status_next;
+      header_reg     <= header_next;
+      freq_reg       <= freq_next;
+      time_reg       <= time_next;
+      rssi_reg       <= rssi_next;
+      snr_reg        <= snr_next;
     end
   end
 
@@ -236,28 +251,28 @@ module vrx_regs_channel (
           .write_data  (write_data),
           .write_strobe(write_strobe),
           .count_en    (counter_events[counter_index]),
-          .value       (counter_values[32*counter_index+:32])
+          .read_value  (counter_value[counter_index])
       );
     end
   endgenerate
 
-  // Read data
+  // Read data, counters indexed by the low offset bits
   always @* begin
     read_data = 32'd0;
     case (read_offset)
-      OFFSET_CONFIG:    read_data = config_word;
-      OFFSET_SYNC_WORD: read_data = sync_word;
-      OFFSET_THRESHOLD: read_data = threshold_word;
-      OFFSET_NCO_FREQ:  read_data = nco_freq_reg;
-      OFFSET_GAIN:      read_data = gain_word;
-      OFFSET_STATUS:    read_data = status_word;
-      OFFSET_HEADER:    read_data = {6'd0, header_reg};
-      OFFSET_FREQ:      read_data = {{12{freq_reg[19]}}, freq_reg};
-      OFFSET_TIME:      read_data = {{12{time_reg[19]}}, time_reg};
-      OFFSET_LEVEL:     read_data = {snr_reg, rssi_reg};
+      OFFSET_CONFIG:    read_data = config_next;
+      OFFSET_SYNC_WORD: read_data = sync_word_next;
+      OFFSET_THRESHOLD: read_data = threshold_next;
+      OFFSET_NCO_FREQ:  read_data = nco_freq_next;
+      OFFSET_GAIN:      read_data = gain_next;
+      OFFSET_STATUS:    read_data = {16'd0, end_status_next, 3'd0, overflow_next, 4'd0};
+      OFFSET_HEADER:    read_data = {6'd0, header_next};
+      OFFSET_FREQ:      read_data = {{12{freq_next[19]}}, freq_next};
+      OFFSET_TIME:      read_data = {{12{time_next[19]}}, time_next};
+      OFFSET_LEVEL:     read_data = {snr_next, rssi_next};
       default: begin
-        if (read_offset >= OFFSET_COUNTER && read_offset < OFFSET_COUNTER + COUNTERS) begin
-          read_data = counter_values[32*(read_offset-OFFSET_COUNTER)+:32];
+        if (read_offset[4] && read_offset[3:0] < COUNTERS) begin
+          read_data = counter_value[read_offset[3:0]];
         end
       end
     endcase

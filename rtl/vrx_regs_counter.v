@@ -1,4 +1,4 @@
-// 32-bit event counter with a byte-strobed write, wrapping
+// 32-bit wrapping event counter with a byte-strobed write
 module vrx_regs_counter (
     input  wire        clk,
     input  wire        rst_n,
@@ -6,33 +6,44 @@ module vrx_regs_counter (
     input  wire [31:0] write_data,
     input  wire [ 3:0] write_strobe,
     input  wire        count_en,
-    output wire [31:0] value
+    output wire [31:0] read_value
 );
 
   reg  [31:0] value_reg;
+  reg         pending_reg;
   wire [31:0] value_next;
-  wire [31:0] base;
+  wire [31:0] merged;
+  wire [ 1:0] increment;
+  wire [31:0] counted;
 
   genvar byte_index;
 
-  // A write in the cycle of an event keeps the event, so we add after the merge
   generate
     for (byte_index = 0; byte_index < 4; byte_index = byte_index + 1) begin : g_byte
-      assign base[8*byte_index+:8] = (write_en && write_strobe[byte_index]) ?
+      assign merged[8*byte_index+:8] = write_strobe[byte_index] ?
           write_data[8*byte_index+:8] : value_reg[8*byte_index+:8];
     end
   endgenerate
 
-  assign value_next = base + {31'd0, count_en};
+  // A write loads the merged word without an add, and an event in the same
+  // cycle waits in pending_reg for one cycle to keep the write path short. Two
+  // writes are never in adjacent cycles on APB, so the pending event is always
+  // added before the next merge reads value_reg.
+  assign increment = {1'b0, count_en} + {1'b0, pending_reg};
+  assign counted = value_reg + {30'd0, increment};
+  assign value_next = write_en ? merged : counted;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      value_reg <= 32'd0;
+      value_reg   <= 32'd0;
+      pending_reg <= 1'b0;
     end else begin
-      value_reg <= value_next;
+      value_reg   <= value_next;
+      pending_reg <= write_en & count_en;
     end
   end
 
-  assign value = value_reg;
+  // Count of the next cycle when there is no write in this one
+  assign read_value = counted;
 
 endmodule

@@ -323,6 +323,8 @@ module tb_vrx_regs #(
   // Coverage of the cases where requests meet
   int hit_counter_write_event = 0;
   int hit_counter_read_event = 0;
+  int hit_counter_setup_event = 0;
+  bit setup_event_seen = 1'b0;
   int hit_raw_clear_event = 0;
   int hit_overflow_clear_event = 0;
   int hit_timestamp_carry = 0;
@@ -556,6 +558,15 @@ module tb_vrx_regs #(
       else hit_counter_read_event++;
     end
 
+    // The read data is sampled in the setup phase, so an event there must show
+    if (psel && !penable) begin
+      setup_event_seen = !pwrite && channel_register(paddr, channel, index) && index >= 16 &&
+          index < 16 + COUNTERS && ev[index-16][channel];
+    end else if (psel && penable) begin
+      if (setup_event_seen) hit_counter_setup_event++;
+      setup_event_seen = 1'b0;
+    end
+
     // Events
     model_irq_raw = model_irq_raw | model_irq_events();
     for (int channel = 0; channel < NC; channel++) begin
@@ -641,16 +652,17 @@ module tb_vrx_regs #(
   task automatic apb_transfer(input bit write, input logic [11:0] address, input logic [31:0] data,
                               input logic [3:0] strobe, output logic [31:0] read_data,
                               output logic slverr, input int event_kind = -1,
-                              input int event_channel = 0);
+                              input int event_channel = 0, input bit event_in_setup = 1'b0);
     apb_psel_next = 1'b1;
     apb_penable_next = 1'b0;
     apb_pwrite_next = write;
     apb_paddr_next = address;
     apb_pwdata_next = write ? data : 32'($urandom);
     apb_pstrb_next = write ? strobe : 4'd0;
+    if (event_kind >= 0 && event_in_setup) directed_ev[event_kind][event_channel] = 1'b1;
     @(negedge clk);
     apb_penable_next = 1'b1;
-    if (event_kind >= 0) directed_ev[event_kind][event_channel] = 1'b1;
+    if (event_kind >= 0 && !event_in_setup) directed_ev[event_kind][event_channel] = 1'b1;
     @(negedge clk);
     access_cycle = cycle_count;
     read_data = prdata;
@@ -1153,6 +1165,7 @@ module tb_vrx_regs #(
   task automatic test_meetings();
     logic [31:0] data;
     logic [31:0] previous;
+    logic slverr;
     int channel;
     channel = NC - 1;
 
@@ -1173,6 +1186,25 @@ module tb_vrx_regs #(
     if (data !== previous) fail("a read meeting an event did not return the old value");
     apb_read(channel_address(channel, 'h40), data);
     if (data !== previous + 1) fail("the event met by a read was lost");
+
+    // Counter and IRQ_RAW read with an event in the setup phase
+    apb_read(channel_address(channel, 'h44), previous);
+    apb_transfer(1'b0, channel_address(channel, 'h44), '0, '0, data, slverr, 1, channel, 1'b1);
+    if (data !== previous + 1) fail($sformatf("setup-phase event missing from the read, %h", data));
+    apb_write(12'h010, 32'hFFFF_FFFF);
+    apb_transfer(1'b0, 12'h010, '0, '0, data, slverr, 3, channel, 1'b1);
+    if (data !== (32'd1 << (4 * channel))) begin
+      fail($sformatf("IRQ_RAW %h after a setup-phase event", data));
+    end
+    apb_write(12'h010, 32'hFFFF_FFFF);
+
+    // Counter written with an event, then read back at once and one cycle later
+    apb_write(channel_address(channel, 'h48), 32'h0000_00FF, 4'h1, 2, channel);
+    apb_read(channel_address(channel, 'h48), data);
+    if (data !== 32'h0000_0100) fail($sformatf("carry after a written event reads %h", data));
+    apb_write(channel_address(channel, 'h48), 32'h0000_0300, 4'h2, 2, channel);
+    apb_transfer(1'b0, channel_address(channel, 'h48), '0, '0, data, slverr, 2, channel, 1'b1);
+    if (data !== 32'h0000_0302) fail($sformatf("written event and setup event read %h", data));
 
     // IRQ_RAW cleared as a new event of the same bit arrives
     pulse(1, channel);
@@ -1196,6 +1228,10 @@ module tb_vrx_regs #(
     apb_write(channel_address(channel, 'h14), 32'h10, 4'h1);
     apb_read(channel_address(channel, 'h14), data);
     if (data[4]) fail("CH_STATUS.OVERFLOW not cleared");
+    apb_transfer(1'b0, channel_address(channel, 'h14), '0, '0, data, slverr, KIND_OVERFLOW, channel,
+                 1'b1);
+    if (!data[4]) fail("CH_STATUS.OVERFLOW set in the setup phase missing from the read");
+    apb_write(channel_address(channel, 'h14), 32'h10, 4'h1);
     apb_write(12'h010, 32'hFFFF_FFFF);
   endtask
 
@@ -1416,11 +1452,13 @@ module tb_vrx_regs #(
              hit_counter_write_event, hit_counter_read_event, hit_raw_clear_event);
     $display("coverage: overflow clear/event %0d, timestamp carries %0d, reset checks %0d",
              hit_overflow_clear_event, hit_timestamp_carry, hit_reset_checks);
+    $display("coverage: counter read/setup event %0d", hit_counter_setup_event);
     $display("stream: %0d beats in %0d bursts, %0d stalled cycles, minimum credits %0d", beats_out,
              bursts_out, stalled_cycles, minimum_credits);
     $display("stream: LLR source held behind a control burst in %0d cycles", llr_behind_ctl);
     if (hit_counter_write_event == 0 || hit_counter_read_event == 0 || hit_raw_clear_event == 0 ||
-        hit_overflow_clear_event == 0 || hit_timestamp_carry == 0 || hit_reset_checks == 0) begin
+        hit_overflow_clear_event == 0 || hit_timestamp_carry == 0 || hit_reset_checks == 0 ||
+        hit_counter_setup_event == 0) begin
       fail("a meeting case was never reached");
     end
     if (bursts_out < 100 || stalled_cycles == 0 || llr_behind_ctl == 0) begin

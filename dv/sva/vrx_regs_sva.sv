@@ -3,25 +3,31 @@ module vrx_regs_sva #(
     parameter NUM_CHANNELS = 8,
     parameter MAX_SF = 12
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        s_apb_psel,
-    input logic        s_apb_penable,
-    input logic [31:0] s_apb_prdata,
-    input logic        s_apb_pready,
-    input logic        s_apb_pslverr,
-    input logic        irq,
-    input logic [31:0] irq_status,
-    input logic        m_axis_tvalid,
-    input logic        m_axis_tready,
-    input logic [63:0] m_axis_tdata,
-    input logic [ 7:0] m_axis_tkeep,
-    input logic        m_axis_tlast,
-    input logic [ 2:0] m_axis_tid,
-    input logic [ 1:0] m_axis_tuser,
-    input logic        fifo_pop,
-    input logic        s_ctl_ready,
-    input logic        s_llr_ready
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    s_apb_psel,
+    input logic                    s_apb_penable,
+    input logic [            31:0] s_apb_prdata,
+    input logic                    s_apb_pready,
+    input logic                    s_apb_pslverr,
+    input logic [             7:0] global_write_reg,
+    input logic [NUM_CHANNELS-1:0] channel_write_reg,
+    input logic [NUM_CHANNELS-1:0] status_read_reg,
+    input logic                    copy_reg,
+    input logic                    error_reg,
+    input logic [            31:0] read_data_reg,
+    input logic                    irq,
+    input logic [            31:0] irq_status,
+    input logic                    m_axis_tvalid,
+    input logic                    m_axis_tready,
+    input logic [            63:0] m_axis_tdata,
+    input logic [             7:0] m_axis_tkeep,
+    input logic                    m_axis_tlast,
+    input logic [             2:0] m_axis_tid,
+    input logic [             1:0] m_axis_tuser,
+    input logic                    fifo_pop,
+    input logic                    s_ctl_ready,
+    input logic                    s_llr_ready
 );
 
   localparam logic [1:0] BURST_LLR = 2'd1;
@@ -31,6 +37,8 @@ module vrx_regs_sva #(
   logic [ 2:0] burst_id;
   logic [ 1:0] burst_user;
   logic [63:0] keep_bytes;
+  logic        write_decoded;
+  logic        decoded;
 
   always_ff @(posedge clk) in_reset <= !rst_n;
 
@@ -51,6 +59,10 @@ module vrx_regs_sva #(
     end
   end
 
+  assign write_decoded = |global_write_reg || |channel_write_reg;
+  assign decoded = write_decoded || |status_read_reg || copy_reg || error_reg ||
+      read_data_reg != 32'd0;
+
   default clocking @(posedge clk);
   endclocking
 
@@ -68,6 +80,16 @@ module vrx_regs_sva #(
   assert property (s_apb_pslverr |-> s_apb_psel && s_apb_penable && s_apb_pready);
   a_pslverr_rdata :
   assert property (s_apb_pslverr |-> s_apb_prdata == 32'd0);
+  a_prdata_idle :
+  assert property (!(s_apb_psel && s_apb_penable) |-> s_apb_prdata == 32'd0);
+
+  // Setup-phase decode is used only in the access phase that follows it
+  a_decode_in_access :
+  assert property (decoded |-> s_apb_psel && s_apb_penable && s_apb_pready);
+  // A counter write with an event leaves one increment pending for a cycle,
+  // which is only correct when the next write is at least two cycles later
+  a_write_spacing :
+  assert property (write_decoded |=> !write_decoded);
 
   // Interrupt
   a_irq_level :
