@@ -7,4 +7,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/vrx_regs.v" -match "*'s_apb_pprot'*"
 
 // Byte merges build the whole 32-bit word and only the defined fields are stored
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vrx_regs.v" -match "*'tick_write'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/vrx_regs_channel.v" -match "*_write'*"
