@@ -72,5 +72,10 @@ test:
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
+# Mutant table, each fault applied to a copy of the tree and run against its test
+.PHONY: mutants
+mutants:
+	@python3 dv/mutants/run_mutants.py
+
 clean:
 	rm -rf build
