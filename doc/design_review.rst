@@ -49,20 +49,22 @@ First review
      - keep the newest capture per channel, copy it at the offset solution and
        report the signed offset to the header start
      - every top-level packet test checks TIMESTAMP and OFFSET against the
-       testbench's own cycle count; the variant with a loaded FFT is open
-       until the multi-channel tests exist
+       testbench's own cycle count; ``timestamp_loaded`` does so at SF7 and SF12
+       while four SF12 search channels keep the FFT busy
    * - LLR FIFO nearly full when a header is accepted: the shared state
        machine waited for room and stalled every channel
      - high
      - room for metadata and end status is a dispatch condition of the first
        header job
-     - scheduler unit test (reservation and overrun); the top-level test with
-       TREADY held low is open until the multi-channel tests exist
+     - scheduler unit test (reservation and overrun); top-level ``sink_stall``,
+       where TREADY is held low while two channels stream payload and a third
+       passes its header, and a fourth channel is still detected
    * - disable in the middle of an LLR burst, or an immediate re-enable that
        let a late result land in the fresh context
      - high
      - disable acts at a job boundary, jobs and records carry a generation bit
-     - sync and scheduler unit tests; top-level enable tests are open
+     - sync and scheduler unit tests; top-level ``disable_mid_packet``,
+       ``reenable_immediate`` and ``tb_enable_reset``
    * - SF7, M = 256, a residual of 0.02 bin left about -23 dB of intercarrier
        interference in H
      - high
@@ -150,30 +152,35 @@ Nothing was run for that reading.
        job, the state machine returns the packet's 5 beats whenever a header
        does not end good, and credits, reserved beats and FIFO beats always
        add up to 256
-     - RESULT_CREDITS
+     - scheduler unit test (credits, cancel, overrun); sync unit tests
+       ``credit_release_on_abort``, ``credit_release_on_crc``,
+       ``credit_release_on_field_check``; top-level ``sink_stall``
    * - a DISABLED end status queued at the disable overtakes the LLR burst of
        the job that is still running
      - medium
      - the generation toggles at activation, a job past its load sends its
        burst and record, and the end status is queued only after the record
        or abort has been taken
-     - RESULT_DISABLE
+     - sync unit tests ``disable_in_header``,
+       ``disable_payload_job_finishes``, ``disable_after_last_symbol``;
+       top-level ``disable_mid_packet``
    * - with the sink stalled, a payload job waiting for room holds the queue,
        and the start-bound assertion fires in a legal test
      - medium
      - only eligible jobs (room available or none needed) compete, and the
        bound counts eligible cycles only
-     - RESULT_ELIGIBLE
+     - scheduler unit test; top-level ``sink_stall`` with the start-bound
+       assertion of the block checker, which counts eligible cycles only
    * - K = 8 at SF7 with f = +20: the aligned grid starts past the first
        sync-word chirp and every such packet fails
      - medium
      - K is 2 or 4 (DET_LOG2K 1 or 2)
-     - RESULT_K
+     - sync unit tests ``k8_clamped``, ``k8_clamped_sf9``, ``k1_clamped``
    * - INDEX_START near the wrap while the ingest clears the slot to 0: the FFT
        reads slots that hold no sample
      - medium
      - the slot starts at INDEX_START mod RING_LEN
-     - RESULT_SLOT
+     - top-level ``index_wrap``, ingest unit test (wrap build)
    * - M = 64, taps 1.0 at 0 and 0.5 at 7: b = 2 leaves an ISI floor of about
        -22 dB for a channel that fills the prefix
      - medium
@@ -193,12 +200,13 @@ Nothing was run for that reading.
        job; BW = 3 breaks the deadline compare
      - low
      - out-of-range mode fields act as the nearest legal value
-     - RESULT_CLAMP
+     - sync unit tests ``sf_high_clamped``, ``sf_low_bw_clamped``
    * - a fast disable and enable meets a sample still in the ingest pipeline,
        which then advances the fresh phase accumulator
      - low
      - a sample in flight when its channel is deactivated is dropped
-     - RESULT_INFLIGHT
+     - ingest unit test, with a disable one cycle after a sample; the
+       limit cycle of the ingest pipeline is not tested
    * - ring-write stalls lengthen the load, so L/2 understates them
      - low
      - T_max uses ceil(4L/7) stalls, B_start is 1,878,096 cycles

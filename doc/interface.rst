@@ -149,7 +149,9 @@ Metadata burst (TUSER 0), four beats:
      - F, frequency offset, signed, Q13.6 CSS bins
    * - 2
      - 39:20
-     - T, timing offset against the search grid, signed, Q13.6 samples
+     - T, timing offset against the grid of the windows that detected the
+       packet (the search grid, or after a capture the dropped packet's
+       aligned grid), signed, Q13.6 samples
    * - 2
      - 63:40
      - zero
@@ -397,7 +399,8 @@ Channel registers, at ``0x400 + 0x80 c``:
      - CH_SEARCH_SKIP
      - WC
      - 0
-     - search windows aborted before their load ended
+     - search windows lost because they were about to be overwritten before
+       their load ended; a search job cancelled by a disable is not counted
    * - 0x60
      - CH_DROPPED
      - WC

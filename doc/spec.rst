@@ -430,7 +430,8 @@ a stronger preamble has arrived. The packet is dropped and counted in
 CH_CAPTURE, and because no metadata has been sent it gets no end status. The 5
 reserved beats are returned. The check of a header window comes before its
 word is used, so a capture on the eighth window wins over the header check.
-CAP_K 0 turns capture off. CAP_K and CAP_THR are read when a header record is
+CAP_K 0 turns capture off. A capture does not count as a detection in
+CH_DETECT. CAP_K and CAP_THR are read when a header record is
 processed and are not sampled at the enable.
 
 The capturing window takes the place of a detecting window. With the capturing

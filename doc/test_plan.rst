@@ -87,9 +87,39 @@ status, then reads the channel's counters and state.
      - timing plus frequency offset that wraps the up-chirp peak across bin 0
    * - ``index_wrap``
      - a packet received across the 3 x 2^30 index wrap (INDEX_START near it)
-   * - ``tb_reset``, ``tb_regs``
-     - reset in traffic with an access in the first cycle after it; every
-       register's reset value and access type
+   * - ``small_m256``
+     - M = 256 on the NUM_CHANNELS = 1, MAX_SF = 8 build (768-sample ring)
+   * - ``multi8_sf7``, ``multi8_mixed_short``
+     - eight channels at 500 kHz in real time, no input overflow, FFT
+       occupancy read from the counters at most 50%; ``multi8_mixed`` and
+       ``multi8_sf12`` (full) do the same with SF 7 to 12 and with SF12
+   * - ``multi8_same_symbol``
+     - all eight channels reach header decode in the same symbol
+   * - ``capture_stronger``
+     - a preamble 10 dB stronger arrives during a header and takes over
+   * - ``sink_stall``
+     - TREADY held low while two channels stream payload and a third passes
+       its header; a fourth channel is still detected, waiting packets end
+       with OUTPUT_OVERRUN
+   * - ``preempt_search``
+     - header and payload jobs of an SF7 channel preempt SF12 search jobs of a
+       125 kHz channel, each search job at most once (the scheduler checker
+       counts preemptions)
+   * - ``disable_mid_packet``, ``reenable_immediate``
+     - a channel disabled in its payload, and disabled and enabled again at
+       once in its header, while others receive
+   * - ``timestamp_loaded``
+     - TIMESTAMP and OFFSET at SF7 and SF12 while four SF12 search channels
+       load the FFT
+   * - ``eq_capture``
+     - equalized-symbol bursts in capture mode against the model
+   * - ``tb_reset``, ``tb_enable_reset``
+     - reset in the middle of an LLR burst, and a channel's enable cleared and
+       set in mid-traffic, each with an APB access and an input sample in the
+       first cycle after
+   * - ``tb_regs``, ``tb_regs_small``, ``tb_irq``
+     - every register's reset value and access type on both builds, and each
+       interrupt cause raised, masked and cleared
 
 Block invariants
 ----------------

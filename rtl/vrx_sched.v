@@ -451,8 +451,8 @@ module vrx_sched #(
       ev_search_skip_reg <= {NC{1'b0}};
       ev_overflow_reg <= {NC{1'b0}};
     end else begin
-      ev_search_skip_reg <= search_set;
       for (c = 0; c < NC; c = c + 1) begin
+        ev_search_skip_reg[c] <= search_set[c] & (abort_set_cause[c*2+:2] == `VRX_ABORT_OVERWRITE);
         ev_overflow_reg[c] <= abort_set[c] & (abort_set_cause[c*2+:2] == `VRX_ABORT_OVERWRITE);
       end
     end

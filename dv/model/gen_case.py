@@ -22,6 +22,7 @@ BUILDS = {
     "small": (1, 8, 0),
 }
 MODULATIONS = {"BPSK": tx.MOD_BPSK, "QPSK": tx.MOD_QPSK, "QAM16": tx.MOD_QAM16}
+MODULATION_NAMES = {value: name for name, value in MODULATIONS.items()}
 Q88_LIMIT = 32767
 
 REG_ID = 0x000
@@ -96,6 +97,9 @@ class Session:
         self.disable_at = spec.get("disable_at")
         self.dropped = spec.get("dropped", 0)
         self.reenable = spec.get("reenable", "after")
+        # SF is a mode field, so a session may change it at its enable.
+        self.sf = spec.get("sf", plan.sf)
+        self.n_chips = 1 << self.sf
         if self.reenable not in ("after", "immediate"):
             raise ValueError(f"unknown reenable {self.reenable!r}")
         self.build_stream()
@@ -121,15 +125,15 @@ class Session:
             s1, s2 = packet.get("tx_sync", [plan.s1, plan.s2])
             header = tx.header_word(packet.get("mod_field", mod), tx.M_CODES[m],
                                     packet["nsym"] - 1, reserved=packet.get("reserved", 0),
-                                    crc_flip=packet.get("crc_flip", 0), sf=plan.sf)
-            wave, header = tx.packet(plan.sf, s1, s2, mod, m, bits, header)
+                                    crc_flip=packet.get("crc_flip", 0), sf=self.sf)
+            wave, header = tx.packet(self.sf, s1, s2, mod, m, bits, header)
             nominal = len(wave)
             if "slip_at" in packet:
                 wave = np.delete(wave, packet["slip_at"])
             taps = [(delay, complex(re, im)) for delay, re, im in packet.get("taps", [])]
             wave = channel.multipath(wave, taps)
             wave = channel.resample(wave, packet.get("delay", 0.0), packet.get("ppm", 0.0))
-            wave = channel.frequency_offset(wave, packet["foff"], plan.n_chips,
+            wave = channel.frequency_offset(wave, packet["foff"], self.n_chips,
                                             phase=self.rng.uniform())
             wave = wave * 10.0 ** (packet.get("level_db", 0.0) / 20.0)
             outcome = packet.get("outcome", "complete")
@@ -177,9 +181,9 @@ class Session:
                                            plan.nco_freq, plan.gain)
         self.saturated = int(saturated.sum())
         self.ring = y_i.astype(np.float64) + 1j * y_q.astype(np.float64)
-        self.receiver = model.Receiver(plan.sf, DET_LOG2K, plan.par_thr, plan.s1, plan.s2,
+        self.receiver = model.Receiver(self.sf, DET_LOG2K, plan.par_thr, plan.s1, plan.s2,
                                        plan.llr_shift, plan.index_start, plan.bw, plan.number,
-                                       plan.cap_k, plan.cap_thr)
+                                       plan.cap_k, plan.cap_thr, plan.eq_capture)
         self.bursts = self.receiver.run(self.ring)
         receiver = self.receiver
         if self.disable_at is None:
@@ -189,7 +193,8 @@ class Session:
             return
         if receiver.open_packet:
             # A disable near the header end leaves the metadata to scheduling.
-            symbols = len(receiver.open_context.get("llrs", []))
+            symbols = len(receiver.open_context.get("llrs", [])) \
+                + len(receiver.open_context.get("equalized", []))
             if symbols < 2:
                 raise ValueError(f"channel {plan.number}: disable at {self.disable_at} is too "
                                  "close to the header end")
@@ -221,7 +226,7 @@ class Session:
 
     def check_intent(self):
         problems = []
-        n_chips = self.plan.n_chips
+        n_chips = self.n_chips
         good_sent = [p for p in self.sent if p["expect"] == "good"]
         cut = [p for p in self.sent if p["expect"] == "disabled"]
         good_received = [p for p in self.receiver.packets if p["good"]]
@@ -237,7 +242,12 @@ class Session:
                 problems.append(f"packet {sent['number']}: f {got['f']}, sent {sent['foff']}")
             if not sent["slip"] and got["header_start"] != sent["start"] + 12 * n_chips:
                 problems.append(f"packet {sent['number']}: header start {got['header_start']}")
-            if sent["noise_free"]:
+            if sent["noise_free"] and "equalized" in got:
+                errors = equalized_errors(got["equalized"], sent)
+                if errors:
+                    problems.append(f"packet {sent['number']}: {errors} equalized symbols "
+                                    "off their sent point")
+            elif sent["noise_free"]:
                 count = len(got["llrs"])
                 bits = sent["bits"][:count].reshape(-1)
                 hard = (np.concatenate(got["llrs"]) < 0).astype(np.int64) if count else bits
@@ -278,20 +288,27 @@ class ChannelPlan:
         self.snr_db = spec.get("snr_db")
         self.cap_k = spec.get("cap_k", CAP_K)
         self.cap_thr = spec.get("cap_thr", CAP_THR)
+        self.eq_capture = bool(spec.get("eq_capture", False))
         session_specs = spec.get("sessions") or [
             {key: spec[key] for key in ("packets", "tail", "interference", "events") if key in spec}]
         # Channels listed in a case draw from their own generator, so that one
         # channel's stream does not change when another is added.
         rng = np.random.default_rng([case.seed, self.number]) if "channels" in case.spec \
             else case.rng
+        self.session_sfs = [session.get("sf", self.sf) for session in session_specs]
         self.sessions = [Session(self, session, rng) for session in session_specs]
 
     def settle_cycles(self):
         """Time for a disabled channel's last job to retire and the channel to go idle."""
-        return 2 * job_cycles(self.sf) + 2000
+        return 2 * job_cycles(self.largest_sf()) + 2000
 
-    def config(self):
-        return (self.sf << 4) | (self.bw << 8) | (DET_LOG2K << 12) | (self.cap_k << 16)
+    def largest_sf(self):
+        return max(self.session_sfs)
+
+    def config(self, sf=None):
+        sf = self.session_sfs[0] if sf is None else sf
+        return ((sf << 4) | (self.bw << 8) | (int(self.eq_capture) << 10) | (DET_LOG2K << 12)
+                | (self.cap_k << 16))
 
     def address(self, offset):
         return register_address(self.number, offset)
@@ -329,11 +346,12 @@ class ChannelPlan:
                 continue
 
             last = first + (session.length - 1) * self.period
+            following = self.sessions[number + 1] if number + 1 < len(self.sessions) else session
             add(last, RANK_DISABLE, ("line", f"W {self.address(CH_CONFIG):03x} "
-                                             f"{self.config():08x}"))
+                                             f"{self.config(session.sf):08x}"))
             if session.reenable == "immediate":
                 add(last, RANK_ENABLE, ("line", f"W {self.address(CH_CONFIG):03x} "
-                                                f"{self.config() | 1:08x}"))
+                                                f"{self.config(following.sf) | 1:08x}"))
                 time = last + self.settle_cycles() + ACTIVATION_CYCLES + ACTIVATION_MARGIN
                 continue
             drop_i, drop_q = session.dropped_samples()
@@ -344,7 +362,7 @@ class ChannelPlan:
             enable = drop_first + session.dropped * self.period
             if number + 1 < len(self.sessions):
                 add(enable, RANK_DISABLE, ("line", f"W {self.address(CH_CONFIG):03x} "
-                                                   f"{self.config() | 1:08x}"))
+                                                   f"{self.config(following.sf) | 1:08x}"))
             time = enable + ACTIVATION_CYCLES + ACTIVATION_MARGIN
 
     # Expectations
@@ -472,6 +490,11 @@ def group_lines(number, outcome, bursts):
             lines.append(f"L {burst['channel']} {burst['symbol']} "
                          f"{len(burst['llrs'])} {values}")
             symbols += 1
+        elif burst["type"] == "Z":
+            values = " ".join(str(int(v)) for v in burst["words"])
+            lines.append(f"Z {burst['channel']} {burst['symbol']} "
+                         f"{len(burst['words']) // 2} {values}")
+            symbols += 1
         elif status is None:
             lines.append(f"E {burst['channel']} {burst['status']} {burst['nsym']} "
                          f"{burst['sequence']}")
@@ -498,8 +521,8 @@ class Case:
             merged = dict(common)
             merged.update(own)
             plan = ChannelPlan(merged, self, position, len(channel_specs))
-            if plan.number >= self.num_channels or plan.sf > self.max_sf:
-                raise ValueError(f"{self.name}: channel {plan.number} at SF {plan.sf} "
+            if plan.number >= self.num_channels or plan.largest_sf() > self.max_sf:
+                raise ValueError(f"{self.name}: channel {plan.number} at SF {plan.largest_sf()} "
                                  f"does not fit build {spec['build']}")
             self.plans.append(plan)
         numbers = [plan.number for plan in self.plans]
@@ -551,7 +574,7 @@ class Case:
         return events
 
     def stim_lines(self):
-        job = max(job_cycles(plan.sf) for plan in self.plans)
+        job = max(job_cycles(plan.largest_sf()) for plan in self.plans)
         settle = 4 * job + 2000
         lines = [f"# generated by gen_case.py from {self.name}.json, do not edit"]
         lines += self.register_setup()
@@ -615,6 +638,46 @@ class Case:
         return lines
 
 
+def constellation(mod):
+    width = tx.BITS_PER_SUBCARRIER[mod]
+    rows = np.array([[(value >> i) & 1 for i in range(width)] for value in range(1 << width)])
+    return tx.map_bits(mod, rows.reshape(-1))
+
+
+def nearest_points(z, mod):
+    points = constellation(mod)
+    return points[np.argmin(np.abs(z[:, None] - points[None, :]), axis=1)]
+
+
+def equalized_errors(symbols, sent):
+    """Equalized subcarriers whose nearest constellation point is not the one sent."""
+    errors = 0
+    for z, bits in zip(symbols, sent["bits"]):
+        errors += int(np.sum(~np.isclose(nearest_points(z, sent["mod"]),
+                                         tx.map_bits(sent["mod"], bits))))
+    return errors
+
+
+def equalized_evm(session):
+    """RMS error vector of the expected Q3.12 z against the sent points, per good packet."""
+    report = []
+    matches = session.match_packets()
+    for record in [p for p in session.receiver.packets if p["good"] and "equalized" in p]:
+        sent = matches.get(id(record))
+        if sent is None:
+            continue
+        error = 0.0
+        power = 0.0
+        for z, bits in zip(record["equalized"], sent["bits"]):
+            words = model.equalized_words(z)
+            quantized = (words[0::2] + 1j * words[1::2]) / model.EQ_ONE
+            points = tx.map_bits(sent["mod"], bits)
+            error += float(np.sum(np.abs(quantized - points) ** 2))
+            power += float(np.sum(np.abs(points) ** 2))
+        report.append((sent, len(record["equalized"]), math.sqrt(error / power)))
+    return report
+
+
 def level_field(value, value_range):
     """Q8.8 value and tolerance covering the range plus 0.1 dB of reporting error."""
     low, high = value_range
@@ -654,6 +717,16 @@ def main():
         handle.write("\n".join(stim) + "\n")
     with open(os.path.join(args.outdir, "expect.txt"), "w") as handle:
         handle.write("\n".join(case.expect_lines()) + "\n")
+
+    # EVM of the equalized output, for information
+    for plan in case.plans:
+        for session in plan.sessions:
+            for sent, symbols, evm in equalized_evm(session):
+                decibels = 20 * math.log10(evm) if evm > 0 else -math.inf
+                print(f"{case.name}: ch {plan.number} session {plan.sessions.index(session)} "
+                      f"packet {sent['number']} SF {session.sf} "
+                      f"M {sent['m']} {MODULATION_NAMES[sent['mod']]}: EVM {100 * evm:.3f}% "
+                      f"({decibels:.1f} dB) over {symbols} symbols")
     return 0
 
 

@@ -156,6 +156,46 @@ def llr_rounding():
     assert np.count_nonzero(got) == 1
 
 
+# Equalized output
+
+@check("equalized symbols return the sent point for every constellation")
+def equalized_points():
+    rng = np.random.default_rng(21)
+    for mod in (tx.MOD_BPSK, tx.MOD_QPSK, tx.MOD_QAM16):
+        for m in (64, 128, 256):
+            bits = tx.random_payload(rng, m, mod, 1)[0]
+            values = tx.payload_values(m, mod, bits)
+            estimate = np.zeros(m, dtype=np.complex128)
+            spectrum = np.zeros(m, dtype=np.complex128)
+            for k, value in zip(tx.used_subcarriers(m), values):
+                h = 3000 * (0.05 + rng.uniform()) * np.exp(2j * np.pi * rng.uniform())
+                estimate[k % m] = h
+                spectrum[k % m] = h * value
+            sent = tx.map_bits(mod, bits)
+            z = model.equalized(spectrum, estimate, m)
+            words = model.equalized_words(z)
+            quantized = (words[0::2] + 1j * words[1::2]) / model.EQ_ONE
+            assert len(z) == len(tx.data_subcarriers(m)) and len(words) == 2 * len(z)
+            assert np.abs(z - sent).max() < 1e-9
+            assert np.abs(quantized - sent).max() < 1e-3
+
+
+@check("equalized words round half away from zero, clamp and zero a null estimate")
+def equalized_rounding():
+    m = 64
+    data = tx.data_subcarriers(m)
+    estimate = np.zeros(m, dtype=np.complex128)
+    spectrum = np.zeros(m, dtype=np.complex128)
+    # H = 1 on the first three data subcarriers, zero on the rest
+    for k, y in zip(data[:3], [(2.5 - 2.5j) / 4096, 9.0 - 9.0j, (1 + 3j) / math.sqrt(10)]):
+        estimate[k % m] = 1.0
+        spectrum[k % m] = y
+    spectrum[data[3] % m] = 100.0
+    words = model.equalized_words(model.equalized(spectrum, estimate, m))
+    assert list(words[:6]) == [3, -3, 32767, -32767, 1295, 3886], list(words[:6])
+    assert not np.any(words[6:])
+
+
 # Ingest
 
 @check("nco table folding equals direct rounding")
@@ -333,6 +373,11 @@ def marginal_par():
     raise AssertionError("no MarginalDecision")
 
 
+def aligned_timing(start, foff, later_start, n_chips):
+    """Timing of a preamble at later_start on the aligned grid of a packet at start."""
+    return model.signed_mod(start - foff - later_start, n_chips)
+
+
 @check("capture drops the weaker packet and decodes the stronger one")
 def capture_rule():
     n_chips = 128
@@ -343,20 +388,43 @@ def capture_rule():
         {"at": 300, "lead_in": 12 * n_chips + 2 * n_chips + 10, "mod": "BPSK", "m": 64,
          "nsym": 2, "foff": -11},
     ]
+    new_start = header_start + 2 * n_chips + 10
     case = packet_case(7, packets, seed=12, cap_k=4)
     receiver = case.receiver
     assert receiver.counters["capture"] == 1
     assert receiver.counters["detect"] == 1
     good = [p for p in receiver.packets if p["good"]]
     assert len(good) == 1 and good[0]["f"] == -11
-    assert good[0]["header_start"] == header_start + 2 * n_chips + 10 + 12 * n_chips
+    assert good[0]["header_start"] == new_start + 12 * n_chips
     assert [b["type"] for b in case.bursts] == ["M", "L", "L", "E"]
     assert not case.check_intent()
+
+    # Header windows 2 to 5 form the run; window 5 alone stands for the detection,
+    # placed at H_5 + t' with t' = -7.
+    captured = receiver.detections[1]
+    assert captured["captured"]
+    assert captured["windows"] == [header_start + 5 * n_chips]
+    assert captured["grid_start"] == header_start + 5 * n_chips - 7
+    levels = model.level_estimates([model.Window(case.ring, header_start + 5 * n_chips, n_chips,
+                                                 model.SIGMA_UP, (-7 << 25) % model.PHASE_MOD)],
+                                   n_chips)
+    assert captured["levels"]["rssi"] == levels["rssi"]
+    assert captured["levels"]["snr"] == levels["snr"]
+
+    # T against the dropped packet's aligned grid (-17), not the search grid (-54)
+    assert good[0]["t"] == aligned_timing(300, 7, new_start, n_chips) == -17
+    assert model.signed_mod(-new_start, n_chips) == -54
 
     # Without the stronger preamble the weak packet alone is received
     case = packet_case(7, packets[:1], seed=12, cap_k=4)
     assert case.receiver.counters["capture"] == 0
     assert len([p for p in case.receiver.packets if p["good"]]) == 1
+
+    # CAP_K 0 turns capture off, and the stronger preamble breaks the header
+    case = packet_case(7, packets, seed=12, cap_k=0)
+    assert case.receiver.counters["capture"] == 0
+    assert case.receiver.counters["header_error"] == 1
+    assert not [p for p in case.receiver.packets if p["good"]]
 
     # A second preamble at the level of the first does not take over
     equal = [dict(packets[0], level_db=0.0, expect="header_error"), dict(packets[1], level_db=0.0)]
@@ -365,6 +433,64 @@ def capture_rule():
     except model.MarginalDecision:
         return
     assert case.receiver.counters["capture"] == 0
+
+
+@check("capture reference is the last detecting window, then the capturing window")
+def capture_reference():
+    n_chips = 128
+
+    # The first detecting window holds 16 samples of the preamble, so the run's
+    # mean peak power is 0.754 of the last window's. Against the last window a
+    # preamble 3.45 times as strong stays below CAP_THR 4.0 and one 4.6 times as
+    # strong passes; against the mean both would pass.
+    def pair(ratio):
+        return [
+            {"lead_in": 368, "mod": "QPSK", "m": 64, "nsym": 1, "foff": 7, "level_db": -10.0,
+             "expect": "captured"},
+            {"at": 368, "lead_in": 13 * n_chips, "mod": "BPSK", "m": 64, "nsym": 2, "foff": -11,
+             "level_db": -10.0 + 10 * math.log10(ratio)},
+        ]
+
+    case = packet_case(7, pair(3.45), seed=12, cap_k=2)
+    receiver = case.receiver
+    run = receiver.detections[0]["windows"]
+    assert run[0] == 256 and len(run) == 4
+    powers = [model.Window(case.ring, start, n_chips, model.SIGMA_UP).peak_power
+              for start in run]
+    assert 0.74 < np.mean(powers) / powers[-1] < 0.77
+    assert receiver.counters["capture"] == 0
+    assert receiver.counters["header_error"] == 1
+
+    case = packet_case(7, pair(4.6), seed=12, cap_k=2)
+    assert case.receiver.counters["capture"] == 1
+    assert not case.check_intent()
+    good = [p for p in case.receiver.packets if p["good"]]
+    assert good[0]["t"] == aligned_timing(368, 7, 368 + 13 * n_chips, n_chips)
+
+    # A third preamble in the header of the second is compared with the second's
+    # capturing window: twice as strong does not take over, 4.5 times does. Against
+    # the first packet's detection both would be 20 dB or more above.
+    def chain(level_db):
+        second = 300 + 13 * n_chips + 10
+        return [
+            {"lead_in": 300, "mod": "QPSK", "m": 64, "nsym": 1, "foff": 7,
+             "level_db": level_db - 20.0, "expect": "captured"},
+            {"at": second, "mod": "BPSK", "m": 64, "nsym": 1, "foff": -11,
+             "level_db": level_db, "expect": "captured"},
+            {"at": second + 13 * n_chips + 20, "mod": "BPSK", "m": 64, "nsym": 2, "foff": 3},
+        ]
+
+    case = packet_case(7, chain(-3.0), seed=12, cap_k=2)
+    assert case.receiver.counters["capture"] == 1
+    assert case.receiver.counters["header_error"] == 1
+
+    case = packet_case(7, chain(-6.5), seed=12, cap_k=2)
+    receiver = case.receiver
+    assert receiver.counters["capture"] == 2
+    assert not case.check_intent()
+    good = [p for p in receiver.packets if p["good"]]
+    second = 300 + 13 * n_chips + 10
+    assert good[0]["t"] == aligned_timing(second, -11, second + 13 * n_chips + 20, n_chips)
 
 
 @check("disable in the payload cuts the packet with DISABLED")
@@ -463,6 +589,11 @@ def check_files(stim, expect):
         elif fields[0] == "L":
             values = [int(f) for f in fields[1:]]
             assert values[2] == len(values) - 3 and all(abs(v) <= 127 for v in values[3:])
+        elif fields[0] == "Z":
+            values = [int(f) for f in fields[1:]]
+            assert values[2] > 0 and values[2] % 2 == 0, line
+            assert len(values) == 3 + 2 * values[2], line
+            assert all(abs(v) <= model.EQ_LIMIT for v in values[3:]), line
         elif fields[0] in ("X", "D"):
             assert len(fields) == 3 and all(re.fullmatch(r"\d+", f) for f in fields[1:]), line
         else:
@@ -487,9 +618,16 @@ def case_check(path):
         samples = stim_samples(stim)
         llr_values = [np.abs(b["llrs"]) for s in case.sessions() for b in s.bursts
                       if b["type"] == "L"]
-        assert llr_values
-        typical = float(np.median(np.concatenate(llr_values)))
-        assert 15 <= typical <= 70, typical
+        equalized_values = [np.abs(b["words"]) for s in case.sessions() for b in s.bursts
+                            if b["type"] == "Z"]
+        assert llr_values or equalized_values
+        if llr_values:
+            typical = float(np.median(np.concatenate(llr_values)))
+            assert 15 <= typical <= 70, typical
+        # Every constellation has its axis levels between 0.3 and 1.0
+        if equalized_values:
+            typical = float(np.median(np.concatenate(equalized_values))) / model.EQ_ONE
+            assert 0.3 <= typical <= 1.0, typical
 
         for plan in case.plans:
             # The stream of a channel is its sessions and dropped samples, in order
@@ -507,13 +645,16 @@ def case_check(path):
                 if strongest:
                     first = strongest[0]["start"]
                     level = np.sqrt(np.mean(np.abs(
-                        session.ring[first:first + 8 * plan.n_chips]) ** 2))
+                        session.ring[first:first + 8 * session.n_chips]) ** 2))
                     assert 96 <= level <= 160, level
 
                 matches = session.match_packets()
                 for got in [p for p in session.receiver.packets if p["good"]]:
                     sent = matches[id(got)]
-                    if plan.snr_db is not None:
+                    if plan.snr_db is not None and "equalized" in got:
+                        wrong = gen_case.equalized_errors(got["equalized"], sent)
+                        assert wrong < 0.1 * sum(len(z) for z in got["equalized"]), wrong
+                    elif plan.snr_db is not None:
                         hard = (np.concatenate(got["llrs"]) < 0).astype(np.int64)
                         errors = np.mean(hard != sent["bits"].reshape(-1))
                         assert errors < 0.1, errors

@@ -10,6 +10,7 @@ INDEX_MOD = 3 << 30
 PHASE_MOD = 1 << 32
 PREFIX_BACKOFF = 2
 MARGIN = 0.01
+CAPTURE_MARGIN = 0.1
 
 STATE_IDLE = 0
 STATE_SEARCH = 1
@@ -243,13 +244,33 @@ def llrs(spectrum, estimate, m, mod, llr_shift):
     return np.clip(scaled, -127, 127).astype(np.int64).reshape(-1)
 
 
+EQ_ONE = 1 << 12
+EQ_LIMIT = 32767
+
+
+def equalized(spectrum, estimate, m):
+    """One-tap equalized data subcarriers z = Y conj(H) / |H|^2 in increasing k, 0 where H = 0."""
+    bins = [k % m for k in tx.data_subcarriers(m)]
+    y = spectrum[bins]
+    h = estimate[bins]
+    gain = np.abs(h) ** 2
+    safe = np.where(gain > 0, gain, 1.0)
+    return np.where(gain > 0, y * np.conj(h) / safe, 0.0 + 0.0j)
+
+
+def equalized_words(z):
+    """Q3.12 components of z, rounded half away from zero and clamped, as re_0, im_0, re_1, ..."""
+    parts = np.stack([z.real, z.imag], axis=1).reshape(-1)
+    return np.clip(round_half_away(parts * EQ_ONE), -EQ_LIMIT, EQ_LIMIT).astype(np.int64)
+
+
 # Receive algorithm
 
 class Receiver:
     """One channel of the receiver, run over its whole sequence of ring samples."""
 
     def __init__(self, sf, det_log2k=2, par_thr=160, s1=16, s2=32, llr_shift=12,
-                 index_start=0, bw=0, channel=0, cap_k=2, cap_thr=0x040):
+                 index_start=0, bw=0, channel=0, cap_k=2, cap_thr=0x040, eq_capture=False):
         self.sf = sf
         self.n_chips = 1 << sf
         self.k_windows = 1 << det_log2k
@@ -260,8 +281,9 @@ class Receiver:
         self.index_start = index_start
         self.bw = bw
         self.channel = channel
-        self.cap_k = max(cap_k, 1)
+        self.cap_k = cap_k
         self.cap_thr = cap_thr
+        self.eq_capture = eq_capture
 
     def within_one(self, a, b):
         return abs(signed_mod(a - b, self.n_chips)) <= 1
@@ -414,43 +436,55 @@ class Receiver:
 
     # Detection and alignment
 
-    def detect(self, run, position, peaks=None, captured=False):
+    def detect(self, run, position):
+        """Preamble detected by the run that ends in the search window at position."""
+        self.counters["detect"] += 1
+        up_peak = average_peak([w.peak for w in run], self.n_chips)
+        return self.acquire(run, position, up_peak, self.k_windows)
+
+    def acquire(self, windows, grid_start, up_peak, count, captured=False):
+        """Align on the up-chirp peak of the detecting window at grid_start.
+
+        windows give RSSI and SNR, the last one is the capture reference, and
+        count (K or CAP_K) sets how many preamble windows may follow.
+        """
         n_chips = self.n_chips
-        peaks = [w.peak for w in run] if peaks is None else peaks
-        up_peak = average_peak(peaks, n_chips)
-        aligned = position + n_chips + ((n_chips - up_peak) % n_chips)
-        if not captured:
-            self.counters["detect"] += 1
-        levels = level_estimates(run, n_chips)
-        detection = {"windows": [w.start for w in run], "peaks": peaks,
-                     "up_peak": up_peak, "aligned": aligned, "levels": levels,
-                     "captured": captured}
+        aligned = grid_start + n_chips + ((n_chips - up_peak) % n_chips)
+        levels = level_estimates(windows, n_chips)
+        detection = {"windows": [w.start for w in windows], "peaks": [w.peak for w in windows],
+                     "grid_start": grid_start, "up_peak": up_peak, "aligned": aligned,
+                     "levels": levels, "captured": captured}
         self.detections.append(detection)
         return {"up_peak": up_peak, "u_prime": 0, "aligned": aligned, "preamble": 0,
-                "sync_step": 0, "levels": levels, "detection": detection,
-                "preamble_peaks": [w.peak_power for w in run]}
+                "preamble_limit": 9 - count, "sync_step": 0, "levels": levels,
+                "detection": detection, "reference": windows[-1]}
 
     # Capture of a stronger preamble
 
+    def stronger(self, window, reference):
+        """16 P 4^e > CAP_THR P_ref 4^e_ref, refused when a 10% band around the
+        threshold or either power's error bound could turn the decision."""
+        ranges = []
+        for w in (window, reference):
+            root = math.sqrt(w.peak_power)
+            error = 4 * w.error_bounds()[0]
+            ranges.append((max(root - error, 0.0) ** 2, (root + error) ** 2))
+        (low, high), (ref_low, ref_high) = ranges
+        power = 16 * window.peak_power
+        limit = self.cap_thr * reference.peak_power
+        near = abs(power - limit) <= CAPTURE_MARGIN * limit
+        unsure = (16 * low > self.cap_thr * ref_high) != (16 * high > self.cap_thr * ref_low)
+        if near or unsure or power == limit:
+            raise MarginalDecision(f"capture power {window.peak_power:.4g} against reference "
+                                   f"{reference.peak_power:.4g} at {window.start}")
+        return power > limit
+
     def capture_step(self, window, context):
         """True when this header window completes a capture run."""
-        if self.cap_thr <= 0:
+        if self.cap_k == 0:
             return False
-        peaks = context["preamble_peaks"]
-        threshold = self.cap_thr / 16.0
-        # The reference is taken both as the mean and as the largest detection peak,
-        # and a decision that differs between the two is refused as marginal.
-        decisions = []
-        for reference in (sum(peaks) / len(peaks), max(peaks)):
-            ratio = window.peak_power / reference if reference > 0 else math.inf
-            if abs(ratio - threshold) <= 0.1 * threshold:
-                raise MarginalDecision(f"capture ratio {ratio:.2f} against {threshold} "
-                                       f"at {window.start}")
-            decisions.append(ratio > threshold)
-        if decisions[0] != decisions[1]:
-            raise MarginalDecision(f"capture decision depends on the reference at {window.start}")
         run = context["capture"]
-        if not decisions[0]:
+        if not self.stronger(window, context["reference"]):
             run.clear()
             return False
         window.check_peak(lambda k: k, "capture peak")
@@ -461,22 +495,25 @@ class Receiver:
         return len(run) == self.cap_k
 
     def capture(self, context, position):
-        """Drop the packet and align on the new preamble seen in the header windows."""
+        """Drop the packet and align on the preamble of the capturing window at position."""
         self.counters["capture"] += 1
-        f = context["f"]
-        run = context["capture"]
         self.packets.append({"header": None, "good": False, "captured": True,
                              "header_start": context["header_start"],
                              "detection": context["detection"]})
-        # Header windows are taken with f removed, so the peaks move back by f.
-        peaks = [(w.peak + f) % self.n_chips for w in run]
-        return self.detect(run, position, peaks, captured=True)
+        window = context["capture"][-1]
+        t_prime = context["t_prime"]
+        up_peak = (window.peak + context["f"] + t_prime) % self.n_chips
+        # A_{j+h} = H_h + t' on the dropped packet's aligned grid stands for S_d.
+        return self.acquire([window], position + t_prime, up_peak, self.cap_k, captured=True)
 
     def sync_step(self, window, context):
         u_prime = context["u_prime"]
         if context["sync_step"] == 0:
+            # After the last allowed preamble window only the sync word counts.
+            preamble_open = context["preamble"] < context["preamble_limit"]
+
             def label(k):
-                if self.within_one(k, u_prime):
+                if preamble_open and self.within_one(k, u_prime):
                     return "preamble"
                 if self.within_one(k, self.s1 + u_prime):
                     return "s1"
@@ -485,8 +522,6 @@ class Receiver:
             outcome = label(window.peak)
             if outcome == "preamble":
                 context["preamble"] += 1
-                if context["preamble"] > 9 - self.k_windows:
-                    return "fail"
                 return "wait"
             if outcome == "s1":
                 context["sync_step"] = 1
@@ -586,11 +621,22 @@ class Receiver:
         context["estimate"] = estimate
 
     def payload_symbol(self, context, window, symbol):
+        if self.eq_capture:
+            self.equalized_symbol(context, window, symbol)
+            return
         values = llrs(window.spectrum, context["estimate"], context["m"], context["mod"],
                       self.llr_shift)
         context["llrs"].append(values)
         self.bursts.append({"type": "L", "channel": self.channel, "symbol": symbol,
                             "llrs": values})
+
+    def equalized_symbol(self, context, window, symbol):
+        z = equalized(window.spectrum, context["estimate"], context["m"])
+        symbols = context.setdefault("equalized", [])
+        symbols.append(z)
+        self.packets_by_sequence(context)["equalized"] = symbols
+        self.bursts.append({"type": "Z", "channel": self.channel, "symbol": symbol,
+                            "z": z, "words": equalized_words(z)})
 
     def end_packet(self, context):
         self.counters["packet_end"] += 1

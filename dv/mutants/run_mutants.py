@@ -75,7 +75,7 @@ def main():
     args = parser.parse_args()
 
     with TABLE.open() as handle:
-        rows = list(csv.DictReader(handle, delimiter="\t"))
+        rows = list(csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE))
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
     if not rows:

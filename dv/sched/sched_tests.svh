@@ -378,8 +378,8 @@ task automatic test_cancel();
   ch_active[6] <= 1'b1;
   fft_block <= 1'b0;
   expect_aborts('{1, 3, 4, 6}, '{C_CANCEL, C_CANCEL, C_CANCEL, C_CANCEL});
-  expect_count("ev_search_skip ch 1", ev_skip_count[1], 1);
-  expect_count("ev_search_skip ch 6", ev_skip_count[6], 1);
+  expect_count("ev_search_skip ch 1", ev_skip_count[1], 0);
+  expect_count("ev_search_skip ch 6", ev_skip_count[6], 0);
   release_credits(236);
 endtask
 

@@ -371,7 +371,7 @@ module tb_sched;
             fail($sformatf("abort cause %0d for ch %0d, allowed %b", abort_cause, c, m_causes[c]));
           if (abort_gen !== m_desc[c][`VRX_JOB_GEN]) fail($sformatf("abort gen of ch %0d", c));
           if (abort_cause == `VRX_ABORT_OVERWRITE) rec_ovf_count[c]++;
-          if (f_type(m_desc[c]) == 0) rec_skip_count[c]++;
+          if (f_type(m_desc[c]) == 0 && abort_cause == `VRX_ABORT_OVERWRITE) rec_skip_count[c]++;
           m_state[c] = M_EMPTY;
           m_doomed[c] = 0;
           m_causes[c] = 0;
@@ -654,7 +654,7 @@ module tb_sched;
         fail($sformatf("ch %0d: %0d ev_overflow pulses for %0d OVERWRITE aborts", c,
                        ev_ovf_count[c], rec_ovf_count[c]));
       if (ev_skip_count[c] != rec_skip_count[c])
-        fail($sformatf("ch %0d: %0d ev_search_skip pulses for %0d search aborts", c,
+        fail($sformatf("ch %0d: %0d ev_search_skip pulses for %0d overwritten search jobs", c,
                        ev_skip_count[c], rec_skip_count[c]));
     end
   endtask

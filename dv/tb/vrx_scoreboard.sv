@@ -47,12 +47,14 @@ module vrx_scoreboard #(
     longint sym;
     int llr_count;
     int llr_first;
+    int z_count;
+    int z_first;
     longint status;
     longint nsym;
     bit in_cut;
     bit optional_metadata;
     bit opened;
-    int llr_received;
+    int symbols_received;
   } expected_t;
 
   int error_count = 0;
@@ -63,6 +65,7 @@ module vrx_scoreboard #(
 
   expected_t expected[8][$];
   byte llr_pool[$];
+  int z_pool[$];
   int received_per_channel[8];
 
   // Sample index of every capture, by acceptance timestamp
@@ -141,6 +144,10 @@ module vrx_scoreboard #(
       );
       KindLlr:
       return $sformatf("ch %0d LLR symbol %0d (expect.txt line %0d)", channel, item.sym, item.line);
+      KindEqualized:
+      return $sformatf(
+          "ch %0d equalized symbol %0d (expect.txt line %0d)", channel, item.sym, item.line
+      );
       KindCut:
       return $sformatf(
           "ch %0d packet that may be cut short (expect.txt line %0d)", channel, item.line
@@ -161,6 +168,10 @@ module vrx_scoreboard #(
     endcase
   endfunction
 
+  function automatic bit is_symbol(int kind);
+    return kind == KindLlr || kind == KindEqualized;
+  endfunction
+
   // Load expectations
   function automatic bit load(string path);
     int fd;
@@ -176,6 +187,7 @@ module vrx_scoreboard #(
       received_per_channel[c] = 0;
     end
     llr_pool.delete();
+    z_pool.delete();
     expected_total = 0;
     received_total = 0;
 
@@ -232,6 +244,16 @@ module vrx_scoreboard #(
           if (value[3+i] < -128 || value[3+i] > 127) ok = 0;
           llr_pool.push_back(byte'(value[3+i]));
         end
+      end else if (ok && tokens[0] == "Z" && value.size() >= 3 && value[2] > 0 &&
+                   value[2] % 2 == 0 && longint'(value.size()) == 3 + 2 * value[2]) begin
+        item.kind = KindEqualized;
+        item.sym = value[1];
+        item.z_count = int'(value[2]);
+        item.z_first = z_pool.size();
+        for (int i = 0; i < 2 * item.z_count; i++) begin
+          if (value[3+i] < -32767 || value[3+i] > 32767) ok = 0;
+          z_pool.push_back(int'(value[3+i]));
+        end
       end else if (ok && tokens[0] == "E" && value.size() == 4) begin
         item.kind = KindEnd;
         item.status = value[1];
@@ -255,7 +277,7 @@ module vrx_scoreboard #(
         if (cut_marker[channel] >= 0) begin
           if (item.kind == KindMetadata && expected[channel].size() == cut_marker[channel] + 1)
             expected[channel][cut_marker[channel]].optional_metadata = 1;
-          else if (item.kind != KindLlr && item.kind != KindEnd) ok = 0;
+          else if (!is_symbol(item.kind) && item.kind != KindEnd) ok = 0;
           item.in_cut = 1;
           if (item.kind == KindEnd) cut_marker[channel] = -1;
         end else if (item.kind == KindCut) begin
@@ -314,11 +336,11 @@ module vrx_scoreboard #(
         if (expected[c][i].kind == KindCut) begin
           if (expected[c][i].opened || !expected[c][i].optional_metadata)
             return $sformatf(
-                "%s (end of a cut packet, %0d LLR bursts so far)",
+                "%s (end of a cut packet, %0d symbol bursts so far)",
                 describe(
                     c, expected[c][group_end(3'(c), i)]
                 ),
-                expected[c][i].llr_received
+                expected[c][i].symbols_received
             );
           i = group_end(3'(c), i) + 1;
         end else begin
@@ -476,6 +498,45 @@ module vrx_scoreboard #(
     return "";
   endfunction
 
+  // Equalized-symbol burst
+  function automatic string check_equalized(int channel, expected_t item);
+    string what = describe(channel, item);
+    string reason = "";
+    int beats = item.z_count / 2;
+
+    if (burst_beats != beats)
+      return $sformatf(
+          "%s: expected %0d beats for %0d subcarriers observed %0d",
+          what,
+          beats,
+          item.z_count,
+          burst_beats
+      );
+    check_keep_full(reason, what);
+    if (reason.len() != 0) return reason;
+
+    // Word j is Re (j even) or Im (j odd) of subcarrier j/2
+    for (int j = 0; j < 2 * item.z_count; j++) begin
+      int expect_value = z_pool[item.z_first+j];
+      int observed = int'($signed(burst_data[j/4][16*(j%4)+:16]));
+      int magnitude = expect_value < 0 ? -expect_value : expect_value;
+      int error = observed - expect_value;
+      if (error < 0) error = -error;
+      // Tolerance 16 + |expected|/128 compared exactly, in units of 1/128 LSB
+      if (128 * error > 2048 + magnitude)
+        return $sformatf(
+            "%s: subcarrier %0d %s expected %0d (tolerance %0.2f) observed %0d",
+            what,
+            j / 2,
+            j % 2 == 0 ? "Re z" : "Im z",
+            expect_value,
+            16.0 + real'(magnitude) / 128.0,
+            observed
+        );
+    end
+    return "";
+  endfunction
+
   // End-status burst
   function automatic string check_end(int channel, expected_t item);
     string what = describe(channel, item);
@@ -517,6 +578,7 @@ module vrx_scoreboard #(
     case (item.kind)
       KindMetadata: return check_metadata(channel, item);
       KindLlr: return check_llr(channel, item);
+      KindEqualized: return check_equalized(channel, item);
       default: return check_end(channel, item);
     endcase
   endfunction
@@ -528,7 +590,7 @@ module vrx_scoreboard #(
         KindSkip: if (expected[channel][i].nsym > 0) return 1;
         KindCut: begin
           if (expected[channel][i].opened)
-            return int'(burst_tuser) == KindLlr || int'(burst_tuser) == KindEnd;
+            return is_symbol(int'(burst_tuser)) || int'(burst_tuser) == KindEnd;
           if (burst_fits(channel, i + 1) == "") return 1;
           i = group_end(3'(channel), i);
         end
@@ -565,10 +627,10 @@ module vrx_scoreboard #(
       return 1;
     end
 
-    if (kind == KindLlr && expected[channel][1].kind == KindLlr) begin
+    if (is_symbol(kind) && is_symbol(expected[channel][1].kind)) begin
       reason = burst_fits(channel, 1);
       expected[channel].delete(1);
-      expected[channel][0].llr_received++;
+      expected[channel][0].symbols_received++;
       if (reason.len() != 0) note_error(reason);
       return 1;
     end
@@ -578,7 +640,7 @@ module vrx_scoreboard #(
       // Every symbol sent ends the packet with OK whatever cut it.
       if (last == 1 && burst_beats > 0 && burst_data[0][7:0] == 8'd0) item.status = 0;
       else item.status = marker.status;
-      item.nsym = longint'(marker.llr_received);
+      item.nsym = longint'(marker.symbols_received);
       reason = check_end(channel, item);
       drop_front(3'(channel), last + 1);
       if (reason.len() != 0) note_error({reason, " (packet that may be cut short)"});
@@ -586,14 +648,14 @@ module vrx_scoreboard #(
     end
 
     note_error($sformatf(
-               "%s: observed a %s burst after %0d LLR bursts of a packet that may be cut short",
+               "%s: observed a %s burst after %0d symbol bursts of a packet that may be cut short",
                describe(
                    channel, expected[channel][last]
                ),
                kind_name(
                    kind
                ),
-               marker.llr_received
+               marker.symbols_received
                ));
     drop_front(3'(channel), last + 1);
     return 1;
