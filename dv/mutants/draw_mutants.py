@@ -16,7 +16,7 @@ COUNT = 30
 UNITS = {
     "vrx_ingest": "test-ingest",
     "vrx_fft": "test-fft",
-    "vrx_peak": "test-top-smoke",
+    "vrx_peak": "test-peak",
     "vrx_sched": "test-sched",
     "vrx_sync": "test-sync",
     "vrx_ofdm": "test-ofdm",
@@ -93,20 +93,28 @@ def mutate(code):
 
 
 def main():
-    if TABLE.exists() and "--add" not in sys.argv:
+    adding = "--add" in sys.argv
+    if TABLE.exists() and not adding:
         sys.exit("mutant table exists; lines are drawn once (use --add to append new draws)")
+    existing = []
+    if adding and TABLE.exists():
+        existing = TABLE.read_text().splitlines()[1:]
+    drawn = {f"{row.split(chr(9))[2]}:{row.split(chr(9))[3]}" for row in existing}
     rows = candidates()
-    keyed = {f"{row[1]}:{row[2]}": row for row in rows}
+    keyed = {f"{row[1]}:{row[2]}": row for row in rows if f"{row[1]}:{row[2]}" not in drawn}
     picked = []
     for kind in ("control", "data"):
         pool = [key for key, row in keyed.items() if row[0] == kind]
         picked += shuffled(pool)[: COUNT // 2]
     with TABLE.open("w") as table:
-        table.write("id\tkind\tfile\tline\told\tnew\ttest\n")
-        for index, key in enumerate(picked, 1):
+        table.write("id\tkind\tfile\tline\told\tnew\ttest\twaiver\n")
+        for row in existing:
+            table.write(row + "\n")
+        for index, key in enumerate(picked, len(existing) + 1):
             kind, file, number, code, target = keyed[key]
             new = mutate(code)
-            table.write("\t".join([f"m{index:02d}", kind, file, str(number), json.dumps(code.strip()), json.dumps(new.strip()), target]) + "\n")
+            table.write("\t".join([f"m{index:02d}", kind, file, str(number), json.dumps(code.strip()),
+                                    json.dumps(new.strip()), target, ""]) + "\n")
     print(f"wrote {len(picked)} mutants to {TABLE.relative_to(ROOT)}")
 
 

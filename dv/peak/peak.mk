@@ -1,0 +1,18 @@
+# Peak unit test
+PEAK_BUILD ?= build/peak
+PEAK_RTL := rtl/vrx_mult.v rtl/vrx_peak.v
+PEAK_DV := dv/sva/vrx_peak_sva.sv dv/sva/vrx_peak_bind.sv dv/peak/tb_peak.sv
+
+$(PEAK_BUILD)/Vtb_peak: $(PEAK_RTL) $(PEAK_DV) rtl/vrx_defs.vh
+	@mkdir -p $(PEAK_BUILD)
+	verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style -Irtl \
+	  --top-module tb_peak --x-assign unique --x-initial unique \
+	  --Mdir $(PEAK_BUILD) -o Vtb_peak $(PEAK_RTL) $(PEAK_DV) > $(PEAK_BUILD)/build.log 2>&1 \
+	  || { tail -n 30 $(PEAK_BUILD)/build.log; exit 1; }
+
+.PHONY: test-peak
+test-peak: $(PEAK_BUILD)/Vtb_peak
+	@$(PEAK_BUILD)/Vtb_peak +verilator+rand+reset+2 +verilator+seed+11 > $(PEAK_BUILD)/sim.log 2>&1; \
+	  status=$$?; grep -E '^peak:|ERROR|Assertion|fatal' $(PEAK_BUILD)/sim.log | head -20; \
+	  if [ $$status -eq 0 ] && grep -q ' 0 errors' $(PEAK_BUILD)/sim.log; then echo "1 passed, 0 failed"; \
+	  else echo "0 passed, 1 failed"; exit 1; fi
