@@ -3,7 +3,8 @@
 // fixed pace, and each issued subcarrier runs down a fixed-latency pipeline
 // keyed by its age. The first training job stores Y1, the second forms H and
 // 1/|H|^2 into the context RAM, and a payload job forms rho and |H|^2 on the
-// one multiplier and hands them to vrx_ofdm_llr.
+// one multiplier and hands them to vrx_ofdm_llr. In capture mode the payload job
+// skips |H|^2 and lends the multiplier to the equalized-symbol path instead.
 `include "vrx_defs.vh"
 
 module vrx_ofdm #(
@@ -57,6 +58,8 @@ module vrx_ofdm #(
 
   // Issue spacing less one
   localparam [PACE_W-1:0] PACE_PAYLOAD = 5'd5;
+  // The capture products run from age 5 to age 13, so subcarriers must be nine cycles apart
+  localparam [PACE_W-1:0] PACE_CAPTURE = 5'd8;
   localparam [PACE_W-1:0] PACE_STORE = 5'd0;
   localparam [PACE_W-1:0] PACE_ESTIMATE = RECIP_LATENCY;
 
@@ -81,6 +84,13 @@ module vrx_ofdm #(
   localparam AT_HOLD_SQUARE = 10;
   localparam AT_SUM_SQUARE = 11;
   localparam AT_RECIP = 12;
+  localparam AT_EQ_SETUP = 3;
+  localparam AT_EQ_RE = 9;
+  localparam AT_EQ_IM = 11;
+
+  // Window shift of the equalized symbols: 7 plus the training exponent less the symbol's
+  localparam EQ_BASE_W = 4;
+  localparam [EQ_BASE_W-1:0] EQ_BASE = 4'd7;
 
   localparam [1:0] MODE_STORE = 2'd0;
   localparam [1:0] MODE_ESTIMATE = 2'd1;
@@ -114,6 +124,8 @@ module vrx_ofdm #(
   reg     [                  15:0] job_aux_reg;
   reg                              job_first_big_reg;
   reg     [             EXP_W-1:0] job_spread_reg;
+  reg                              job_capture_reg;
+  reg     [         EQ_BASE_W-1:0] job_eq_base_reg;
 
   // Per-channel exponents of Y1 and of H
   reg     [EXP_W*NUM_CHANNELS-1:0] first_exp_reg;
@@ -127,6 +139,9 @@ module vrx_ofdm #(
   reg     [                  31:0] rho_re_reg;
   reg     [                  31:0] rho_im_reg;
   reg                              zero_hold_reg;
+  reg     [                   5:0] eq_shift_reg;
+  reg     [      RECIP_FRAC_W-1:0] eq_frac_reg;
+  reg                              eq_zero_reg;
 
   // Channel estimate
   reg     [             EST_W-1:0] align_i_reg;
@@ -152,6 +167,7 @@ module vrx_ofdm #(
   reg     [             BIN_W-1:0] bin_mask;
   reg     [            PACE_W-1:0] pace_reload;
   reg     [                   1:0] mode_select;
+  reg                              capture_select;
   reg     [                  15:0] mult_a;
   reg     [                  15:0] mult_b;
   integer                          c;
@@ -171,6 +187,9 @@ module vrx_ofdm #(
   wire    [             EXP_W-1:0] res_exp_low;
   wire    [                  15:0] res_aux;
   wire                             llr_room;
+  wire                             eq_mult_valid;
+  wire    [                  15:0] eq_mult_a;
+  wire    [                  15:0] eq_mult_b;
   wire                             llr_burst_done;
   wire    [                   7:0] llr_beats;
   wire                             job_end;
@@ -255,6 +274,7 @@ module vrx_ofdm #(
   end
 
   always @* begin
+    capture_select = 1'b0;
     if (res_desc[`VRX_JOB_TYPE] == `VRX_TYPE_TRAINING) begin
       if (res_aux[`VRX_AUX_TRAIN_INDEX]) begin
         mode_select = MODE_ESTIMATE;
@@ -265,7 +285,8 @@ module vrx_ofdm #(
       end
     end else begin
       mode_select = MODE_PAYLOAD;
-      pace_reload = PACE_PAYLOAD;
+      capture_select = res_aux[`VRX_AUX_EQ_CAPTURE];
+      pace_reload = capture_select ? PACE_CAPTURE : PACE_PAYLOAD;
     end
   end
 
@@ -318,6 +339,8 @@ module vrx_ofdm #(
       job_aux_reg       <= 16'd0;
       job_first_big_reg <= 1'b0;
       job_spread_reg    <= {EXP_W{1'b0}};
+      job_capture_reg   <= 1'b0;
+      job_eq_base_reg   <= {EQ_BASE_W{1'b0}};
       first_exp_reg     <= {(EXP_W * NUM_CHANNELS) {1'b0}};
       train_exp_reg     <= {(EXP_W * NUM_CHANNELS) {1'b0}};
     end else begin
@@ -346,6 +369,8 @@ module vrx_ofdm #(
         job_type_reg <= res_desc[`VRX_JOB_TYPE];
         job_aux_reg <= res_aux;
         job_first_big_reg <= (first_exp_sel >= res_exp_low);
+        job_capture_reg <= capture_select;
+        job_eq_base_reg <= EQ_BASE + {1'b0, train_exp_sel} - {1'b0, res_exp_low};
         job_spread_reg    <= (first_exp_sel >= res_exp_low) ? first_exp_sel - res_exp_low :
             res_exp_low - first_exp_sel;
         for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
@@ -393,15 +418,19 @@ module vrx_ofdm #(
   assign h_i = context_reg[15:0];
   assign h_q = context_reg[31:16];
 
-  // Multiplier operands: six products per payload subcarrier, two per estimate
+  // Multiplier operands: six products per payload subcarrier, two per estimate. In capture
+  // mode the two squares give way to the two equalized-symbol products.
   always @* begin
     mult_a = 16'd0;
     mult_b = 16'd0;
     if (mode_payload) begin
-      if (pipe_reg[AT_PRODUCT]) begin
+      if (eq_mult_valid) begin
+        mult_a = eq_mult_a;
+        mult_b = eq_mult_b;
+      end else if (pipe_reg[AT_PRODUCT] & ~job_capture_reg) begin
         mult_a = h_i;
         mult_b = h_i;
-      end else if (pipe_reg[AT_PRODUCT+1]) begin
+      end else if (pipe_reg[AT_PRODUCT+1] & ~job_capture_reg) begin
         mult_a = h_q;
         mult_b = h_q;
       end else if (pipe_reg[AT_PRODUCT+2]) begin
@@ -449,6 +478,11 @@ module vrx_ofdm #(
       if (pipe_reg[AT_SUM_RE]) rho_re_reg <= hold_reg + mult_p;
       if (pipe_reg[AT_SUM_IM]) rho_im_reg <= hold_reg - mult_p;
       if (pipe_reg[AT_SUM_RE]) zero_hold_reg <= (context_reg[CTX_W-1:32] == RECIP_SATURATED);
+      if (pipe_reg[AT_EQ_SETUP]) begin
+        eq_shift_reg <= {1'b0, context_reg[CTX_W-1-:RECIP_EXP_W]} + {2'd0, job_eq_base_reg};
+        eq_frac_reg  <= context_reg[32+:RECIP_FRAC_W];
+        eq_zero_reg  <= (context_reg[CTX_W-1:32] == RECIP_SATURATED);
+      end
     end else if (mode_estimate) begin
       if (pipe_reg[AT_HOLD_SQUARE]) hold_reg <= mult_p;
       if (pipe_reg[AT_SUM_SQUARE]) power_reg <= power_sum;
@@ -536,7 +570,7 @@ module vrx_ofdm #(
       .rdata(ctx_rdata)
   );
 
-  // LLRs; equalized-symbol capture and pilot tracking will tap rho and the context word here
+  // LLRs or equalized symbols
   vrx_ofdm_llr u_llr (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -547,11 +581,23 @@ module vrx_ofdm #(
       .job_train_exp(train_exp_sel),
       .reserve      (issue & mode_payload),
       .room         (llr_room),
-      .in_valid     (mode_payload & pipe_reg[AT_HANDOFF]),
+      .in_valid     (mode_payload & ~job_capture_reg & pipe_reg[AT_HANDOFF]),
       .in_rho_re    (rho_re_reg),
       .in_rho_im    (rho_im_reg),
       .in_power     (power_reg),
       .in_last      (tag_reg[AT_HANDOFF][TAG_LAST]),
+      .job_capture  (capture_select),
+      .eq_valid     (mode_payload & job_capture_reg & (pipe_reg[AT_EQ_RE] | pipe_reg[AT_EQ_IM])),
+      .eq_imag      (pipe_reg[AT_EQ_IM]),
+      .eq_last      (tag_reg[AT_EQ_IM][TAG_LAST]),
+      .eq_rho       (pipe_reg[AT_EQ_IM] ? rho_im_reg : rho_re_reg),
+      .eq_shift     (eq_shift_reg),
+      .eq_frac      (eq_frac_reg),
+      .eq_zero      (eq_zero_reg),
+      .eq_mult_valid(eq_mult_valid),
+      .eq_mult_a    (eq_mult_a),
+      .eq_mult_b    (eq_mult_b),
+      .eq_mult_p    (mult_p[28:0]),
       .m_llr_valid  (m_llr_valid),
       .m_llr_ready  (m_llr_ready),
       .m_llr_data   (m_llr_data),
@@ -562,7 +608,7 @@ module vrx_ofdm #(
   );
 
   assign m_llr_ch = job_ch_reg;
-  assign m_llr_type = `VRX_BURST_LLR;
+  assign m_llr_type = job_capture_reg ? `VRX_BURST_EQ : `VRX_BURST_LLR;
 
   // Symbol record, sent after the burst has left
   assign of_valid = (state_reg == ST_RECORD);

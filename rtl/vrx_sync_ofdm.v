@@ -37,6 +37,7 @@ module vrx_sync_ofdm (
   wire [SENT_W-1:0] sent = work_in[`VRX_CTX_SENT];
   wire [31:0] phase = work_in[`VRX_CTX_PHASE];
   wire [2:0] state = work_in[`VRX_CTX_STATE];
+  wire eq_capture = work_in[`VRX_CTX_EQ];
 
   wire [1:0] hdr_mod = hdr[1:0];
   wire [1:0] m_code = hdr[3:2];
@@ -59,6 +60,10 @@ module vrx_sync_ofdm (
       default: payload_beats = 8'd84;
     endcase
   end
+
+  // Capture mode sends D/2 beats of two equalized subcarriers each
+  wire [7:0] capture_beats = 8'd21 << m_code;
+  wire [7:0] payload_reserve = eq_capture ? capture_beats : payload_beats;
 
   always @(*) begin
     step_next = step_reg;
@@ -97,7 +102,7 @@ module vrx_sync_ofdm (
             work_out[`VRX_CTX_COUNT] = 4'd0;
             work_out[`VRX_CTX_STATE] = `VRX_STATE_PAYLOAD;
             plan_out[`VRX_PLAN_LAST] = (nsym_m1 == 10'd0);
-            plan_out[`VRX_PLAN_RESERVE] = payload_beats;
+            plan_out[`VRX_PLAN_RESERVE] = payload_reserve;
           end
         end else begin
           work_out[`VRX_CTX_SENT] = sent + 1'b1;
@@ -115,7 +120,7 @@ module vrx_sync_ofdm (
             plan_out[`VRX_PLAN_NOTE_LSB+`VRX_NOTE_PACKET_END] = 1'b1;
           end else begin
             plan_out[`VRX_PLAN_LAST] = (sent + 1'b1 == {1'b0, nsym_m1});
-            plan_out[`VRX_PLAN_RESERVE] = payload_beats;
+            plan_out[`VRX_PLAN_RESERVE] = payload_reserve;
           end
         end
         done_flag = 1'b1;

@@ -6,7 +6,9 @@ the time domain from the specification (subcarrier map, LFSR, Gray mapping),
 through a multipath channel with noise. The windows start b = 2 samples inside
 the prefix, go through numpy's FFT and are quantized to the mantissas and
 exponent that the FFT buffer would hold. The expected LLRs follow the
-specification's formula in float64 from those mantissas.
+specification's formula in float64 from those mantissas. A payload symbol in
+capture mode expects the equalized values z = Y conj(H) / |H|^2 in Q3.12
+instead, from the same mantissas.
 
 Usage: gen_ofdm.py OUTDIR
 """
@@ -19,6 +21,8 @@ import numpy as np
 
 BACKOFF = 2
 MANT_LIMIT = 23170  # 2^14 sqrt(2), the block floating point bound
+EQ_ONE = 4096.0
+EQ_LIMIT = 32767
 MOD_BITS = {0: 1, 1: 2, 2: 4}
 MOD_AXIS = {0: 1.0, 1: 1.0 / math.sqrt(2.0), 2: 1.0 / math.sqrt(10.0)}
 TYPE_TRAINING = 3
@@ -94,6 +98,23 @@ def expected_llrs(mod, shift, y, h):
         value = round_away(g * metric * 2.0 ** (-shift))
         out.append(int(max(-127, min(127, value))))
     return out
+
+
+def expected_equalized(y, h):
+    """Re z and Im z of one data subcarrier in Q3.12, z = 0 where H = 0."""
+    g = abs(h) ** 2
+    if g == 0.0:
+        return [0, 0]
+    z = y * np.conj(h) / g * EQ_ONE
+    return [int(max(-EQ_LIMIT, min(EQ_LIMIT, round_away(part)))) for part in (z.real, z.imag)]
+
+
+def exact_reciprocal(h_mant):
+    """True when |H|^2 of the stored mantissas is zero or a power of two, so 1/|H|^2 is exact."""
+    if h_mant.real != int(h_mant.real) or h_mant.imag != int(h_mant.imag):
+        return False
+    g = int(h_mant.real) ** 2 + int(h_mant.imag) ** 2
+    return g & (g - 1) == 0
 
 
 def quantize(spectrum, exp):
@@ -210,6 +231,7 @@ def build_packet(rng, cfg):
                 job["h"] = [(k % m, h[k].real / 2.0 ** (train_exp - 4), h[k].imag / 2.0 ** (train_exp - 4))
                             for k in used]
         else:
+            capture = int(j - 2 in cfg.get("capture_symbols", []))
             llrs = []
             exact = []
             zero = 0
@@ -217,15 +239,21 @@ def build_packet(rng, cfg):
             for k in data:
                 if abs(h[k]) == 0:
                     zero = 1
-                if k in directed and mod == 0 and len(set(exps)) == 1:
-                    exact.append(len(llrs))
-                llrs += expected_llrs(mod, shift, true_value(j, k), h[k])
+                if capture:
+                    # Directed bins with an exact reciprocal are exact through the whole datapath
+                    if k in directed and exact_reciprocal(h[k] / 2.0 ** (train_exp - 4)):
+                        exact += [len(llrs), len(llrs) + 1]
+                    llrs += expected_equalized(true_value(j, k), h[k])
+                else:
+                    if k in directed and mod == 0 and len(set(exps)) == 1:
+                        exact.append(len(llrs))
+                    llrs += expected_llrs(mod, shift, true_value(j, k), h[k])
             job["type"] = TYPE_PAYLOAD
             job["train_index"] = 0
-            job["eq_capture"] = int(j - 2 in cfg.get("capture_symbols", []))
+            job["eq_capture"] = capture
             job["last"] = int(j == len(symbols) - 1)
             job["zero_h"] = zero
-            job["beats"] = (len(llrs) + 7) // 8
+            job["beats"] = len(data) // 2 if capture else (len(llrs) + 7) // 8
             job["llrs"] = llrs
             job["exact"] = exact
         jobs.append(job)
@@ -255,7 +283,8 @@ def write_case(outdir, name, ready_pct, record_pct, stall_max, jobs):
                 job["beats"], len(job["llrs"])))
             f.write("B " + " ".join("%08x" % w for w in job["words"]) + "\n")
             if job["llrs"]:
-                f.write("L " + " ".join(str(v) for v in job["llrs"]) + "\n")
+                f.write("E " if job["eq_capture"] else "L ")
+                f.write(" ".join(str(v) for v in job["llrs"]) + "\n")
             if job["exact"]:
                 f.write("X %d " % len(job["exact"]) + " ".join(str(v) for v in job["exact"]) + "\n")
             if "h" in job:
@@ -263,9 +292,14 @@ def write_case(outdir, name, ready_pct, record_pct, stall_max, jobs):
                 for b, re, im in job["h"]:
                     f.write(" %d %.6f %.6f" % (b, re, im))
                 f.write("\n")
-    saturated = sum(1 for job in jobs for v in job["llrs"] if abs(v) == 127)
-    total = sum(len(job["llrs"]) for job in jobs)
-    print("%-14s %3d jobs %6d LLRs %5d saturated" % (name, len(jobs), total, saturated))
+    llr_jobs = [job for job in jobs if not job["eq_capture"]]
+    eq_jobs = [job for job in jobs if job["eq_capture"]]
+    saturated = sum(1 for job in llr_jobs for v in job["llrs"] if abs(v) == 127)
+    clamped = sum(1 for job in eq_jobs for v in job["llrs"] if abs(v) == EQ_LIMIT)
+    total = sum(len(job["llrs"]) for job in llr_jobs)
+    values = sum(len(job["llrs"]) for job in eq_jobs)
+    print("%-16s %3d jobs %6d LLRs %5d saturated %6d z values %4d clamped" % (
+        name, len(jobs), total, saturated, values, clamped))
 
 
 def config(ch, m, mod, **kw):
@@ -358,6 +392,44 @@ def extra_cases():
     ]
 
 
+def capture_cases():
+    every = [0, 1, 2, 3]
+    # Every M and modulation, with a slow sink
+    yield "capture_mix", 25, 60, 200, [
+        config(0, 64, 0, exps=[4, 4, 5], capture_symbols=every),
+        config(1, 128, 1, exps=[5, 6, 5], capture_symbols=every, taps=[0.8, -0.5j, 0.2, 0.1]),
+        config(2, 256, 2, exps=[6, 6, 6], capture_symbols=every, noise=0.02),
+        config(3, 64, 2, exps=[5, 4, 4], capture_symbols=[1]),
+    ]
+    # Symbol and training exponents far apart in both directions
+    yield "capture_exponents", 70, 70, 0, [
+        config(4, 64, 1, exps=[0, 7, 3], capture_symbols=every, noise=0.01),
+        config(5, 128, 2, exps=[7, 0, 0], capture_symbols=every, noise=0.01),
+        config(6, 256, 1, exps=[2, 0, 7, 1, 4], nsym=4, capture_symbols=every),
+        config(7, 256, 0, exps=[7, 7, 0], capture_symbols=every, noise=0.01),
+    ]
+    # Zero estimates, deep fades that clamp, and a sink that stalls for long stretches
+    yield "capture_zero_h", 40, 50, 400, [
+        config(2, 64, 2, exps=[4, 5, 4], zero_bins=[3, -12], capture_symbols=every),
+        config(0, 128, 1, exps=[5, 5, 5], zero_bins=[20, -47], capture_symbols=every,
+               taps=[0.6, 0.6, 0.3j, -0.2, 0.1]),
+        config(3, 256, 0, exps=[6, 6, 6], zero_bins=[-95, 1, 96], capture_symbols=every, noise=0.3),
+    ]
+    # Values that the datapath holds exactly: ties of both signs, clamping and H = 0
+    yield "capture_edges", 60, 60, 0, [
+        config(3, 64, 0, exps=[4, 4, 4], nsym=2, capture_symbols=every, zero_bins=[13], directed=[
+            (1, 256, 128), (2, 1, 32767), (3, 1, -32768), (5, 8192, 1), (6, 8192, -1),
+            (7, 8192, 3), (9, 8192, -3), (10, 256j, 128j), (11, 4096, 32767), (-1, 4096, -32768),
+            (-2, 4096, 32767 + 32767j), (-3, 2048, 16384), (-5, 32 + 32j, 7 - 5j), (-6, 1 + 1j, 3),
+            (-7, 64, -1), (-9, 16384, -1), (-10, 16384, -2), (-11, 3, 5), (-13, -23170, 23170j),
+        ]),
+        config(4, 256, 2, exps=[6, 6, 3], nsym=1, capture_symbols=every, directed=[
+            (1, 4096, -2048), (2, 4096, 2047), (3, 4096, -2049), (-96, 4096, -8), (96, 4096, 8),
+            (5, 1, -1), (6, 1, 32767),
+        ]),
+    ]
+
+
 def main():
     outdir = sys.argv[1]
     rng = np.random.default_rng(20240611)
@@ -378,6 +450,12 @@ def main():
             jobs[:] = merged
 
     for name, ready_pct, record_pct, stall_max, configs in extra_cases():
+        packets = [build_packet(rng, cfg) for cfg in configs]
+        built.append((name, ready_pct, record_pct, stall_max, interleave(rng, packets)))
+
+    # A separate generator keeps the earlier cases unchanged
+    rng = np.random.default_rng(20240917)
+    for name, ready_pct, record_pct, stall_max, configs in capture_cases():
         packets = [build_packet(rng, cfg) for cfg in configs]
         built.append((name, ready_pct, record_pct, stall_max, interleave(rng, packets)))
 

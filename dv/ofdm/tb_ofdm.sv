@@ -1,4 +1,5 @@
-// Unit testbench of vrx_ofdm: plays the FFT hand-off and checks LLRs, records and context words
+// Unit testbench of vrx_ofdm: plays the FFT hand-off and checks LLRs, equalized symbols, records
+// and context words
 `include "vrx_defs.vh"
 
 // Testbench signals start from their declared values, and job numbers are wider than needed
@@ -104,6 +105,9 @@ module tb_ofdm;
   int llrs_checked = 0;
   int llr_max_error = 0;
   int llr_off_by_more_than_one = 0;
+  int eq_checked = 0;
+  int eq_max_error = 0;
+  int eq_capture_jobs = 0;
   int words_checked = 0;
   bit burst_complete[MAX_JOBS];
   int hand_cycles[MAX_JOBS];
@@ -114,6 +118,10 @@ module tb_ofdm;
     if (first_failure == "") first_failure = reason;
     $display("ERROR %0t: %s", $time, reason);
   endtask
+
+  function automatic bit is_capture(input int job);
+    return job_type[job] == int'(`VRX_TYPE_PAYLOAD) && job_capture[job] != 0;
+  endfunction
 
   // Reads the case file written by gen_ofdm.py
   task automatic load_case(input string path);
@@ -157,11 +165,16 @@ module tb_ofdm;
             $fatal(1);
           end
         end
-      end else if (tag == "L") begin
+      end else if (tag == "L" || tag == "E") begin
+        // E lists Re z and Im z per data subcarrier of a capture job, L the LLRs of the others
+        if ((tag == "E") != is_capture(job)) begin
+          $display("TEST FAILED %s: %s list in job %0d of the wrong kind", case_name, tag, job);
+          $fatal(1);
+        end
         for (int i = 0; i < job_llr_count[job]; i++) begin
           n = $fscanf(fd, "%d", job_llrs[job][i]);
           if (n != 1) begin
-            $display("TEST FAILED %s: short LLR list in job %0d", case_name, job);
+            $display("TEST FAILED %s: short value list in job %0d", case_name, job);
             $fatal(1);
           end
         end
@@ -303,14 +316,40 @@ module tb_ofdm;
 
   task automatic take_beat();
     int job;
-    int count;
+    logic [1:0] burst_type;
     if (burst_job_queue.size() == 0) begin
       fail("LLR beat without a payload job");
       return;
     end
     job = burst_job_queue[0];
-    if (m_llr_type != `VRX_BURST_LLR) fail($sformatf("job %0d: burst type %0d", job, m_llr_type));
+    burst_type = is_capture(job) ? `VRX_BURST_EQ : `VRX_BURST_LLR;
+    if (m_llr_type != burst_type) fail($sformatf("job %0d: burst type %0d", job, m_llr_type));
     if (m_llr_ch != job_ch[job][2:0]) fail($sformatf("job %0d: burst channel %0d", job, m_llr_ch));
+    if (is_capture(job)) take_equalized_beat(job);
+    else take_llr_beat(job);
+    burst_beat++;
+    if (m_llr_last) begin
+      if (is_capture(job)) check_equalized(job);
+      else check_burst(job);
+      burst_complete[job] = 1'b1;
+      void'(burst_job_queue.pop_front());
+      burst_beat = 0;
+      burst_bytes.delete();
+    end
+  endtask
+
+  // Four Q3.12 components per beat, Re z0 in the low half-word
+  task automatic take_equalized_beat(input int job);
+    if (m_llr_keep != 8'hFF) fail($sformatf("job %0d beat %0d: keep %02x in an equalized burst", job, burst_beat, m_llr_keep));
+    for (int part = 0; part < 4; part++) begin
+      if (m_llr_data[16*part+:16] == 16'h8000)
+        fail($sformatf("job %0d beat %0d: component -32768 outside [-32767, 32767]", job, burst_beat));
+      burst_bytes.push_back(int'($signed(m_llr_data[16*part+:16])));
+    end
+  endtask
+
+  task automatic take_llr_beat(input int job);
+    int count;
     count = 0;
     for (int b = 0; b < 8; b++) begin
       if (m_llr_keep[b]) begin
@@ -323,14 +362,33 @@ module tb_ofdm;
       end
     end
     if (!m_llr_last && m_llr_keep != 8'hFF) fail($sformatf("job %0d beat %0d: partial keep before last", job, burst_beat));
-    burst_beat++;
-    if (m_llr_last) begin
-      check_burst(job);
-      burst_complete[job] = 1'b1;
-      void'(burst_job_queue.pop_front());
-      burst_beat = 0;
-      burst_bytes.delete();
+  endtask
+
+  // Equalized values within 16 + |expected|/128 of the model, and exact where the datapath is
+  task automatic check_equalized(input int job);
+    int expect_value;
+    int error;
+    int bad;
+    if (burst_beat != job_beats[job]) fail($sformatf("job %0d: %0d beats, expected %0d", job, burst_beat, job_beats[job]));
+    if (burst_bytes.size() != job_llr_count[job]) begin
+      fail($sformatf("job %0d: %0d z components, expected %0d", job, burst_bytes.size(), job_llr_count[job]));
+      return;
     end
+    bad = 0;
+    for (int i = 0; i < job_llr_count[job]; i++) begin
+      expect_value = job_llrs[job][i];
+      error = burst_bytes[i] - expect_value;
+      if (error < 0) error = -error;
+      if (error > eq_max_error) eq_max_error = error;
+      eq_checked++;
+      if (job_exact[job][i] && error != 0) begin
+        fail($sformatf("job %0d z component %0d: got %0d, expected exactly %0d", job, i, burst_bytes[i], expect_value));
+      end else if (real'(error) > 16.0 + magnitude(real'(expect_value)) / 128.0) begin
+        if (bad < 5) fail($sformatf("job %0d z component %0d: got %0d, expected %0d", job, i, burst_bytes[i], expect_value));
+        bad++;
+      end
+    end
+    if (bad >= 5) fail($sformatf("job %0d: %0d z components outside the tolerance", job, bad));
   endtask
 
   task automatic check_burst(input int job);
@@ -430,15 +488,15 @@ module tb_ofdm;
 
   // Longest hand-off, from res_valid to res_done, per job kind and size
   task automatic report_cycles();
-    int longest[3][3];
+    int longest[4][3];
     int kind;
-    string names[3] = '{"store", "estimate", "payload"};
-    for (int k = 0; k < 3; k++) for (int m = 0; m < 3; m++) longest[k][m] = 0;
+    string names[4] = '{"store", "estimate", "payload", "capture"};
+    for (int k = 0; k < 4; k++) for (int m = 0; m < 3; m++) longest[k][m] = 0;
     for (int job = 0; job < job_count; job++) begin
-      kind = (job_type[job] == int'(`VRX_TYPE_PAYLOAD)) ? 2 : job_train_index[job];
+      kind = is_capture(job) ? 3 : (job_type[job] == int'(`VRX_TYPE_PAYLOAD)) ? 2 : job_train_index[job];
       if (hand_cycles[job] > longest[kind][job_log2n[job]-6]) longest[kind][job_log2n[job]-6] = hand_cycles[job];
     end
-    for (int k = 0; k < 3; k++)
+    for (int k = 0; k < 4; k++)
       for (int m = 0; m < 3; m++)
         if (longest[k][m] != 0) $display("%s: %s M=%0d hand-off %0d cycles", case_name, names[k], 64 << m, longest[k][m]);
   endtask
@@ -451,6 +509,7 @@ module tb_ofdm;
     void'($urandom(32'd7331));
     load_case({dir, "/", case_name, "/case.txt"});
     for (int j = 0; j < MAX_JOBS; j++) burst_complete[j] = 1'b0;
+    for (int j = 0; j < job_count; j++) if (is_capture(j)) eq_capture_jobs++;
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -463,11 +522,15 @@ module tb_ofdm;
     if (records_seen != job_count) fail($sformatf("%0d of %0d records after %0d cycles", records_seen, job_count, cycle));
     if (burst_job_queue.size() != 0) fail($sformatf("%0d LLR bursts missing", burst_job_queue.size()));
     if (m_llr_valid || of_valid) fail("output still pending at the end");
-    if (llrs_checked == 0) fail("no LLR was checked");
+    if (llrs_checked == 0 && eq_checked == 0) fail("no LLR or z component was checked");
+    if (eq_capture_jobs != 0 && eq_checked == 0) fail("capture jobs but no z component checked");
 
     report_cycles();
     $display("%s: %0d jobs, %0d LLRs checked, largest error %0d, %0d off by more than one, %0d context words, %0d cycles",
              case_name, job_count, llrs_checked, llr_max_error, llr_off_by_more_than_one, words_checked, cycle);
+    if (eq_checked != 0)
+      $display("%s: %0d z components checked in %0d capture jobs, largest error %0d", case_name, eq_checked,
+               eq_capture_jobs, eq_max_error);
     if (failures == 0) begin
       $display("TEST PASSED %s", case_name);
       $finish;

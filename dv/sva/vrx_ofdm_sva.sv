@@ -1,4 +1,4 @@
-// Checker for vrx_ofdm: LLR stream, record order, hand-off and context RAM use
+// Checker for vrx_ofdm: output stream, record order, hand-off, multiplier sharing and context RAM use
 `include "vrx_defs.vh"
 
 module vrx_ofdm_sva #(
@@ -31,6 +31,10 @@ module vrx_ofdm_sva #(
     input logic                                recip_start,
     input logic                                recip_busy,
     input logic                                llr_in_valid,
+    input logic                                eq_in_valid,
+    input logic                                eq_in_imag,
+    input logic                                eq_mult_valid,
+    input logic [                         3:0] product_ages,
     input logic                                llr_push,
     input logic [                         2:0] llr_level
 );
@@ -45,6 +49,7 @@ module vrx_ofdm_sva #(
 
   // Job as taken at the hand-off
   logic [2:0] job_type;
+  logic job_capture;
   logic [15:0] job_aux;
   logic [10:0] job_bytes;
   logic [7:0] job_beats;
@@ -53,6 +58,7 @@ module vrx_ofdm_sva #(
   logic done_seen;
   logic [10:0] data_count;
   logic [2:0] bits;
+  logic capture_select;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [15:0] res_aux;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -70,11 +76,15 @@ module vrx_ofdm_sva #(
       `VRX_MOD_QAM16: bits = 3'd4;
       default: bits = 3'd1;
     endcase
+    // Capture mode: four bytes per data subcarrier, D/2 full beats
+    capture_select = res_desc[`VRX_JOB_TYPE] == `VRX_TYPE_PAYLOAD && res_aux[`VRX_AUX_EQ_CAPTURE];
+    if (capture_select) bits = 3'd4;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_type <= 3'd0;
+      job_capture <= 1'b0;
       job_aux <= 16'd0;
       job_bytes <= 11'd0;
       job_beats <= 8'd0;
@@ -84,6 +94,7 @@ module vrx_ofdm_sva #(
     end else begin
       if (accept) begin
         job_type <= res_desc[`VRX_JOB_TYPE];
+        job_capture <= capture_select;
         job_aux <= res_desc[`VRX_JOB_AUX];
         job_bytes <= data_count * 11'(bits);
         job_beats <= 8'((data_count * 11'(bits) + 11'd7) >> 3);
@@ -125,7 +136,11 @@ module vrx_ofdm_sva #(
       {m_llr_data, m_llr_keep, m_llr_last, m_llr_ch, m_llr_type}
   ));
   a_llr_type :
-  assert property (m_llr_valid |-> m_llr_type == `VRX_BURST_LLR);
+  assert property (m_llr_valid |-> m_llr_type == (job_capture ? `VRX_BURST_EQ : `VRX_BURST_LLR));
+  a_eq_components :
+  assert property (m_llr_valid && job_capture |-> m_llr_data[15:0] != 16'h8000 &&
+                   m_llr_data[31:16] != 16'h8000 && m_llr_data[47:32] != 16'h8000 &&
+                   m_llr_data[63:48] != 16'h8000);
   a_llr_channel :
   assert property (m_llr_valid |-> m_llr_ch == job_ch_reg);
   a_llr_payload_only :
@@ -165,6 +180,16 @@ module vrx_ofdm_sva #(
   assert property (recip_start |-> !recip_busy);
   a_llr_spacing :
   assert property (llr_in_valid |=> !llr_in_valid [* 5]);
+  a_llr_or_eq :
+  assert property (!(llr_in_valid && job_capture) && !(eq_in_valid && !job_capture));
+  // Re and Im of one subcarrier two cycles apart, then nothing until the next subcarrier
+  a_eq_pair :
+  assert property (eq_in_valid && !eq_in_imag |=>
+                   !eq_in_valid ##1 eq_in_valid && eq_in_imag ##1 !eq_in_valid [* 6]);
+  a_eq_imag_after_real :
+  assert property (eq_in_valid && eq_in_imag |-> $past(eq_in_valid && !eq_in_imag, 2));
+  a_eq_mult_free :
+  assert property (eq_mult_valid |-> product_ages == 4'd0);
   a_llr_fifo_room :
   assert property (llr_push |-> llr_level < LLR_FIFO_DEPTH);
 
@@ -182,5 +207,9 @@ module vrx_ofdm_sva #(
   cover property (m_llr_valid && m_llr_ready && m_llr_last && m_llr_keep != 8'hFF);
   c_llr_stall :
   cover property (m_llr_valid && !m_llr_ready);
+  c_eq_burst :
+  cover property (m_llr_valid && m_llr_ready && m_llr_last && job_capture);
+  c_eq_stall :
+  cover property (m_llr_valid && !m_llr_ready && job_capture);
 
 endmodule
