@@ -191,7 +191,7 @@ Nothing was run for that reading.
    * - capture mode at M = 256 with BPSK reserves 21 beats and writes 84
      - medium
      - a payload job in capture mode reserves D/2 beats
-     - open, capture mode is not built yet
+     - OFDM unit test (capture cases) and top-level ``eq_capture``
    * - TICK_CYCLES = 16 breaks the modulo-2^16 deadline compare
      - low
      - TICK_CYCLES must be the cycles of one 500 kHz sample

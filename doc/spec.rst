@@ -503,6 +503,11 @@ A positive value favours bit 0. The LLR of bit i is
 squared as defined above, round is half away from zero and sat127 clamps to
 ``[-127, 127]``. LLRs leave in subcarrier order, b0 first. For verification an
 LLR matches when it is within ``2 + |expected|/16`` of the model's value.
+Because ``g m(z/a)`` is linear in ``Y conj(H)`` and g for every metric, the LLRs
+are formed from those two directly, which keeps the reciprocal's rounding out
+of them. The stored reciprocal gives z itself for the capture mode, in which a
+payload symbol sends its equalized values instead of its LLRs (interface
+document, Output stream).
 
 Scheduling
 ----------

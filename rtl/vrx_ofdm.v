@@ -319,6 +319,19 @@ module vrx_ofdm #(
     endcase
   end
 
+  // Training exponents need no reset: a channel's second training job writes
+  // them before any payload job of that channel reads them
+  always @(posedge clk) begin
+    if (accept && (mode_select == MODE_ESTIMATE)) begin
+      for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+        if (res_desc[`VRX_JOB_CH] == c[2:0]) begin
+          train_exp_reg[c*EXP_W+:EXP_W] <= (first_exp_sel >= res_exp_low) ? first_exp_sel :
+              res_exp_low;
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg         <= ST_IDLE;
@@ -342,7 +355,6 @@ module vrx_ofdm #(
       job_capture_reg   <= 1'b0;
       job_eq_base_reg   <= {EQ_BASE_W{1'b0}};
       first_exp_reg     <= {(EXP_W * NUM_CHANNELS) {1'b0}};
-      train_exp_reg     <= {(EXP_W * NUM_CHANNELS) {1'b0}};
     end else begin
       state_reg      <= state_next;
       done_pulse_reg <= pipe_reg[AT_CAPTURE] & tag_reg[AT_CAPTURE][TAG_LAST];
@@ -376,10 +388,6 @@ module vrx_ofdm #(
         for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
           if (res_desc[`VRX_JOB_CH] == c[2:0]) begin
             if (mode_select == MODE_STORE) first_exp_reg[c*EXP_W+:EXP_W] <= res_exp_low;
-            if (mode_select == MODE_ESTIMATE) begin
-              train_exp_reg[c*EXP_W+:EXP_W] <= (first_exp_sel >= res_exp_low) ? first_exp_sel :
-                  res_exp_low;
-            end
           end
         end
       end else begin

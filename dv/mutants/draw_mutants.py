@@ -94,6 +94,7 @@ def mutate(code):
 
 def main():
     adding = "--add" in sys.argv
+    count = int(sys.argv[sys.argv.index("--count") + 1]) if "--count" in sys.argv else COUNT
     if TABLE.exists() and not adding:
         sys.exit("mutant table exists; lines are drawn once (use --add to append new draws)")
     existing = []
@@ -105,12 +106,13 @@ def main():
     picked = []
     for kind in ("control", "data"):
         pool = [key for key, row in keyed.items() if row[0] == kind]
-        picked += shuffled(pool)[: COUNT // 2]
+        picked += shuffled(pool)[: (count + (kind == "data")) // 2]
     with TABLE.open("w") as table:
         table.write("id\tkind\tfile\tline\told\tnew\ttest\twaiver\n")
         for row in existing:
             table.write(row + "\n")
-        for index, key in enumerate(picked, len(existing) + 1):
+        first = max([int(row.split(chr(9))[0][1:]) for row in existing], default=0) + 1
+        for index, key in enumerate(picked, first):
             kind, file, number, code, target = keyed[key]
             new = mutate(code)
             table.write("\t".join([f"m{index:02d}", kind, file, str(number), json.dumps(code.strip()),

@@ -57,6 +57,16 @@ def run_one(row):
     if build.returncode != 0:
         return row, "no build", build.stderr[-400:]
 
+    # A mutant proved equivalent is checked by its proof instead of a test
+    proof = ROOT / "dv" / "mutants" / f"{row['id']}.eqy"
+    if proof.exists():
+        result = subprocess.run(["eqy", "-f", str(proof), "-d", "proof"], cwd=work,
+                                capture_output=True, text=True)
+        (work / "proof.log").write_text(result.stdout + result.stderr)
+        if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
+            return row, "proved equivalent", ""
+        return row, "proof failed", result.stdout[-400:]
+
     command = TARGETS.get(row["test"], ["make", "--no-print-directory", row["test"]])
     try:
         test = subprocess.run(command, cwd=work, capture_output=True, text=True, timeout=TIMEOUT)
@@ -87,7 +97,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict, detail in pool.map(run_one, rows):
             waiver = row.get("waiver", "").strip()
-            if verdict == "killed":
+            if verdict in ("killed", "proved equivalent"):
                 passed += 1
             elif verdict.startswith("survived") and waiver:
                 passed += 1

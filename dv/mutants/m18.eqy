@@ -1,0 +1,14 @@
+# Equivalence of mutant m18, run in the mutant's copy of the tree: gold is the shipped RTL
+[gold]
+read_verilog -I../../../rtl ../../../rtl/vrx_mult.v ../../../rtl/vrx_ram_sp.v ../../../rtl/vrx_recip.v ../../../rtl/vrx_ofdm_llr.v ../../../rtl/vrx_ofdm.v
+blackbox vrx_ram_sp vrx_mult
+prep -top vrx_ofdm
+
+[gate]
+read_verilog -Irtl rtl/vrx_mult.v rtl/vrx_ram_sp.v rtl/vrx_recip.v rtl/vrx_ofdm_llr.v rtl/vrx_ofdm.v
+blackbox vrx_ram_sp vrx_mult
+prep -top vrx_ofdm
+
+[strategy sat]
+use sat
+depth 5

@@ -56,9 +56,12 @@ SRAM holds 1,235,776 bits.
   time, RSSI, SNR and the offset estimates.
 - Per-channel enable that acts as that channel's own reset.
 
-The fractional offset estimator, fine frequency estimation, pilot tracking,
-sample slip and the equalized-symbol output are not built yet (see Known
-issues).
+- A capture mode that sends the one-tap equalized symbols (Q3.12) instead
+  of LLRs, for measuring the constellation at the port.
+
+The fractional offset estimator, fine frequency estimation, pilot tracking and
+sample slip are not built yet, so the receiver handles integer frequency and
+timing offsets and no sample clock offset (see Known issues).
 
 ## Running the checks
 
@@ -85,18 +88,52 @@ removes it. CI runs `.ci/run`, which checks the tools and runs
 | FFT error against NumPy, RMS over bins, 4,096 points, full-scale input | 1.40 LSB (bound 13.3) | the specification's bound | `test-fft` |
 | FFT cycles, 4,096 points, dispatch to hand-over | 106,660 (bound 107,337) | the specification's bound | `test-fft` |
 | FFT cycles, 64 points | 982 (bound 1,104) | the specification's bound | `test-fft` |
-| FFT occupancy, eight channels at SF7 and 500 kHz | RESULT_OCC7 | at most 50% | `test-top` (`multi8_sf7`) |
-| FFT occupancy, eight channels at SF7 to 9 mixed | RESULT_OCCMIX | at most 50% | `test-top` (`multi8_mixed_short`) |
+| FFT occupancy, eight channels at SF7 and 500 kHz | 10.2% | at most 50% | `test-top` (`multi8_sf7`) |
+| FFT occupancy, eight channels at SF7 to 9 mixed | 7.9% | at most 50% | `test-top` (`multi8_mixed_short`) |
+| FFT occupancy, eight channels at SF12 and 500 kHz | 17.3% | at most 50% | `test-top-full` (`multi8_sf12`) |
+| FFT occupancy, eight channels at SF7 to 12 mixed | 4.8% | at most 50% | `test-top-full` (`multi8_mixed`) |
 | Input overflow with eight channels at 500 kHz | none (no skipped window) | none | `test-top` (`multi8_*`) |
 | Packets received end to end, SF7 to SF12, every M and modulation | LLRs match the model | match within the specification's tolerance | `test-top` |
 | SRAM, logical bits | 1,235,776 | at most 1,250,000 | `synth` |
 | General multipliers | 4 | 4 | `synth` |
-| Standard cells after synthesis | RESULT_CELLS | | `synth` |
-| Setup slack at the slow corner, 600 MHz, before placement | RESULT_WNS | not negative | `synth` |
+| Standard cells after synthesis (plus 34 macros) | 160,726 | | `synth` |
+| Worst setup slack at the slow corner, 600 MHz, before placement | +314 ps | not negative | `synth` |
 
 ## Known issues
 
-RESULT_KNOWN
+Each line is a feature not built yet, a target not measured or missed, or a
+weakness found by a test, a probe or a review, with its reason.
+
+- The three-bin fractional frequency and timing estimator is not built, so F
+  and T are integers, and the fractional bias, RMS error and detection
+  probability targets have not been measured. The rules it must follow for the
+  phase step at a chirp's wrap and for the sign near plus or minus B/4 are in
+  the specification (Offset solution).
+- Fine frequency estimation from the training pair, the repeated training
+  transforms, pilot tracking, sample slip and sample clock offset are not
+  built, and the EVM target has not been measured. A packet with a sample
+  clock offset or a fractional frequency offset is not received correctly.
+- OFDM windows follow the strongest path with a back-off of 2 samples, so a
+  channel with a weaker earlier path, or a delay spread above M/8 - 2 samples,
+  leaves intersymbol interference (review of the changed plan). The
+  earliest-path placement in the specification is not built.
+- vrx_recip serves vrx_ofdm only. The two-way arbiter that shares it with
+  vrx_peak belongs to the fractional estimator.
+- Timing comes from synthesis before placement with an ideal clock. make pnr
+  (layout at both corners) and the gate-level reset check have not been run.
+- The coverage and formal targets are not set up yet.
+- CI takes about half an hour, over the ten-minute aim, mostly for the
+  real-time eight-channel cases and the mutant runs.
+- An overwrite abort on one channel while others receive has no top-level
+  case. It is covered by the scheduler unit test and, on one channel, by
+  ``tb_irq``.
+- Mutants m09 and m15 survive and are waived as equivalent by reasoning
+  (written in the table), not proved with eqy.
+- The asap7 fakeram macros hold 2,277,376 bits for the 1,235,776 logical bits,
+  mostly because the 20-bit ring words sit in 39-bit macros.
+- The register port decodes addresses in the setup phase, so an APB access
+  phase without a setup phase (a protocol violation) writes nothing and reads
+  zero.
 
 ## Repository
 
