@@ -35,6 +35,18 @@ def copy_tree(destination):
             shutil.copy2(source, target)
 
 
+def run_baseline(test):
+    work = WORK / f"baseline_{test}"
+    copy_tree(work)
+    command = TARGETS.get(test, ["make", "--no-print-directory", test])
+    try:
+        result = subprocess.run(command, cwd=work, capture_output=True, text=True, timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return False
+    (work / "test.log").write_text(result.stdout + result.stderr)
+    return result.returncode == 0
+
+
 def run_one(row):
     work = WORK / row["id"]
     copy_tree(work)
@@ -93,9 +105,23 @@ def main():
         return 1
 
     WORK.mkdir(parents=True, exist_ok=True)
+
+    # Each test must pass on the unmutated tree, so that a broken test or build
+    # never counts as a kill
+    baseline = {}
+    tests = sorted({row["test"] for row in rows})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for test, ok in zip(tests, pool.map(run_baseline, tests)):
+            baseline[test] = ok
+            print(f"baseline {test}: {'pass' if ok else 'FAIL'}", flush=True)
     passed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict, detail in pool.map(run_one, rows):
+        judged = [row for row in rows if baseline[row["test"]]]
+        for row in rows:
+            if not baseline[row["test"]]:
+                failed += 1
+                print(f"{row['id']} {row['file']}:{row['line']} {row['test']}: not judged, the test fails unmutated")
+        for row, verdict, detail in pool.map(run_one, judged):
             waiver = row.get("waiver", "").strip()
             if verdict in ("killed", "proved equivalent"):
                 passed += 1

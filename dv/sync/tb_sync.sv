@@ -235,11 +235,12 @@ module tb_sync;
     return v;
   endfunction
 
-  function automatic longint payload_beats(input int mcode, input int mod);
+  // Capture mode sends two equalized subcarriers a beat instead of the LLRs
+  function automatic longint payload_beats(input int mcode, input int mod, input bit eq);
     longint d, b;
     d = 42 * (64 << mcode) / 64;
     b = (mod == 0) ? 1 : (mod == 1) ? 2 : 4;
-    return (d * b + 7) / 8;
+    return eq ? d / 2 : (d * b + 7) / 8;
   endfunction
 
   function automatic bit [31:0] freq_word(input longint f, input int sf);
@@ -673,7 +674,7 @@ module tb_sync;
       r_state[ch] = ST_PAYLOAD;
       expect_job(ch, `VRX_TYPE_PAYLOAD, `VRX_MODE_ROTATE, s + step, freq_word(r_f[ch], r_sf(ch)),
                  ofdm_phase(ch, 2), ofdm_aux(ch, nsym == 1, 0),
-                 int'(payload_beats(r_hdr[ch][3:2], r_hdr[ch][1:0])));
+                 int'(payload_beats(r_hdr[ch][3:2], r_hdr[ch][1:0], sc[ch].eq)));
     end else begin
       r_sent[ch]++;
       if (r_sent[ch] == nsym) begin
@@ -682,7 +683,7 @@ module tb_sync;
       end else begin
         expect_job(ch, `VRX_TYPE_PAYLOAD, `VRX_MODE_ROTATE, s + step, freq_word(r_f[ch], r_sf(ch)),
                    ofdm_phase(ch, r_sent[ch] + 2), ofdm_aux(ch, r_sent[ch] == nsym - 1, 0),
-                   int'(payload_beats(r_hdr[ch][3:2], r_hdr[ch][1:0])));
+                   int'(payload_beats(r_hdr[ch][3:2], r_hdr[ch][1:0], sc[ch].eq)));
       end
     end
   endfunction
