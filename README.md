@@ -66,7 +66,7 @@ timing offsets and no sample clock offset (see Known issues).
 ## Running the checks
 
 ```
-make lint elab test
+make lint elab test mutants
 ```
 
 `lint` runs Verilator `-Wall` and slang on the two shipped builds
@@ -78,8 +78,7 @@ top-level cases and ends with a line `N passed, N failed`. `make mutants` runs
 the mutant table of `dv/mutants/mutants.tsv`, `make test-top-full` adds the
 long top-level cases, and `make synth` synthesizes the default build and times
 it at the slow corner. Everything is written under `build/`, and `make clean`
-removes it. CI runs `.ci/run`, which checks the tools and runs
-`make lint elab test mutants`.
+removes it. CI runs `.ci/run`, which checks the tools and runs this command.
 
 ## Measured results
 
