@@ -27,6 +27,7 @@ def copy_tree(destination):
         shutil.rmtree(destination)
     files = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"], cwd=ROOT,
                            capture_output=True, text=True, check=True).stdout.split()
+    (destination / "build").mkdir(parents=True, exist_ok=True)
     for name in files:
         source = ROOT / name
         if source.is_file():

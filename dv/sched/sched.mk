@@ -8,6 +8,7 @@ SCHED_DV := dv/sva/vrx_sched_sva.sv dv/sva/vrx_sched_bind.sv dv/sched/tb_sched.s
 .PHONY: test-sched
 
 $(SCHED_BUILD)/Vtb_sched: $(SCHED_RTL) $(SCHED_DV) dv/sched/sched_tests.svh rtl/vrx_defs.vh
+	@mkdir -p $(SCHED_BUILD)
 	$(VERILATOR) --binary -j 0 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  -Irtl -Idv/sched --top-module tb_sched -CFLAGS -O0 \
 	  --Mdir $(SCHED_BUILD) -o Vtb_sched $(SCHED_RTL) $(SCHED_DV)
