@@ -127,8 +127,8 @@ weakness found by a test, a probe or a review, with its reason.
   case. It is covered by the scheduler unit test and, on one channel, by
   ``tb_irq``.
 - Mutants m09 and m15 survive and are waived as equivalent by reasoning
-  (written in the table), not proved with eqy. m18 is proved equivalent with
-  eqy. The line of the former m17 (a reset value of the training exponents)
+  (written in the table), not proved with eqy. m18 and m22 are proved equivalent
+  with eqy. The line of the former m17 (a reset value of the training exponents)
   is gone because that reset was dead and was removed, and m31 was drawn in
   its place.
 - The asap7 fakeram macros hold 2,277,376 bits for the 1,235,776 logical bits,
