@@ -139,19 +139,19 @@ Metadata burst (TUSER 0), four beats:
      - TIMESTAMP, counter value in the cycle the captured sample was accepted
    * - 1
      - 31:0
-     - OFFSET, signed, header start minus captured sample index, Q25.6 samples
+     - OFFSET, signed, header start minus captured sample index, Q23.8 samples
    * - 1
      - 63:32
      - SEQUENCE, count of good headers on this channel since it was enabled,
        before this one
    * - 2
      - 19:0
-     - F, frequency offset, signed, Q13.6 CSS bins
+     - F, frequency offset, signed, Q11.8 CSS bins
    * - 2
      - 39:20
      - T, timing offset against the grid of the windows that detected the
        packet (the search grid, or after a capture the dropped packet's
-       aligned grid), signed, Q13.6 samples
+       aligned grid), signed, Q11.8 samples
    * - 2
      - 63:40
      - zero
@@ -204,7 +204,7 @@ packet with OK.
      - DISABLED, the channel was disabled
 
 The arrival time of the header start in clock cycles is
-``TIMESTAMP + OFFSET / 64 x 600 MHz / B``.
+``TIMESTAMP + OFFSET / 256 x 600 MHz / B``.
 
 Registers
 ---------
@@ -349,12 +349,12 @@ Channel registers, at ``0x400 + 0x80 c``:
      - CH_FREQ
      - RO
      - 0
-     - F of the last good header, Q13.6, sign-extended
+     - F of the last good header, Q11.8, sign-extended
    * - 0x20
      - CH_TIME
      - RO
      - 0
-     - T of the last good header, Q13.6, sign-extended
+     - T of the last good header, Q11.8, sign-extended
    * - 0x24
      - CH_LEVEL
      - RO

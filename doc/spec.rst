@@ -234,7 +234,9 @@ after reset, counts every cycle and can be loaded by software. Whenever a sample
 is accepted whose index is a multiple of 256, the ingest keeps the counter value
 and that index as the channel's newest capture. The receiver copies the capture
 into the packet at the offset solution and reports it with the signed offset
-from the captured sample to the header start.
+from the captured sample to the header start. The header start is the true
+symbol boundary ``A_j - t'`` with the fraction of t' (``A_j`` as in the offset
+solution below), so OFFSET carries 2^-8 sample.
 
 FFT engine
 ----------
@@ -317,8 +319,48 @@ the total ``T = sum P``, the exponent e, and the PAR flag. The flag is set when
 ``16 L P_peak > THR T``, with THR the channel's PAR threshold (Q8.4) and T
 rounded half up to its 17 most significant bits before the product.
 
-The fractional estimate, the RMS error target and its bias correction are not
-built yet.
+Fractional estimate
+~~~~~~~~~~~~~~~~~~~
+
+While the bins stream past, the unit also keeps the complex mantissas of the
+running peak and of its two neighbours, so the three values
+``a = X[k-1]``, ``b = X[k]`` and ``c = X[k+1]`` (indices modulo L) are known when
+the last bin has been read, without a second pass over the FFT RAM. The bin
+after the running peak is taken when it arrives, and for a peak at bin L - 1
+the right neighbour is bin 0, which the unit keeps from the start of the
+read-out. Bin 0 as the peak takes bin L - 1 as its left neighbour.
+
+For a complex tone at ``k + delta`` (``|delta| <= 1/2``) in a rectangular window
+of L samples, the complex ratio
+
+``r = Re{ (a - c) / (2b - a - c) } = Re{n conj(d)} / |d|^2``, with
+``n = a - c`` and ``d = 2b - a - c``,
+
+equals delta to within ``7.6e-5`` bin at L = 128 and less at larger L. The
+residual comes from the ratio of the Dirichlet kernel to its first-order form.
+Expanding ``sin(pi x / L)`` to third order in the kernel gives the correction
+``delta = r tan(pi/L) / (pi/L) = r (1 + pi^2 / (3 L^2))``, which leaves at most
+``2.6e-5`` bin. The unit applies the second form with the constant written as
+``13/4``, ``FRAC = r + (13 r) 2^-(2 l + 2)`` with ``l = log2 L``, at 2^-16 bin
+before rounding. The result is rounded half up to the record's resolution of
+2^-10 bin and clamped to ``[-1/2, 1/2]``.
+
+Two cases are defined apart from the formula. When ``|d|^2`` is zero (a null
+spectrum, or noise that cancels exactly) FRAC is 0. When the tone sits exactly
+half-way between two bins, ``|b| = |c|`` and the lower index wins the peak, so
+the estimate is ``+1/2`` from bin k. Neighbours of zero magnitude need no
+special case because the ratio is formed from the complex values.
+
+The products ``Re{n conj(d)}`` and ``|d|^2`` (four real products) and the final
+product with the reciprocal use the unit's own multiplier. Both n and d are
+first shifted right by the same amount, so that ``|d|^2`` fits the 31-bit
+input of the shared reciprocal, which does not change the ratio. The
+reciprocal sits in vrx_ofdm and is shared through a two-way round-robin
+arbiter: when both units request in the same cycle, the one that was not
+served last goes first. A peak request is at most one per CSS job, and an OFDM
+request waits at most one reciprocal (18 cycles), so neither side can starve
+the other. The record leaves when the fraction is ready, at most 100 cycles
+after the last bin.
 
 Receive algorithm
 -----------------
@@ -341,9 +383,14 @@ preamble is detected when a run reaches K windows (``K = 2^DET_LOG2K``). A
 search window lost to an abort ends the run, and the search continues at the
 end of that window.
 
-The up-chirp peak is ``U = b0 + round(sum_i d_i / K)`` modulo N, where ``d_i`` is
-the signed offset of window i from b0 modulo N and round is half up. This
-averages a peak that wraps across bin 0 correctly. RSSI and SNR are taken from
+Every peak below is the fractional peak ``p = BIN + FRAC``, in units of 2^-10
+bin. The up-chirp peak is ``U = b0 + (sum_i d_i) / K`` modulo N, where ``d_i`` is
+the signed offset of the fractional peak of window i from the integer b0,
+reduced modulo N into ``[-N/2, N/2)``, and the division by K is a shift that
+keeps 2^-10 bin. This averages a peak that wraps across bin 0 correctly. For
+example at N = 128 with a peak at 127.5, windows reporting bin 127 with
+FRAC +1/2 and bin 0 with FRAC -1/2 both give ``d = +1/2`` against b0 = 127, so
+U = 127.5. RSSI and SNR are taken from
 the same K windows:
 
 - ``RSSI = 10 log10(sum T / (K N^2))`` in dB relative to one ring LSB squared,
@@ -357,10 +404,10 @@ noise sum is zero, SNR reads 0x7FFF.
 Alignment
 ~~~~~~~~~
 
-With ``R = round(U)`` and the detecting window at ``S_d``, the aligned grid
-starts at ``A_0 = S_d + N + ((N - R) mod N)``, which only ever moves forward. On
-it the up-chirp peak is ``U' = U - R``, within half a bin of 0, and the timing is
-``t' = U' - f``.
+With ``R = round(U)`` (half up) and the detecting window at ``S_d``, the aligned
+grid starts at ``A_0 = S_d + N + ((N - R) mod N)``, which only ever moves
+forward. On it the up-chirp peak is ``U' = U - R``, in ``[-1/2, 1/2)``, and the
+timing is ``t' = U' - f``.
 
 Sync word
 ~~~~~~~~~
@@ -370,6 +417,10 @@ one bin of ``U'`` is still preamble, and at most ``9 - K`` such windows may foll
 detection. The first window that is not preamble must peak at ``s1 + U'`` and the
 next at ``s2 + U'``, each within one bin modulo N. Once ``9 - K`` preamble windows
 have followed detection, the next window is checked as the sync word only.
+The integer tests use the peak bins. The fractional peak of the last aligned
+window accepted as preamble, as a signed offset from 0 modulo N, replaces U'
+for the offset solution. When no aligned preamble window was seen, U' stays
+``U - R``.
 Aligned windows do not use the PAR flag. Anything else counts a sync
 failure and returns the channel to SEARCH with a fresh grid that starts at the
 next window start on the aligned grid. s1 and s2 must be more than one bin away
@@ -378,38 +429,78 @@ from 0 and from each other, modulo N.
 Offset solution
 ~~~~~~~~~~~~~~~
 
-The two aligned windows after the sync word are down-dechirped, giving peaks
-``D1`` and ``D2`` with powers. The stronger one gives D'. With
-``s = (U' + D') mod N``, the candidate is ``f = s/2`` when ``s/2 <= N/4`` and
-``f = s/2 - N/2`` otherwise. When s is within one bin of N/2 the peaks cannot
-tell f from ``f - N/2``, and the sign is taken from which window was stronger:
-``f > 0`` when D2 was stronger, ``f < 0`` when D1 was. Then ``t' = U' - f`` and, for
-the report, ``t = (U - f)`` signed modulo N. In this release f and t are
-integers (the fractional estimate is not built yet). s is even for integer
-offsets, and an odd s gives ``s/2`` rounded half up. A tie between the two down
-windows counts as D1 stronger.
+A chirp's frequency wrap, sampled with a fractional delay ``delta``, becomes a
+phase step of ``2 pi delta`` at the wrap. Every aligned window holds such a step
+at the chirp boundary inside it, and the shifted sync-word chirps hold a second
+one at their own wrap. A step biases the three-bin estimate. The bias of an
+up-chirp window and of a down-chirp window with the same boundary position
+nearly cancel in ``(U' + D') / 2``, so U' is taken from an aligned preamble
+window (the sync word) and D' from the down window whose boundary sits at the
+same place. The sync-word windows are never used for the fraction, because
+their extra step would make f wrong by up to 0.3 bin (for example f = 0,
+t' = 0.25 and s1 = s2 = N/2 move the raw sync peaks to about -0.13 bin).
 
-Two effects matter once f and t carry fractions, and the fractional solution
-must handle both. A chirp's frequency wrap, sampled with a fractional delay
-``delta``, becomes a phase step of ``2 pi delta`` at the wrap. In the sync-word
-windows the wraps sit at known positions (from s1, s2 and the integer t'), so
-the fractional solution models that step, solving f and t jointly, instead of
-taking the raw peak fraction. For example f = 0, t' = 0.25 and s1 = s2 = N/2
-move the raw sync peaks to about -0.13 bin, which would make f wrong by 0.19
-bin. Near the edges the stronger down window is no longer a safe sign test,
-because a window holding parts of two down-chirps with a half-sample step can
-be weaker than one holding three quarters of a single chirp. The fractional
-solution therefore decides the sign from two windows placed N/4 before the
-first and N/4 after the second down window. The one that lies wholly inside
-the down-chirps holds an unbroken chirp, and the other holds only half of
-one.
+Four windows follow the sync word, all down-dechirped, in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Start
+     - Use
+   * - E1
+     - ``A_j - N/4``
+     - sign near the edges
+   * - D1
+     - ``A_j``
+     - down peak
+   * - D2
+     - ``A_{j+1}``
+     - down peak
+   * - E2
+     - ``A_{j+1} + N/4``
+     - sign near the edges
+
+Here ``A_j`` is the first aligned window after the sync word. The solution is
+made after E2:
+
+1. The coarse down peak ``D_c`` is the fractional peak of the stronger of D1 and
+   D2 (a tie counts as D1). With ``s = (U' + D_c) mod N`` in ``[0, N)``, the
+   coarse frequency is ``f_c = s/2`` when ``s/2 <= N/4`` and ``s/2 - N/2``
+   otherwise.
+2. When s is within one bin of N/2, the peaks cannot tell f from ``f - N/2``.
+   The window that lies wholly inside the two down-chirps then holds an
+   unbroken chirp and the other only about half of one, so f is negative
+   (``f_c = s/2 - N/2``) when E1 is stronger and positive (``f_c = s/2``) when E2
+   is stronger, a tie counting as E1. Comparing D1 with D2 is not safe here,
+   because at ``f = N/4 - 1/2`` a window holding parts of two down-chirps with a
+   half-sample step beats one holding three quarters of a single chirp by
+   3.5 dB.
+3. With ``t_c = U' - f_c``, the down window whose boundary matches the
+   preamble windows is D1 when ``t_c >= 0`` and D2 otherwise. Its fractional
+   peak, taken as the value nearest ``f_c - t_c`` modulo N, is D'.
+4. ``f = (U' + D') / 2`` and ``t' = U' - f``. For the report,
+   ``t = U - f``, reduced into ``[-N/2, N/2)``.
+
+Peak powers compare mantissa and exponent together. f and t carry 2^-11 bin
+and sample internally and are rounded half up to 2^-8 for the report (Q11.8).
+
+Noise-free and without a sample clock offset, the cancellation leaves a bias
+that grows with ``|t'|``, because the boundary moves into the window. At N = 128
+the double-precision algorithm gives at most 0.003 bin for ``|f| <= 2``,
+0.009 bin for ``|f| <= 4`` and 0.03 bin for ``|f| <= 8``, and near the B/4 edges
+up to about 0.5 bin. With a sample clock offset eps, the drift between the
+last preamble window and the down window adds up to ``2 N eps`` bin (0.16 bin
+at SF12 and 20 ppm). For top-level checks F and T are compared with the
+model of this algorithm, within 2^-6 bin or sample.
 
 Header
 ~~~~~~
 
-Header symbol h starts at ``H_h = A_{j+h} - t'``, where ``A_j`` is the aligned
-window after the second down window. Header windows are up-dechirped with the
-frequency offset removed (``nu = -f 2^32 / N``). After eight symbols the header is
+Header symbol h starts at ``H_h = A_{j+h} - round(t')`` (half up), where
+``A_j`` is the aligned window after D2. Header windows are up-dechirped with the
+frequency offset removed, ``nu = -f 2^32 / N``, which is f in 2^-8 bin shifted
+left by ``24 - SF`` bits, so the fraction of f is removed as well. After eight symbols the header is
 checked. A good header sends the metadata burst and moves to TRAINING. A bad
 header counts a header error and returns the channel to SEARCH, starting a fresh
 grid at ``H_7 + N``.
@@ -435,9 +526,11 @@ CH_DETECT. CAP_K and CAP_THR are read when a header record is
 processed and are not sampled at the enable.
 
 The capturing window takes the place of a detecting window. With the capturing
-window at ``H_h`` and peak bin b, the new up-chirp peak on the aligned grid is
-``U_c = (b + f + t') mod N``, which equals b while the offsets are integers
-(``t' = -f``). The window ``A_{j+h} = H_h + t'`` acts as ``S_d`` and ``U_c`` as U, so
+window at ``H_h`` and fractional peak b, the new up-chirp peak on the aligned
+grid is ``U_c = (b + f + round(t')) mod N``, because the header window removed f
+and starts ``round(t')`` samples before ``A_{j+h}``. With integer offsets
+(``t' = -f``) this is b. The window ``A_{j+h} = H_h + round(t')`` acts as ``S_d``
+and ``U_c`` as U, so
 the channel moves to ALIGN with the aligned grid starting at
 ``A_{j+h} + N + ((N - U_c) mod N)``. At most ``9 - CAP_K`` preamble windows may then
 follow. RSSI and SNR of the new packet come from the capturing window alone
@@ -478,8 +571,46 @@ exponent, so that ``Y = H X`` for a unit constellation point. The unit keeps
 ``H_k`` and ``1/|H_k|^2`` per channel and subcarrier. The reciprocal saturates to
 its largest value for ``H_k = 0``, and the LLRs of that subcarrier are then zero.
 
-Fine frequency estimation from the training pair, the repeated training
-transforms, pilot tracking and sample slip are not built yet.
+Pilot tracking
+~~~~~~~~~~~~~~
+
+Each payload symbol is tracked on its own pilots against H, so no state is
+carried from one symbol to the next. The unit first reads the pilots, in
+increasing k, and forms ``c_k = Y_k conj(H_k)`` (pilots send +1). From them it
+forms
+
+- ``C = sum c_k`` over the pilots, whose angle is the common phase theta,
+- ``S = sum c_{k+8} conj(c_k)`` over the pairs of neighbouring pilots, whose
+  angle is ``8 alpha``, with alpha the phase slope per subcarrier.
+
+Before the products of S, every c_k is shifted right by one amount common to
+the symbol, chosen so that the largest component fits 16 bits, and rounded.
+Both angles come from a CORDIC in vectoring mode and are kept in 2^-16 turn.
+Neighbouring pilots are 8 subcarriers apart across DC as well (k = -4 and +4),
+so every pair counts.
+
+Each data subcarrier's product ``p_k = Y_k conj(H_k)`` is then rotated by
+``-(theta + k alpha)`` with the same CORDIC in rotation mode, and the LLRs (or
+the equalized values in capture mode) are formed from the rotated product as
+in the next section. The angle is stepped by alpha from one data subcarrier
+to the next, so no product is needed for ``k alpha``. The CORDIC runs 16
+iterations, and its gain of about 1.6468 is removed by a constant scaling
+written as shifts and adds. The rotated product is within
+``2^-12 |p_k| + 2`` LSB of the exact rotation, which the LLR tolerance below
+absorbs.
+
+The slope also measures the timing drift since the training windows. A delay
+of tau samples turns every subcarrier by ``-k tau / M`` turns, so
+``tau = -M alpha`` with alpha in turns. The symbol record carries tau in
+2^-8 sample (DRIFT, signed). Sample slip, which moves the next window by one
+sample when ``|tau|`` passes one half, and fine frequency estimation from the
+training pair with the repeated training transforms are not built yet.
+
+Per symbol the tracking adds the pilot pass (about 10 cycles per pilot and 30
+per pair product) and one CORDIC rotation per data subcarrier (about 20
+cycles, overlapped with the equalizer pipeline), within the roughly 10,000
+cycles that one 72-sample symbol of each of eight 500 kHz channels leaves at
+M = 64.
 
 After the last payload symbol the end-status burst closes the packet, and the
 channel returns to SEARCH with a fresh grid starting at

@@ -98,8 +98,9 @@ Peak record
 
 vrx_peak sends one ``VRX_PK_W``-bit record per CSS job: CH, GEN, TYPE, MODE,
 LOG2N, the block exponent EXP, the peak BIN, the PAR flag, the powers P_PEAK,
-P_LEFT and P_RIGHT (mantissa squares, 32 bits), and the TOTAL over all bins
-(44 bits).
+P_LEFT and P_RIGHT (mantissa squares, 32 bits), the TOTAL over all bins
+(44 bits) and the fractional estimate FRAC (11 bits, signed, 2^-10 bin, in
+``[-512, 512]``).
 
 Symbol record
 -------------
@@ -282,6 +283,40 @@ vrx_ofdm: ``res_valid`` (from of_res_valid), ``res_desc``, ``res_exp``,
 ``m_llr_valid``, ``m_llr_ready``, ``m_llr_data`` (64), ``m_llr_keep`` (8),
 ``m_llr_last``, ``m_llr_ch`` (3), ``m_llr_type`` (2); and the record output
 ``of_valid``, ``of_ready``, ``of_record``.
+
+The shared reciprocal connects vrx_peak to vrx_ofdm with a request-acknowledge
+pair and a shared result:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir (at vrx_peak)
+     - Width
+     - Description
+   * - recip_req
+     - out
+     - 1
+     - request, held with its value until recip_ack
+   * - recip_value
+     - out
+     - 31
+     - unsigned input, nonzero unless the ratio is undefined
+   * - recip_ack
+     - in
+     - 1
+     - one cycle, the request has started the reciprocal
+   * - recip_done
+     - in
+     - 1
+     - one cycle, the peak unit's result is on recip_exp and recip_frac
+   * - recip_exp, recip_frac
+     - in
+     - 5, 11
+     - ``1/value = (1 + frac 2^-11) 2^-exp``, as vrx_recip gives it
+
+recip_done follows recip_ack by the reciprocal's fixed latency (18 cycles).
+The arbiter in vrx_ofdm is round robin, as the specification describes.
 
 vrx_sync:
 

@@ -89,7 +89,7 @@
 `define VRX_MOD_QAM16 2'd2
 
 // Peak record
-`define VRX_PK_W 170
+`define VRX_PK_W 181
 `define VRX_PK_CH 2:0
 `define VRX_PK_GEN 3
 `define VRX_PK_TYPE 6:4
@@ -102,6 +102,13 @@
 `define VRX_PK_P_LEFT 93:62
 `define VRX_PK_P_RIGHT 125:94
 `define VRX_PK_TOTAL 169:126
+`define VRX_PK_FRAC 180:170
+`define VRX_PK_FRAC_W 11
+
+// Shared reciprocal
+`define VRX_RECIP_IN_W 31
+`define VRX_RECIP_FRAC_W 11
+`define VRX_RECIP_EXP_W 5
 
 // OFDM symbol record
 `define VRX_OF_W 32

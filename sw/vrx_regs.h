@@ -125,7 +125,7 @@
 #define VRX_END_CAPTURE                  3u
 #define VRX_END_DISABLED                 4u
 
-/* Status of the last good header, F and T in Q13.6 sign-extended */
+/* Status of the last good header, F and T in Q11.8 sign-extended */
 #define VRX_CH_HEADER_OFFSET             0x18u
 #define VRX_CH_HEADER_RESET              0x00000000u
 #define VRX_CH_HEADER_BITS_SHIFT         0u
