@@ -235,8 +235,8 @@ is accepted whose index is a multiple of 256, the ingest keeps the counter value
 and that index as the channel's newest capture. The receiver copies the capture
 into the packet at the offset solution and reports it with the signed offset
 from the captured sample to the header start. The header start is the true
-symbol boundary ``A_j - t'`` with the fraction of t' (``A_j`` as in the offset
-solution below), so OFFSET carries 2^-8 sample.
+boundary of the first header symbol, ``H_0 + round(t') - t'`` (Header below),
+so OFFSET carries the fraction of t' in 2^-8 sample.
 
 FFT engine
 ----------
