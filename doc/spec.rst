@@ -406,21 +406,28 @@ Alignment
 
 With ``R = round(U)`` (half up) and the detecting window at ``S_d``, the aligned
 grid starts at ``A_0 = S_d + N + ((N - R) mod N)``, which only ever moves
-forward. On it the up-chirp peak is ``U' = U - R``, in ``[-1/2, 1/2)``, and the
-timing is ``t' = U' - f``.
+forward. On it the up-chirp peak is ``U' = U - R`` and the timing is
+``t' = U' - f``. U' lies in ``[-1/2, 1/2)`` for a clean tone, but a search window
+whose chirp boundary sits near its middle can bias its peak by up to 1.5
+bins, so an aligned window can peak a bin away from 0.
 
 Sync word
 ~~~~~~~~~
 
-Aligned windows ``A_m = A_0 + m N`` are up-dechirped. A window whose peak is within
-one bin of ``U'`` is still preamble, and at most ``9 - K`` such windows may follow
-detection. The first window that is not preamble must peak at ``s1 + U'`` and the
-next at ``s2 + U'``, each within one bin modulo N. Once ``9 - K`` preamble windows
-have followed detection, the next window is checked as the sync word only.
-The integer tests use the peak bins. The fractional peak of the last aligned
-window accepted as preamble, as a signed offset from 0 modulo N, replaces U'
-for the offset solution. When no aligned preamble window was seen, U' stays
-``U - R``.
+Aligned windows ``A_m = A_0 + m N`` are up-dechirped. The tests compare integer
+peak bins with a reference bin r, which is 0 at the start of the aligned grid
+and then the peak bin of the last aligned window accepted as preamble. A
+window whose peak is within one bin of r modulo N is still preamble, and at
+most ``9 - K`` such windows may follow detection. The first window that is not
+preamble must peak at ``s1 + r`` and the next at ``s2 + r``, each within one bin
+modulo N. Once ``9 - K`` preamble windows have followed detection, the next
+window is checked as the sync word only. Taking r from the aligned windows
+instead of from U keeps the search windows' bias out of the test, which
+otherwise fails about one noise-free packet in a hundred at K = 2.
+
+The fractional peak of the last aligned window accepted as preamble, as a
+signed offset from 0 modulo N, replaces U' for the offset solution. When no
+aligned preamble window was seen, U' stays ``U - R``.
 Aligned windows do not use the PAR flag. Anything else counts a sync
 failure and returns the channel to SEARCH with a fresh grid that starts at the
 next window start on the aligned grid. s1 and s2 must be more than one bin away
@@ -438,7 +445,8 @@ nearly cancel in ``(U' + D') / 2``, so U' is taken from an aligned preamble
 window (the sync word) and D' from the down window whose boundary sits at the
 same place. The sync-word windows are never used for the fraction, because
 their extra step would make f wrong by up to 0.3 bin (for example f = 0,
-t' = 0.25 and s1 = s2 = N/2 move the raw sync peaks to about -0.13 bin).
+t' = 0.25 and a sync word near N/2 move the raw sync peaks by about a quarter
+of a bin).
 
 Four windows follow the sync word, all down-dechirped, in this order:
 
@@ -479,17 +487,24 @@ made after E2:
 3. With ``t_c = U' - f_c``, the down window whose boundary matches the
    preamble windows is D1 when ``t_c >= 0`` and D2 otherwise. Its fractional
    peak, taken as the value nearest ``f_c - t_c`` modulo N, is D'.
-4. ``f = (U' + D') / 2`` and ``t' = U' - f``. For the report,
-   ``t = U - f``, reduced into ``[-N/2, N/2)``.
+4. ``f = (U' + D') / 2`` and ``t' = U' - f``. For the report, ``t = t' + R``,
+   the timing on the grid of the detecting windows. Taking it from t' rather
+   than from ``U - f`` keeps the search windows' bias out of T.
 
-Peak powers compare mantissa and exponent together. f and t carry 2^-11 bin
-and sample internally and are rounded half up to 2^-8 for the report (Q11.8).
+Peak powers compare mantissa and exponent together. The average of U is
+rounded half up to 2^-10 bin. f, t' and t carry 2^-11 bin and sample
+internally. For the report F and T are rounded half up to 2^-8 (Q11.8) first,
+and T is then reduced into ``[-N/2, N/2)``. OFFSET is rounded half up from
+2^-11 to 2^-8 sample.
 
 Noise-free and without a sample clock offset, the cancellation leaves a bias
 that grows with ``|t'|``, because the boundary moves into the window. At N = 128
-the double-precision algorithm gives at most 0.003 bin for ``|f| <= 2``,
-0.009 bin for ``|f| <= 4`` and 0.03 bin for ``|f| <= 8``, and near the B/4 edges
-up to about 0.5 bin. With a sample clock offset eps, the drift between the
+the double-precision algorithm gives at most 0.009 bin for ``|f| <= 4``,
+0.025 bin for ``|f| <= 8``, 0.1 bin for ``|f| <= 16``, 0.2 bin for ``|f| <= 24``
+and about 0.5 bin near the B/4 edges, so the 0.02-bin target holds only for
+small offsets (about ``|f| <= N/20``). A window without a step inside, or one
+whose step is removed by the generator, is needed to meet it over the whole
+range. With a sample clock offset eps, the drift between the
 last preamble window and the down window adds up to ``2 N eps`` bin (0.16 bin
 at SF12 and 20 ppm). For top-level checks F and T are compared with the
 model of this algorithm, within 2^-6 bin or sample.
@@ -530,9 +545,9 @@ window at ``H_h`` and fractional peak b, the new up-chirp peak on the aligned
 grid is ``U_c = (b + f + round(t')) mod N``, because the header window removed f
 and starts ``round(t')`` samples before ``A_{j+h}``. With integer offsets
 (``t' = -f``) this is b. The window ``A_{j+h} = H_h + round(t')`` acts as ``S_d``
-and ``U_c`` as U, so
-the channel moves to ALIGN with the aligned grid starting at
-``A_{j+h} + N + ((N - U_c) mod N)``. At most ``9 - CAP_K`` preamble windows may then
+and ``U_c`` as U, so with ``R_c = round(U_c)`` (half up) the channel moves to
+ALIGN with the aligned grid starting at ``A_{j+h} + N + ((N - R_c) mod N)`` and
+``U' = U_c - R_c``. At most ``9 - CAP_K`` preamble windows may then
 follow. RSSI and SNR of the new packet come from the capturing window alone
 (K = 1 in the formulas above), its P_PEAK becomes the new reference, and T is
 reported against the aligned grid ``A_m`` of the dropped packet, on which
@@ -592,10 +607,15 @@ so every pair counts.
 Each data subcarrier's product ``p_k = Y_k conj(H_k)`` is then rotated by
 ``-(theta + k alpha)`` with the same CORDIC in rotation mode, and the LLRs (or
 the equalized values in capture mode) are formed from the rotated product as
-in the next section. The angle is stepped by alpha from one data subcarrier
-to the next, so no product is needed for ``k alpha``. The CORDIC runs 16
-iterations, and its gain of about 1.6468 is removed by a constant scaling
-written as shifts and adds. The rotated product is within
+in the next section. The angle starts at ``theta - (3M/8) alpha`` (a constant
+scaling, written as shifts and adds) for ``k = -3M/8`` and steps by alpha once
+per subcarrier index, pilots and DC included, so no product is needed for
+``k alpha``. The CORDIC runs 16 iterations, which converge only within about
+plus or minus 100 degrees, so both modes first rotate by a multiple of a
+quarter turn: vectoring brings the vector into the right half-plane and adds
+the quarter turns to the angle, and rotation takes the quarter turns from the
+top two bits of the angle. Its gain of about 1.6468 is removed by a constant
+scaling written as shifts and adds. The rotated product is within
 ``2^-12 |p_k| + 2`` LSB of the exact rotation, which the LLR tolerance below
 absorbs.
 
