@@ -211,3 +211,94 @@ Nothing was run for that reading.
      - low
      - T_max uses ceil(4L/7) stalls, B_start is 1,878,096 cycles
      - scheduler checker constant
+
+Review of the fractional offset solution and pilot tracking
+-----------------------------------------------------------
+
+The fractional estimator, the fractional offset solution with its extra down
+windows, and pilot tracking were added to the specification later, and that
+changed plan was read against the requirements by a reviewer with no part in
+it. The reviewer modelled the algorithm in double precision (continuous-phase
+chirps with fractional delay and clock offset, no fixed-point FFT) and
+reproduced the plan's own bias figures before reporting.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SF7, f swept in 1/64 bin with four timing fractions: the error exceeds
+       0.02 bin in 24% of cases for 8 <= abs(f) < 16 and reaches 0.49 bin near
+       B/4, because the chirp boundary inside the aligned windows puts a phase
+       step into both the up and the down window
+     - high
+     - none yet; the target is met only for small offsets, and a window
+       without a step inside (or with the step removed by the generator) is
+       needed over the whole range
+     - TBD
+   * - SF7, K = 2, f = -10.53 with the boundary 71.5 samples into a search
+       window: the search peak is biased by a bin, U' = 0.48, the second sync
+       window peaks at 34 against 32.48 and the packet fails noise-free (about
+       1% of random offsets)
+     - high
+     - the preamble and sync-word tests compare peak bins with the peak bin of
+       the last aligned preamble window (0 at the start of the aligned grid)
+     - TBD
+   * - SF7, a residual of 0.02 bin at M = 256 leaves -19.5 dB EVM with pilot
+       tracking alone, and a residual of 0.49 bin aliases the training-pair
+       estimate
+     - high
+     - the training-pair fine frequency with the repeated training transforms
+       (specification, Training and channel estimate); the CSS error must stay
+       below 4N/(9M) bin
+     - TBD
+   * - SF12 with eight 500 kHz channels: E1 becomes ready at A_j + 3,072 and
+       its record can come back so late that D1 has 1,409 samples of slack,
+       below the start bound of 1,565 samples; E2 after D2 likewise
+     - medium
+     - none in this release; the overwrite guard still aborts such a window
+       and ends the packet with overflow status, so nothing is corrupted
+     - TBD
+   * - CORDIC of 16 iterations starting at i = 0: a vector at 170 degrees
+       comes out at 99.88 degrees
+     - medium
+     - both modes first rotate by a multiple of a quarter turn
+     - TBD
+   * - M = 64, tau = 0.5 sample: stepping the angle by alpha per data
+       subcarrier skips pilots and DC and leaves 19.7 degrees at k = 24
+     - medium
+     - step alpha once per subcarrier index, starting from
+       theta - (3M/8) alpha
+     - TBD
+   * - capture with a fractional U_c = 63.7 gives a grid start of 64.3, which
+       is not an index
+     - low
+     - align the capture by R_c = round(U_c) and keep U' = U_c - R_c
+     - TBD
+   * - SF7, f = -28.625 with fractional timing: the packet's own header
+       windows of value 0 reach 3.2 times the preamble reference, so
+       CAP_THR below 3.2 with CAP_K <= 2 drops a good packet
+     - low
+     - none in this release; the reference comes from the detecting search
+       windows, which can be 6.3 dB below a clean window, and this is listed
+       as a known issue
+     - TBD
+   * - SF7, f = -8.64: T reported from the biased search-window U is 55.947
+       against 56.620
+     - low
+     - report T = t' + R
+     - TBD
+   * - t = N/2 - 2^-11 rounds to +N/2, outside the range and past Q11.8 at
+       SF12; the rounding of OFFSET and of the U average was not stated
+     - low
+     - round first, then reduce; every rounding is stated
+     - TBD
+   * - the example sync-peak shift did not reproduce, and used s1 = s2,
+       which the same section does not allow
+     - low
+     - example restated without the figure
+     - specification only
+
