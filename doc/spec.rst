@@ -563,24 +563,53 @@ OFDM windows
 
 Symbol j of the OFDM part (j = 0 and 1 are training) has its window at
 
-``O_j = H_0 + 8N + j 9M/8 + M/8 - b``, with ``b = 2`` samples,
+``O_j = H_0 - e + 8N + j 9M/8 + M/8 - b + sigma_j``, with ``b = 2`` samples,
 
-so every window starts b samples inside its prefix and the channel estimate
-absorbs the resulting phase ramp. The timing here follows the strongest path,
-which is wrong for a channel whose earliest path is weaker (taps 0.7 at delay
-0 and 1.0 at delay 6 at M = 64 put 4 samples of the next symbol into the
-window). The multipath placement, not built yet, moves ``H_0`` back to the
-earliest path within one prefix length of the strongest, taken from the
-down-chirp spectrum as the lowest bin within M/8 below the peak whose power
-exceeds 1/16 of the peak power. OFDM windows are transformed with the
+so every window starts b samples inside the prefix of the earliest path and
+the channel estimate absorbs the resulting phase ramp. Here e is the
+earliest-path advance and ``sigma_j`` the slip count before symbol j (0 for the
+training symbols), both defined below. OFDM windows are transformed with the
 frequency offset removed, and the generator phase is continuous from window to
-window: ``phi0(j+1) = phi0(j) + nu 9M/8``, formed with shifts and adds. The
-first training window starts with ``phi0 = 0``.
+window: ``phi0(j+1) = phi0(j) + nu (O_{j+1} - O_j)``, formed with shifts and
+adds. The first training window starts with ``phi0 = 0``.
+
+Earliest path
+~~~~~~~~~~~~~
+
+H_0 follows the strongest path, which is wrong for a channel whose earliest
+path is weaker. With taps 0.7 at delay 0 and 1.0 at delay 6 at M = 64, a
+window placed from the strong path takes 4 samples of the next symbol, which
+leaves about -14 dB of intersymbol interference. A path i samples earlier than
+the strongest sits i bins lower in the down-chirp spectrum, because a larger
+timing t lowers the peak ``f - t``. The peak record of every down-dechirped
+window therefore carries EARLY, a 31-bit map whose bit ``i - 2`` is set when
+``16 P[(k - i) mod N] > P[k]``, for i = 2 to 32, with k the peak bin. Bin k - 1
+is left out because it belongs to the main lobe of a fractional peak. vrx_sync
+keeps the map of the window that gave D'. Once the header gives M, e is the
+largest i up to M/8 whose bit is set, or 0. In the example the bit of i = 6 is
+set (0.49 against 1/16), so e = 6. In the mirrored channel (1.0 at delay 0,
+0.7 at delay 6) the weaker path lies above the peak, and e = 0.
 
 Training and channel estimate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The two training windows give ``Y1`` and ``Y2``. The estimate on every used
+Each training window is transformed twice. The first pair of jobs
+(TRAIN_INDEX 0 and 1) uses the generator frequency ``nu_c`` of the offset
+solution. vrx_ofdm keeps Y1 of the first and, in the second, forms
+``Z = sum Y2_k conj(Y1_k)`` over the used subcarriers, after a normalizing shift
+common to the symbol as for S below. Its angle psi (CORDIC vectoring,
+2^-16 turn) is the phase that the residual frequency offset adds over 9M/8
+samples, and the record of the second job carries it (FINE, signed). vrx_sync
+then sets the channel's OFDM frequency to ``nu = nu_c - psi 2^19 / (9M)``, with
+the division by 9 written as ``x/8 - x/64 + x/512 - x/4096 + x/32768``, and
+queues the second pair (TRAIN_INDEX 2 and 3) over the same two windows, still
+in the ring, with the new nu, ``phi0 = 0`` for the first and ``nu 9M/8`` for the
+second. The estimate is unambiguous while the residual stays within 4/9 of a
+subcarrier, which is ``4N / (9M)`` CSS bins (0.22 bin at SF7 with M = 256).
+Without the second pair, a residual of 0.02 bin at SF7 with M = 256 leaves
+about -20 dB of intercarrier interference in H.
+
+The second pair gives ``Y1`` and ``Y2``. The estimate on every used
 subcarrier is ``H_k = X_k (Y1_k + Y2_k) / 2``, in ring units at the training
 exponent, so that ``Y = H X`` for a unit constellation point. The unit keeps
 ``H_k`` and ``1/|H_k|^2`` per channel and subcarrier. The reciprocal saturates to
@@ -619,12 +648,20 @@ scaling written as shifts and adds. The rotated product is within
 ``2^-12 |p_k| + 2`` LSB of the exact rotation, which the LLR tolerance below
 absorbs.
 
+Sample slip
+~~~~~~~~~~~
+
 The slope also measures the timing drift since the training windows. A delay
 of tau samples turns every subcarrier by ``-k tau / M`` turns, so
-``tau = -M alpha`` with alpha in turns. The symbol record carries tau in
-2^-8 sample (DRIFT, signed). Sample slip, which moves the next window by one
-sample when ``|tau|`` passes one half, and fine frequency estimation from the
-training pair with the repeated training transforms are not built yet.
+``tau = -M alpha`` with alpha in turns. The record of every payload symbol
+carries tau in 2^-8 sample (DRIFT, signed). vrx_sync keeps the channel's slip
+count sigma, which is 0 for the first payload symbol. When the record of
+symbol j has ``tau > 1/2``, the window of symbol j + 1 starts one sample later
+(a slip, sigma + 1), and when ``tau < -1/2`` one sample earlier (a repeat,
+sigma - 1). The next symbol's slope then shows a sample less drift, because
+its window has moved, so no other correction is kept. The generator phase
+follows the moved window as given under OFDM windows. The capture mode takes
+the same path.
 
 Per symbol the tracking adds the pilot pass (about 10 cycles per pilot and 30
 per pair product) and one CORDIC rotation per data subcarrier (about 20
@@ -634,7 +671,7 @@ M = 64.
 
 After the last payload symbol the end-status burst closes the packet, and the
 channel returns to SEARCH with a fresh grid starting at
-``H_0 + 8N + (n + 2) 9M/8``, the first sample after the packet.
+``H_0 - e + 8N + (n + 2) 9M/8 + sigma``, the first sample after the packet.
 
 Equalizer and LLRs
 ~~~~~~~~~~~~~~~~~~
