@@ -235,9 +235,10 @@ reproduced the plan's own bias figures before reporting.
        B/4, because the chirp boundary inside the aligned windows puts a phase
        step into both the up and the down window
      - high
-     - none yet; the target is met only for small offsets, and a window
-       without a step inside (or with the step removed by the generator) is
-       needed over the whole range
+     - the aligned windows give only a coarse solution; the fine solution
+       takes one down window and one header symbol of value 0 (a padding
+       symbol), both started within a sample or two of a chirp boundary, so
+       no step falls inside them (specification, Offset solution)
      - TBD
    * - SF7, K = 2, f = -10.53 with the boundary 71.5 samples into a search
        window: the search peak is biased by a bin, U' = 0.48, the second sync

@@ -235,7 +235,7 @@ is accepted whose index is a multiple of 256, the ingest keeps the counter value
 and that index as the channel's newest capture. The receiver copies the capture
 into the packet at the offset solution and reports it with the signed offset
 from the captured sample to the header start. The header start is the true
-boundary of the first header symbol, ``H_0 + round(t') - t'`` (Header below),
+boundary of the first header symbol, ``H_0 + T_c - t'`` (Header below),
 so OFFSET carries the fraction of t' in 2^-8 sample.
 
 FFT engine
@@ -439,16 +439,17 @@ Offset solution
 A chirp's frequency wrap, sampled with a fractional delay ``delta``, becomes a
 phase step of ``2 pi delta`` at the wrap. Every aligned window holds such a step
 at the chirp boundary inside it, and the shifted sync-word chirps hold a second
-one at their own wrap. A step biases the three-bin estimate. The bias of an
-up-chirp window and of a down-chirp window with the same boundary position
-nearly cancel in ``(U' + D') / 2``, so U' is taken from an aligned preamble
-window (the sync word) and D' from the down window whose boundary sits at the
-same place. The sync-word windows are never used for the fraction, because
-their extra step would make f wrong by up to 0.3 bin (for example f = 0,
-t' = 0.25 and a sync word near N/2 move the raw sync peaks by about a quarter
-of a bin).
+one at their own wrap. A step biases the three-bin estimate, by up to half a
+bin near the B/4 edges, so the aligned windows give only a coarse solution. The
+fine solution uses two windows that start within a sample or two of a chirp
+boundary, where no step falls inside: one on the second down-chirp and one on a
+header symbol of value 0. Every header carries such a symbol, because the
+padding bits are zero, and the first one is symbol ``h_p = ceil(26 / (SF - 2))``
+(6, 5, 4, 4, 3 and 3 for SF 7 to 12). The sync-word windows are never used for
+a fraction.
 
-Four windows follow the sync word, all down-dechirped, in this order:
+Two windows follow the sync word, then one of two more, all down-dechirped
+without frequency removal:
 
 .. list-table::
    :header-rows: 1
@@ -461,35 +462,47 @@ Four windows follow the sync word, all down-dechirped, in this order:
      - sign near the edges
    * - D1
      - ``A_j``
-     - down peak
-   * - D2
-     - ``A_{j+1}``
-     - down peak
-   * - E2
-     - ``A_{j+1} + N/4``
+     - coarse down peak
+   * - E2, near the edges
+     - ``A_j + 5N/4``
      - sign near the edges
+   * - DF, otherwise
+     - ``A_j - T_c + N``
+     - fine down peak
 
-Here ``A_j`` is the first aligned window after the sync word. The solution is
-made after E2:
+Here ``A_j`` is the first aligned window after the sync word. The coarse
+solution is made after D1:
 
-1. The coarse down peak ``D_c`` is the fractional peak of the stronger of D1 and
-   D2 (a tie counts as D1). With ``s = (U' + D_c) mod N`` in ``[0, N)``, the
+1. With the fractional peak D1 and ``s = (U' + D1) mod N`` in ``[0, N)``, the
    coarse frequency is ``f_c = s/2`` when ``s/2 <= N/4`` and ``s/2 - N/2``
-   otherwise.
+   otherwise, ``t_c = U' - f_c`` and ``T_c = round(t_c)``.
 2. When s is within one bin of N/2, the peaks cannot tell f from ``f - N/2``.
-   The window that lies wholly inside the two down-chirps then holds an
-   unbroken chirp and the other only about half of one, so f is negative
-   (``f_c = s/2 - N/2``) when E1 is stronger and positive (``f_c = s/2``) when E2
-   is stronger, a tie counting as E1. Comparing D1 with D2 is not safe here,
-   because at ``f = N/4 - 1/2`` a window holding parts of two down-chirps with a
-   half-sample step beats one holding three quarters of a single chirp by
-   3.5 dB.
-3. With ``t_c = U' - f_c``, the down window whose boundary matches the
-   preamble windows is D1 when ``t_c >= 0`` and D2 otherwise. Its fractional
-   peak, taken as the value nearest ``f_c - t_c`` modulo N, is D'.
-4. ``f = (U' + D') / 2`` and ``t' = U' - f``. For the report, ``t = t' + R``,
-   the timing on the grid of the detecting windows. Taking it from t' rather
-   than from ``U - f`` keeps the search windows' bias out of T.
+   E2 is transformed, and the window that lies wholly inside the two
+   down-chirps holds an unbroken chirp while the other holds only about half
+   of one. f is negative (``f_c = s/2 - N/2``) when E1 is stronger and positive
+   (``f_c = s/2``) when E2 is stronger, a tie counting as E1. Comparing two
+   aligned down windows is not safe here, because at ``f = N/4 - 1/2`` a window
+   holding parts of two down-chirps with a half-sample step beats one holding
+   three quarters of a single chirp by 3.5 dB. t_c and T_c follow from the
+   chosen f_c.
+3. Otherwise DF is transformed. It starts within about a sample of the
+   second down-chirp.
+
+The fine down peak ``F_D`` is the fractional peak of DF, or near the edges of
+the stronger E window, which then starts within about a sample of a
+down-chirp. Its start lies ``t' - T_c + c`` samples after that chirp's
+boundary, with ``c = 0`` for DF, ``T_c - N/4`` for E1 and ``T_c + N/4`` for E2, so
+``F_D = f - (t' - T_c) - c``. It is taken as the value nearest
+``f_c - (t_c - T_c) - c`` modulo N.
+
+Header windows start at ``H_h = A_{j+2+h} - T_c`` and remove f_c, so header
+symbol h_p gives ``F_U = (f - f_c) + (t' - T_c)``, taken as the value nearest 0
+modulo N. Then
+
+``f = (F_U + F_D + f_c + c) / 2`` and ``t' = T_c + F_U - (f - f_c)``.
+
+For the report, ``t = t' + R``, the timing on the grid of the detecting
+windows, which keeps the search windows' bias out of T.
 
 Peak powers compare mantissa and exponent together. The average of U is
 rounded half up to 2^-10 bin. f, t' and t carry 2^-11 bin and sample
@@ -497,28 +510,24 @@ internally. For the report F and T are rounded half up to 2^-8 (Q11.8) first,
 and T is then reduced into ``[-N/2, N/2)``. OFFSET is rounded half up from
 2^-11 to 2^-8 sample.
 
-Noise-free and without a sample clock offset, the cancellation leaves a bias
-that grows with ``|t'|``, because the boundary moves into the window. At N = 128
-the double-precision algorithm gives at most 0.009 bin for ``|f| <= 4``,
-0.025 bin for ``|f| <= 8``, 0.1 bin for ``|f| <= 16``, 0.2 bin for ``|f| <= 24``
-and about 0.5 bin near the B/4 edges, so the 0.02-bin target holds only for
-small offsets (about ``|f| <= N/20``). A window without a step inside, or one
-whose step is removed by the generator, is needed to meet it over the whole
-range. With a sample clock offset eps, the drift between the
-last preamble window and the down window adds up to ``2 N eps`` bin (0.16 bin
-at SF12 and 20 ppm). For top-level checks F and T are compared with the
-model of this algorithm, within 2^-6 bin or sample.
+Noise-free and without a sample clock offset, the double-precision algorithm
+gives an error below 0.001 bin over the whole range of f at N = 128, including
+the edges, as long as T_c is within two samples of t'. The coarse solution's
+error stays below half a bin, so that holds. With a sample clock offset eps,
+the timing drifts by ``(h_p + 1) N eps`` samples between DF and header symbol
+h_p, which adds half that to the error of f (0.16 bin at SF12 and 20 ppm,
+0.009 bin at SF7). For top-level checks F and T are compared with the model of
+this algorithm, within 2^-6 bin or sample.
 
 Header
 ~~~~~~
 
-Header symbol h starts at ``H_h = A_{j+h} - round(t')`` (half up), where
-``A_j`` is the aligned window after D2. Header windows are up-dechirped with the
-frequency offset removed, ``nu = -f 2^32 / N``, which is f in 2^-8 bin shifted
-left by ``24 - SF`` bits, so the fraction of f is removed as well. After eight symbols the header is
-checked. A good header sends the metadata burst and moves to TRAINING. A bad
-header counts a header error and returns the channel to SEARCH, starting a fresh
-grid at ``H_7 + N``.
+Header symbol h starts at ``H_h = A_{j+2+h} - T_c`` and is up-dechirped with the
+coarse frequency offset removed, ``nu = -f_c 2^32 / N``, which is f_c in
+2^-8 bin shifted left by ``24 - SF`` bits, so its fraction is removed as well.
+After eight symbols the header is checked. A good header sends the metadata
+burst and moves to TRAINING. A bad header counts a header error and returns
+the channel to SEARCH, starting a fresh grid at ``H_7 + N``.
 
 Capture
 ~~~~~~~
@@ -542,30 +551,31 @@ processed and are not sampled at the enable.
 
 The capturing window takes the place of a detecting window. With the capturing
 window at ``H_h`` and fractional peak b, the new up-chirp peak on the aligned
-grid is ``U_c = (b + f + round(t')) mod N``, because the header window removed f
-and starts ``round(t')`` samples before ``A_{j+h}``. With integer offsets
-(``t' = -f``) this is b. The window ``A_{j+h} = H_h + round(t')`` acts as ``S_d``
+grid is ``U_c = (b + f_c + T_c) mod N``, because the header window removed f_c
+and starts ``T_c`` samples before ``A_{j+2+h}``. With integer offsets
+(``t' = -f``) this is b. The window ``A_{j+2+h} = H_h + T_c`` acts as ``S_d``
 and ``U_c`` as U, so with ``R_c = round(U_c)`` (half up) the channel moves to
-ALIGN with the aligned grid starting at ``A_{j+h} + N + ((N - R_c) mod N)`` and
+ALIGN with the aligned grid starting at ``A_{j+2+h} + N + ((N - R_c) mod N)`` and
 ``U' = U_c - R_c``. At most ``9 - CAP_K`` preamble windows may then
 follow. RSSI and SNR of the new packet come from the capturing window alone
 (K = 1 in the formulas above), its P_PEAK becomes the new reference, and T is
 reported against the aligned grid ``A_m`` of the dropped packet, on which
-``A_{j+h}`` lies.
+``A_{j+2+h}`` lies.
 
 For example, at SF 7 with f = 5, CAP_THR 4.0 and CAP_K 2, a preamble 16 times
 stronger at f = -9 that starts 50 samples into header window 2 puts its peak at
 bin 64 in windows 2 and 3. Both are stronger, so the packet is dropped after
-window 3 and the next aligned window starts at ``A_{j+3} + N + 64``.
+window 3 and the next aligned window starts at ``A_{j+5} + N + 64``.
 
 OFDM windows
 ~~~~~~~~~~~~
 
 Symbol j of the OFDM part (j = 0 and 1 are training) has its window at
 
-``O_j = H_0 - e + 8N + j 9M/8 + M/8 - b + sigma_j``, with ``b = 2`` samples,
+``O_j = P_0 - e + 8N + j 9M/8 + M/8 - b + sigma_j``, with ``b = 2`` samples,
 
-so every window starts b samples inside the prefix of the earliest path and
+where ``P_0 = A_{j+2} - round(t')`` is the start of the first header symbol on
+the fine timing. Every window starts b samples inside the prefix of the earliest path and
 the channel estimate absorbs the resulting phase ramp. Here e is the
 earliest-path advance and ``sigma_j`` the slip count before symbol j (0 for the
 training symbols), both defined below. OFDM windows are transformed with the
@@ -576,7 +586,7 @@ adds. The first training window starts with ``phi0 = 0``.
 Earliest path
 ~~~~~~~~~~~~~
 
-H_0 follows the strongest path, which is wrong for a channel whose earliest
+P_0 follows the strongest path, which is wrong for a channel whose earliest
 path is weaker. With taps 0.7 at delay 0 and 1.0 at delay 6 at M = 64, a
 window placed from the strong path takes 4 samples of the next symbol, which
 leaves about -14 dB of intersymbol interference. A path i samples earlier than
@@ -585,7 +595,7 @@ timing t lowers the peak ``f - t``. The peak record of every down-dechirped
 window therefore carries EARLY, a 31-bit map whose bit ``i - 2`` is set when
 ``16 P[(k - i) mod N] > P[k]``, for i = 2 to 32, with k the peak bin. Bin k - 1
 is left out because it belongs to the main lobe of a fractional peak. vrx_sync
-keeps the map of the window that gave D'. Once the header gives M, e is the
+keeps the map of D1. Once the header gives M, e is the
 largest i up to M/8 whose bit is set, or 0. In the example the bit of i = 6 is
 set (0.49 against 1/16), so e = 6. In the mirrored channel (1.0 at delay 0,
 0.7 at delay 6) the weaker path lies above the peak, and e = 0.
@@ -671,7 +681,7 @@ M = 64.
 
 After the last payload symbol the end-status burst closes the packet, and the
 channel returns to SEARCH with a fresh grid starting at
-``H_0 - e + 8N + (n + 2) 9M/8 + sigma``, the first sample after the packet.
+``P_0 - e + 8N + (n + 2) 9M/8 + sigma``, the first sample after the packet.
 
 Equalizer and LLRs
 ~~~~~~~~~~~~~~~~~~

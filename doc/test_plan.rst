@@ -113,6 +113,10 @@ status, then reads the channel's counters and state.
        load the FFT
    * - ``eq_capture``
      - equalized-symbol bursts in capture mode against the model
+   * - ``ppm20_long_m256`` (full)
+     - +20 ppm over 1,024 symbols at M = 256, so the drift passes half a
+       sample about six times and the window is moved each time, LLRs against
+       the model with ``complete_ofdm`` set (see EVM at the port)
    * - ``tb_reset``, ``tb_enable_reset``
      - reset in the middle of an LLR burst, and a channel's enable cleared and
        set in mid-traffic, each with an APB access and an input sample in the
@@ -120,6 +124,52 @@ status, then reads the channel's counters and state.
    * - ``tb_regs``, ``tb_regs_small``, ``tb_irq``
      - every register's reset value and access type on both builds, and each
        interrupt cause raised, masked and cleared
+
+EVM at the port
+---------------
+
+``test-evm`` runs the cases that carry an ``evm`` section, through the same
+testbench, with ``dv/evm/run_evm.py``. The channel under test is in capture
+mode, and its EVM is taken from the equalized values at the port against the
+constellation points that were sent, over every data subcarrier of the
+packet. The target is the requirements' figure of -35 dB or better. In
+``test-evm`` every packet is cut to 32 symbols and the input runs faster
+than real time (the case's gap, which TICK_CYCLES follows), and
+``make evm-full`` runs the 1,024-symbol packets. The metadata, the end status
+and the equalized values also go through the scoreboard against the model.
+
+These cases set ``complete_ofdm``, which makes the model do what the
+receiver must do once it is finished: earliest-path placement, fine frequency
+from the phase between the two training symbols with both training windows
+transformed again, and sample slip when the drift passes half a sample, with
+the generator phase running on across the moved window. A slip decision
+within 2^-8 sample of the limit may fall one symbol apart in the hardware, so
+the equalized values of the window after such a decision are checked for EVM
+only, and the runner prints how many there were.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Channel
+   * - ``evm_m64_early_p20``, ``evm_m64_early_m20``
+     - SF7, M = 64, QPSK, taps 0.7 at delay 0 and 1.0 at delay 6, +20 and
+       -20 ppm
+   * - ``evm_m64_late_p20``, ``evm_m64_late_m20``
+     - the same with taps 1.0 at delay 0 and 0.7 at delay 6
+   * - ``evm_m256_p20``, ``evm_m256_m20``
+     - SF7, M = 256, 16-QAM, taps at delays 0, 9 and 20 (gains 1.0, 0.5 and
+       0.36), +20 and -20 ppm
+   * - ``evm_sf7_m256_residual``
+     - as ``evm_m256_p20``, with 0.02 bin of frequency offset added to the OFDM
+       part alone, which is what an offset solution at its bias limit leaves
+   * - ``slip_in_pilot``, ``repeat_in_pilot``
+     - -20 and +20 ppm at M = 256 over 100 symbols, so the drift passes half a
+       sample inside a payload symbol (symbol 87 or 84) and the next window
+       moves one sample later or earlier. Channel 0 sends LLRs, which are
+       checked against the model, and channel 1 sends equalized values. The
+       EVM over the 8 symbols either side of the move must meet the target as
+       well. These are not shortened.
 
 Block invariants
 ----------------
@@ -139,8 +189,5 @@ are listed here so that they are written with those parts:
 - the fractional offset sweep in steps of 1/64 bin at every SF, with f = 0,
   t' = 0.25 and s1 = s2 = N/2 among them (phase step at the sync-chirp wrap);
 - f = N/4 - 0.5 with U' = 0 (edge sign decision with a half-sample step);
-- M = 64 with taps 0.7 at delay 0 and 1.0 at delay 6 (earliest-path
-  placement), and the EVM target at plus and minus 20 ppm over 1,024 symbols;
-- a sample slip inside a pilot symbol, and SF12 at 20 ppm with a half-sample
-  timing fraction;
+- SF12 at 20 ppm with a half-sample timing fraction;
 - detection probability against the model at the 90% SNR of each SF.
