@@ -353,8 +353,9 @@ special case because the ratio is formed from the complex values.
 
 The products ``Re{n conj(d)}`` and ``|d|^2`` (four real products) and the final
 product with the reciprocal use the unit's own multiplier. Both n and d are
-first shifted right by the same amount, so that ``|d|^2`` fits the 31-bit
-input of the shared reciprocal, which does not change the ratio. The
+first shifted right by the same amount, the smallest (0 to 3 bits) that brings
+both parts of d within plus or minus 32,767, so that ``|d|^2`` fits the 31-bit
+input of the shared reciprocal. The shift does not change the ratio. The
 reciprocal sits in vrx_ofdm and is shared through a two-way round-robin
 arbiter: when both units request in the same cycle, the one that was not
 served last goes first. A peak request is at most one per CSS job, and an OFDM
