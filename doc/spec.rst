@@ -358,9 +358,10 @@ both parts of d within plus or minus 32,767, so that ``|d|^2`` fits the 31-bit
 input of the shared reciprocal. The shift does not change the ratio. The
 reciprocal sits in vrx_ofdm and is shared through a two-way round-robin
 arbiter: when both units request in the same cycle, the one that was not
-served last goes first. A peak request is at most one per CSS job, and an OFDM
-request waits at most one reciprocal (18 cycles), so neither side can starve
-the other. The record leaves when the fraction is ready, at most 100 cycles
+served last goes first. A peak request is at most one per CSS job and is
+acknowledged within 18 cycles, and an OFDM request starts within 23 cycles
+(the end of its own previous reciprocal and one peak reciprocal), so neither
+side can starve the other. The record leaves when the fraction is ready, at most 100 cycles
 after the last bin.
 
 Receive algorithm
