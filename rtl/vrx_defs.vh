@@ -89,7 +89,7 @@
 `define VRX_MOD_QAM16 2'd2
 
 // Peak record
-`define VRX_PK_W 181
+`define VRX_PK_W 212
 `define VRX_PK_CH 2:0
 `define VRX_PK_GEN 3
 `define VRX_PK_TYPE 6:4
@@ -104,6 +104,8 @@
 `define VRX_PK_TOTAL 169:126
 `define VRX_PK_FRAC 180:170
 `define VRX_PK_FRAC_W 11
+`define VRX_PK_EARLY 211:181
+`define VRX_PK_EARLY_W 31
 
 // Shared reciprocal
 `define VRX_RECIP_IN_W 31

@@ -1,36 +1,48 @@
 // Peak search over one CSS transform held in the FFT buffer.
 // We read every bin once, two cycles per bin, and square I and Q on our one
 // multiplier. The power stream feeds the running peak (lowest bin on a tie),
-// its two neighbours, and the total. At the end the same multiplier forms
-// THR times the total rounded to 17 significant bits for the PAR test, and the
-// record waits in its output register until vrx_sync takes it.
+// its two neighbours, and the total, and the complex bins ride along so that
+// the peak and its neighbours are kept as well. At the end the same multiplier
+// forms THR times the total rounded to 17 significant bits for the PAR test,
+// then vrx_peak_frac borrows it for the fractional estimate, and the record
+// waits in its output register until vrx_sync takes it. vrx_peak_early builds the
+// earliest-path map of down-dechirped windows from the same power stream.
 `include "vrx_defs.vh"
 
 module vrx_peak #(
     parameter NUM_CHANNELS = 8
 ) (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire                       res_valid,
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         res_valid,
     // We take only the header fields of the descriptor
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [     `VRX_JOB_W-1:0] res_desc,
+    input  wire [       `VRX_JOB_W-1:0] res_desc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [ `VRX_FFT_EXP_W-1:0] res_exp,
-    output wire                       res_done,
-    output wire                       rd_en,
-    output wire [    `VRX_FFT_AW-1:0] rd_addr,
-    input  wire [`VRX_FFT_WORD_W-1:0] rd_data,
-    input  wire [12*NUM_CHANNELS-1:0] cfg_par_thr,
-    output wire                       pk_valid,
-    input  wire                       pk_ready,
-    output wire [      `VRX_PK_W-1:0] pk_record
+    input  wire [   `VRX_FFT_EXP_W-1:0] res_exp,
+    output wire                         res_done,
+    output wire                         rd_en,
+    output wire [      `VRX_FFT_AW-1:0] rd_addr,
+    input  wire [  `VRX_FFT_WORD_W-1:0] rd_data,
+    input  wire [  12*NUM_CHANNELS-1:0] cfg_par_thr,
+    output wire                         pk_valid,
+    input  wire                         pk_ready,
+    output wire [        `VRX_PK_W-1:0] pk_record,
+    output wire                         recip_req,
+    output wire [  `VRX_RECIP_IN_W-1:0] recip_value,
+    input  wire                         recip_ack,
+    input  wire                         recip_done,
+    input  wire [ `VRX_RECIP_EXP_W-1:0] recip_exp,
+    input  wire [`VRX_RECIP_FRAC_W-1:0] recip_frac
 );
 
   localparam BIN_W = `VRX_FFT_AW + 1;
+  localparam WORD_W = `VRX_FFT_WORD_W;
   localparam POWER_W = `VRX_POWER_W;
   localparam TOTAL_W = `VRX_TOTAL_W;
   localparam THR_W = 12;
+  localparam FRAC_W = `VRX_PK_FRAC_W;
+  localparam EARLY_W = `VRX_PK_EARLY_W;
   localparam MANT_W = 17;
   localparam MULT_A_W = 18;
   localparam MULT_B_W = 16;
@@ -49,7 +61,9 @@ module vrx_peak #(
   localparam [3:0] ST_SHIFT = 4'd7;
   localparam [3:0] ST_COMPARE = 4'd8;
   localparam [3:0] ST_DECIDE = 4'd9;
-  localparam [3:0] ST_SEND = 4'd10;
+  localparam [3:0] ST_FRAC = 4'd10;
+  localparam [3:0] ST_SEND = 4'd11;
+  localparam [3:0] ST_EARLY = 4'd12;
 
   // Control state
   reg     [               3:0] state_reg;
@@ -119,6 +133,21 @@ module vrx_peak #(
   reg     [       POWER_W-1:0] last_power_reg;
   reg     [       POWER_W-1:0] last_power_next;
 
+  // Complex bins beside the power stream
+  reg     [        WORD_W-1:0] bin_square_reg;
+  reg     [        WORD_W-1:0] bin_product_reg;
+  reg     [        WORD_W-1:0] bin_b_word_reg;
+  reg     [        WORD_W-1:0] peak_word_reg;
+  reg     [        WORD_W-1:0] peak_word_next;
+  reg     [        WORD_W-1:0] left_word_reg;
+  reg     [        WORD_W-1:0] left_word_next;
+  reg     [        WORD_W-1:0] right_word_reg;
+  reg     [        WORD_W-1:0] right_word_next;
+  reg     [        WORD_W-1:0] first_word_reg;
+  reg     [        WORD_W-1:0] first_word_next;
+  reg     [        WORD_W-1:0] last_word_reg;
+  reg     [        WORD_W-1:0] last_word_next;
+
   // PAR test
   reg     [               5:0] total_msb_reg;
   reg     [          MANT_W:0] trim_reg;
@@ -145,6 +174,15 @@ module vrx_peak #(
   wire    [      MULT_A_W-1:0] mult_a;
   wire    [      MULT_B_W-1:0] mult_b;
   wire    [     PRODUCT_W-1:0] mult_p;
+  wire    [      MULT_A_W-1:0] frac_mult_a;
+  wire    [      MULT_B_W-1:0] frac_mult_b;
+  wire                         frac_start;
+  wire                         frac_done;
+  wire    [        FRAC_W-1:0] frac;
+  wire                         early_start;
+  wire                         early_down;
+  wire                         early_done;
+  wire    [       EARLY_W-1:0] early;
   wire    [          MANT_W:0] rounded;
   reg     [         THR_W-1:0] thr_select;
   reg     [               5:0] msb_index;
@@ -161,6 +199,9 @@ module vrx_peak #(
   assign res_done = done_pulse_reg;
   assign pk_valid = pk_valid_reg;
   assign pk_record = record_reg;
+  assign frac_start = (state_reg == ST_DECIDE);
+  assign early_start = (state_reg == ST_IDLE) & res_valid;
+  assign early_down = (job_mode_reg == `VRX_MODE_DOWN);
 
   // Threshold of the job's channel
   always @* begin
@@ -220,7 +261,9 @@ module vrx_peak #(
       end
       ST_SHIFT: state_next = ST_COMPARE;
       ST_COMPARE: state_next = ST_DECIDE;
-      ST_DECIDE: state_next = ST_SEND;
+      ST_DECIDE: state_next = ST_FRAC;
+      ST_FRAC: if (frac_done) state_next = early_done ? ST_SEND : ST_EARLY;
+      ST_EARLY: if (early_done) state_next = ST_SEND;
       ST_SEND: begin
         if (record_free) begin
           state_next = ST_IDLE;
@@ -314,11 +357,13 @@ module vrx_peak #(
     end
   end
 
-  // Squares on the shared multiplier
-  assign mult_a = (state_reg == ST_MULT) ? {{(MULT_A_W - MANT_W) {1'b0}}, mant_reg} :
+  // Squares, the PAR product and the fraction on the one multiplier
+  assign mult_a = (state_reg == ST_FRAC) ? frac_mult_a :
+      (state_reg == ST_MULT) ? {{(MULT_A_W - MANT_W) {1'b0}}, mant_reg} :
       square_q_reg ? {{(MULT_A_W - 16) {sample_q_reg[15]}}, sample_q_reg} :
       {{(MULT_A_W - 16) {sample_i_reg[15]}}, sample_i_reg};
-  assign mult_b = (state_reg == ST_MULT) ? {{(MULT_B_W - THR_W) {1'b0}}, job_thr_reg} :
+  assign mult_b = (state_reg == ST_FRAC) ? frac_mult_b :
+      (state_reg == ST_MULT) ? {{(MULT_B_W - THR_W) {1'b0}}, job_thr_reg} :
       square_q_reg ? sample_q_reg : sample_i_reg;
 
   vrx_mult #(
@@ -339,6 +384,13 @@ module vrx_peak #(
     end
     if (product_i_reg) square_i_reg <= mult_p[POWER_W-1:0];
     if (product_q_reg) power_reg <= square_i_reg + mult_p[POWER_W-1:0];
+  end
+
+  // Complex bin delayed to stage B
+  always @(posedge clk) begin
+    if (square_q_reg) bin_square_reg <= {sample_q_reg, sample_i_reg};
+    if (product_q_reg) bin_product_reg <= bin_square_reg;
+    if (power_valid_reg) bin_b_word_reg <= bin_product_reg;
   end
 
   // Stage A: compare and low half of the total
@@ -375,6 +427,11 @@ module vrx_peak #(
     right_pending_next = right_pending_reg;
     first_power_next = first_power_reg;
     last_power_next = last_power_reg;
+    peak_word_next = peak_word_reg;
+    left_word_next = left_word_reg;
+    right_word_next = right_word_reg;
+    first_word_next = first_word_reg;
+    last_word_next = last_word_reg;
 
     if (stage_b_valid_reg) begin
       if (greater_reg) begin
@@ -382,20 +439,31 @@ module vrx_peak #(
         peak_bin_next = bin_b_reg[`VRX_FFT_AW-1:0];
         left_power_next = last_power_reg;
         right_pending_next = 1'b1;
+        peak_word_next = bin_b_word_reg;
+        left_word_next = last_word_reg;
       end else if (right_pending_reg) begin
-        right_power_next   = power_b_reg;
+        right_power_next = power_b_reg;
         right_pending_next = 1'b0;
+        right_word_next = bin_b_word_reg;
       end
-      if (bin_b_reg == {BIN_W{1'b0}}) first_power_next = power_b_reg;
+      if (bin_b_reg == {BIN_W{1'b0}}) begin
+        first_power_next = power_b_reg;
+        first_word_next  = bin_b_word_reg;
+      end
       last_power_next = power_b_reg;
+      last_word_next  = bin_b_word_reg;
     end
 
     // Wrap at bin 0 and bin L-1
     if (state_reg == ST_FIX) begin
-      if (peak_bin_reg == {`VRX_FFT_AW{1'b0}}) left_power_next = last_power_reg;
+      if (peak_bin_reg == {`VRX_FFT_AW{1'b0}}) begin
+        left_power_next = last_power_reg;
+        left_word_next  = last_word_reg;
+      end
       if (right_pending_reg) begin
         right_power_next   = first_power_reg;
         right_pending_next = 1'b0;
+        right_word_next    = first_word_reg;
       end
     end
   end
@@ -408,7 +476,54 @@ module vrx_peak #(
     right_pending_reg <= right_pending_next;
     first_power_reg <= first_power_next;
     last_power_reg <= last_power_next;
+    peak_word_reg <= peak_word_next;
+    left_word_reg <= left_word_next;
+    right_word_reg <= right_word_next;
+    first_word_reg <= first_word_next;
+    last_word_reg <= last_word_next;
   end
+
+  // Fractional estimate
+  vrx_peak_frac #(
+      .MULT_A_W(MULT_A_W),
+      .MULT_B_W(MULT_B_W)
+  ) u_frac (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (frac_start),
+      .log2n      (job_log2n_reg),
+      .left       (left_word_reg),
+      .peak       (peak_word_reg),
+      .right      (right_word_reg),
+      .mult_a     (frac_mult_a),
+      .mult_b     (frac_mult_b),
+      .mult_p     (mult_p),
+      .recip_req  (recip_req),
+      .recip_value(recip_value),
+      .recip_ack  (recip_ack),
+      .recip_done (recip_done),
+      .recip_exp  (recip_exp),
+      .recip_frac (recip_frac),
+      .done       (frac_done),
+      .frac       (frac)
+  );
+
+  // Earliest-path map
+  vrx_peak_early u_early (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (early_start),
+      .down       (early_down),
+      .last       (job_last_reg),
+      .power_valid(stage_b_valid_reg),
+      .power      (power_b_reg),
+      .bin        (bin_b_reg),
+      .peak_move  (greater_reg),
+      .peak_power (peak_power_reg),
+      .peak_bin   (peak_bin_reg),
+      .done       (early_done),
+      .early      (early)
+  );
 
   // PAR test
   assign rounded = {1'b0, trim_reg[MANT_W:1]} + {{MANT_W{1'b0}}, trim_reg[0]};
@@ -470,6 +585,8 @@ module vrx_peak #(
     record_next[`VRX_PK_P_LEFT] = left_power_reg;
     record_next[`VRX_PK_P_RIGHT] = right_power_reg;
     record_next[`VRX_PK_TOTAL] = total;
+    record_next[`VRX_PK_FRAC] = frac;
+    if (early_down) record_next[`VRX_PK_EARLY] = early;
   end
 
   always @(posedge clk) begin

@@ -1,6 +1,6 @@
 # Peak unit test
 PEAK_BUILD ?= build/peak
-PEAK_RTL := rtl/vrx_mult.v rtl/vrx_peak.v
+PEAK_RTL := rtl/vrx_mult.v rtl/vrx_peak_frac.v rtl/vrx_peak_early.v rtl/vrx_peak.v
 PEAK_DV := dv/sva/vrx_peak_sva.sv dv/sva/vrx_peak_bind.sv dv/peak/tb_peak.sv
 
 $(PEAK_BUILD)/Vtb_peak: $(PEAK_RTL) $(PEAK_DV) rtl/vrx_defs.vh

@@ -1,8 +1,17 @@
-// Peak unit testbench: random buffers against powers, peak, neighbours, total and PAR
+// Peak unit testbench: random buffers and tone spectra against the peak record and FRAC
 `timescale 1ns / 1ps
 `include "vrx_defs.vh"
 module tb_peak;
   localparam int NC = 8;
+  localparam int RECIP_LATENCY = `VRX_RECIP_FRAC_W + 7;
+  localparam int ACK_WAIT_MAX = 40;
+  localparam int LATENCY_LIMIT = 100;
+  localparam real PI = 3.14159265358979323846;
+  // A clean tone must land within this distance of its true offset (bin)
+  localparam real TRUTH_TOLERANCE = 0.002;
+  // Mean error of FRAC against the formula, signed by the estimate (LSB of 2^-10 bin)
+  localparam real BIAS_LIMIT = 0.08;
+
   logic clk = 0, rst_n = 0;
   always #1 clk = ~clk;
   logic res_valid = 0;
@@ -14,8 +23,22 @@ module tb_peak;
   logic [12*NC-1:0] cfg_par_thr;
   logic pk_valid, pk_ready = 1;
   logic [`VRX_PK_W-1:0] pk_record;
+  logic recip_req;
+  logic [`VRX_RECIP_IN_W-1:0] recip_value;
+  logic recip_ack = 0, recip_done = 0;
+  logic [`VRX_RECIP_EXP_W-1:0] recip_exp = '0;
+  logic [`VRX_RECIP_FRAC_W-1:0] recip_frac = '0;
   logic [31:0] mem[4096];
+
   int errors = 0, jobs = 0, par_set = 0;
+  int frac_checked = 0, frac_inexact = 0, frac_zero_divisor = 0, frac_clamped = 0;
+  int frac_beyond_two = 0;
+  int truth_checked = 0, requests = 0;
+  real worst_deviation = 0.0, worst_truth = 0.0;
+  real bias_sum = 0.0;
+  bit  bias_on = 0;
+  int  bias_count = 0;
+  int latency_min = 1 << 30, latency_max = 0, latency_zero_min = 1 << 30, latency_zero_max = 0;
 
   vrx_peak #(.NUM_CHANNELS(NC)) dut (.*);
 
@@ -25,6 +48,70 @@ module tb_peak;
   end
   assign rd_data = d2;
 
+  // Exact 1/x as (1 + frac 2^-11) 2^-exp, rounded half up
+  function automatic void recip_model(input longint x, output int e, output int f);
+    int lead;
+    longint q;
+    if (x == 0) begin
+      e = 0;
+      f = 2047;
+      return;
+    end
+    lead = 0;
+    for (int b = 0; b < 31; b++) if (x[b]) lead = b;
+    q = ((longint'(1) << (13 + lead)) / x + 1) >> 1;
+    if (q >= 4096) begin
+      e = lead;
+      f = 0;
+    end else begin
+      e = lead + 1;
+      f = int'(q - 2048);
+    end
+  endfunction
+
+  // Reciprocal responder: random arbitration delay, result only in the done cycle
+  int wait_cycles = 0;
+  initial begin
+    forever begin
+      @(posedge clk);
+      recip_ack  <= 0;
+      recip_done <= 0;
+      recip_exp  <= 5'($urandom);
+      recip_frac <= 11'($urandom);
+      if (recip_req) begin
+        longint value;
+        int e, f, delay;
+        requests++;
+        delay = ($urandom_range(0, 1) == 0) ? 0 : $urandom_range(1, ACK_WAIT_MAX);
+        repeat (delay) @(posedge clk);
+        value = longint'(recip_value);
+        recip_ack <= 1;
+        wait_cycles += delay;
+        @(posedge clk);
+        recip_ack <= 0;
+        recip_model(value, e, f);
+        repeat (RECIP_LATENCY - 1) @(posedge clk);
+        recip_done <= 1;
+        recip_exp  <= 5'(e);
+        recip_frac <= 11'(f);
+      end
+    end
+  end
+
+  // Cycles from the read of the last bin to the first cycle of the record, less the
+  // arbitration wait
+  int last_read_cycle = 0, cycle = 0, latency = 0;
+  logic pk_valid_seen = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    pk_valid_seen <= pk_valid;
+    if (rd_en && {1'b0, rd_addr} == (13'd1 << res_desc[`VRX_JOB_LOG2N]) - 1) begin
+      last_read_cycle <= cycle;
+      wait_cycles = 0;
+    end
+    if (pk_valid && !pk_valid_seen) latency = cycle - last_read_cycle - wait_cycles;
+  end
+
   function automatic longint pw(logic [31:0] w);
     longint i, q;
     i = longint'($signed(w[15:0]));
@@ -32,45 +119,156 @@ module tb_peak;
     return i * i + q * q;
   endfunction
 
-  task automatic run_job(int ch, int l, int seed_mode);
+  function automatic int round_half_up(real x);
+    return int'($floor(x + 0.5));
+  endfunction
+
+  function automatic int clamp_half(int x);
+    return (x > 512) ? 512 : (x < -512) ? -512 : x;
+  endfunction
+
+  function automatic real re_of(logic [31:0] w);
+    return real'($signed(w[15:0]));
+  endfunction
+
+  function automatic real im_of(logic [31:0] w);
+    return real'($signed(w[31:16]));
+  endfunction
+
+  // FRAC against the specification's formula in double precision. The fixed-point
+  // datapath may differ from it by at most the budget below, before the rounding:
+  // the common shift (one LSB per part of n and d), the 11-bit reciprocal, the
+  // scaled numerator (2^-15), the ratio at 2^-16 and the floor in the correction.
+  task automatic check_frac(logic [31:0] a, logic [31:0] b, logic [31:0] c, int l, int got,
+                            string what);
+    real n_re, n_im, d_re, d_im, dd, r, f, x, budget, ratio_mag, part, step;
+    int low, high, nearest, shift;
+    n_re = re_of(a) - re_of(c);
+    n_im = im_of(a) - im_of(c);
+    d_re = 2.0 * re_of(b) - re_of(a) - re_of(c);
+    d_im = 2.0 * im_of(b) - im_of(a) - im_of(c);
+    dd   = d_re * d_re + d_im * d_im;
+    frac_checked++;
+    if (dd == 0.0) begin
+      frac_zero_divisor++;
+      if (got != 0) begin
+        errors++;
+        $display("ERROR %s: |d|^2 = 0 but FRAC %0d", what, got);
+      end
+      return;
+    end
+    r = (n_re * d_re + n_im * d_im) / dd;
+    f = r + 13.0 * r * (2.0 ** (-(2 * l + 2)));
+    x = f * 1024.0;
+    part = (d_re < 0 ? -d_re : d_re) > (d_im < 0 ? -d_im : d_im) ?
+        (d_re < 0 ? -d_re : d_re) : (d_im < 0 ? -d_im : d_im);
+    shift = 0;
+    while (part / (2.0 ** shift) > 32767.0) shift++;
+    step = 2.0 ** shift;
+    ratio_mag = $sqrt((n_re * n_re + n_im * n_im) / dd);
+    budget = (shift > 0) ? $sqrt(2.0) * step * (1.0 + ratio_mag) / $sqrt(dd) : 0.0;
+    budget += ((f < 0) ? -f : f) * (2.0 ** -12) + 2.0 ** -15 + 2.0 ** -17 + 2.0 ** -16;
+    budget = 1.1 * budget * 1024.0;
+    low = clamp_half(round_half_up(x - budget));
+    high = clamp_half(round_half_up(x + budget));
+    nearest = clamp_half(round_half_up(x));
+    if (got < low || got > high) begin
+      errors++;
+      $display("ERROR %s: FRAC %0d, formula %.4f LSB, allowed %0d..%0d", what, got, x, low, high);
+    end
+    if (got != nearest) frac_inexact++;
+    if (x > 2048.0 || x < -2048.0) frac_beyond_two++;
+    if (x > 512.0 || x < -512.0) frac_clamped++;
+    else begin
+      real deviation;
+      deviation = real'(got) - x;
+      if ((deviation < 0 ? -deviation : deviation) > worst_deviation)
+        worst_deviation = deviation < 0 ? -deviation : deviation;
+      if (bias_on) begin
+        bias_sum += (x < 0) ? -deviation : deviation;
+        bias_count++;
+      end
+    end
+  endtask
+
+  // Tone at bin k0 + delta: the exact DFT of exp(j 2 pi (k0 + delta) n / L + j phase)
+  task automatic fill_tone(int l, int k0, real delta, real peak_amp, real phase);
+    int L;
+    real u, kernel, angle, re, im;
+    L = 1 << l;
+    for (int k = 0; k < L; k++) begin
+      u = real'(k0) + delta - real'(k);
+      if (u == 0.0) kernel = real'(L);
+      else kernel = $sin(PI * u) / $sin(PI * u / L);
+      kernel = kernel * peak_amp / real'(L);
+      angle = phase + PI * u * (L - 1) / L;
+      re = kernel * $cos(angle);
+      im = kernel * $sin(angle);
+      mem[k] = {16'(round_half_up(im)), 16'(round_half_up(re))};
+    end
+  endtask
+
+  // Random buffers as in the peak-search test: noise, full scale with -32768, tiny, zero
+  task automatic fill_random(int l, int seed_mode);
+    int L, kb;
+    L = 1 << l;
+    for (int n = 0; n < L; n++) begin
+      int amp;
+      amp = (seed_mode == 0) ? 2000 : (seed_mode == 1) ? 32767 : (seed_mode == 2) ? 3 : 0;
+      mem[n] = {16'($urandom_range(0, 2 * amp) - amp), 16'($urandom_range(0, 2 * amp) - amp)};
+      if (seed_mode == 1 && $urandom_range(0, 3) == 0) mem[n] = 32'h8000_8000;
+    end
+    if (seed_mode == 0) begin
+      kb = $urandom_range(0, 2) == 0 ? (($urandom_range(0, 1)) ? 0 : L - 1) :
+          $urandom_range(0, L - 1);
+      mem[kb] = {16'($urandom_range(4000, 20000)), 16'($urandom_range(4000, 20000))};
+      if ($urandom_range(0, 2) == 0) mem[(kb+7)%L] = mem[kb];
+    end
+  endtask
+
+  // One job over mem[0 .. 2^l - 1]. With truth set, the tone's offset from the reported
+  // bin must match FRAC, and expect_bin (when not negative) is the required peak bin.
+  task automatic run_job(int ch, int l, bit truth, real tone, int expect_bin, string what);
     int L;
     longint p[4096];
     longint tot, best;
-    int k, kb;
+    int kb;
     logic [11:0] thr;
     int msb, scale;
     longint mant;
     logic [127:0] lhs, rhs;
     bit par;
+    int got_frac, requests_before;
     L = 1 << l;
-    for (int n = 0; n < L; n++) begin
-      int amp;
-      amp = (seed_mode == 0) ? 2000 : (seed_mode == 1) ? 32767 : (seed_mode == 2) ? 3 : 0;
-      mem[n] = {16'($urandom_range(0, 2*amp) - amp), 16'($urandom_range(0, 2*amp) - amp)};
-      if (seed_mode == 1 && $urandom_range(0, 3) == 0) mem[n] = 32'h8000_8000;
-    end
-    if (seed_mode == 0) begin
-      kb = $urandom_range(0, 2) == 0 ? (($urandom_range(0,1)) ? 0 : L - 1) : $urandom_range(0, L - 1);
-      mem[kb] = {16'($urandom_range(4000, 20000)), 16'($urandom_range(4000, 20000))};
-      if ($urandom_range(0, 2) == 0) mem[(kb + 7) % L] = mem[kb];
-    end
-    tot = 0; best = -1; kb = 0;
+    requests_before = requests;
+    tot = 0;
+    best = -1;
+    kb = 0;
     for (int n = 0; n < L; n++) begin
       p[n] = pw(mem[n]);
       tot += p[n];
-      if (p[n] > best) begin best = p[n]; kb = n; end
+      if (p[n] > best) begin
+        best = p[n];
+        kb   = n;
+      end
     end
     thr = 12'($urandom_range(0, 4095));
-    if ($urandom_range(0,1)) begin
+    if ($urandom_range(0, 1)) begin
       // Threshold right at the flag boundary
-      longint t2; t2 = tot;
+      longint t2;
+      t2  = tot;
       thr = (t2 == 0) ? 12'd1 : 12'(((best * L * 16) / t2) > 4095 ? 4095 : ((best * L * 16) / t2));
     end
     cfg_par_thr[ch*12+:12] = thr;
     msb = -1;
     for (int b = 0; b < 44; b++) if (tot[b]) msb = b;
-    if (msb <= 16) begin mant = tot; scale = 0; end
-    else begin scale = msb - 16; mant = (tot + (64'd1 << (scale - 1))) >> scale; end
+    if (msb <= 16) begin
+      mant  = tot;
+      scale = 0;
+    end else begin
+      scale = msb - 16;
+      mant  = (tot + (64'd1 << (scale - 1))) >> scale;
+    end
     lhs = 128'(best) << (l + 4);
     rhs = (128'(mant) * thr) << scale;
     par = lhs > rhs;
@@ -90,31 +288,238 @@ module tb_peak;
       pk_ready <= $urandom_range(0, 2) != 0;
     end
     if (pk_record[`VRX_PK_BIN] != kb || pk_record[`VRX_PK_P_PEAK] != best ||
-        pk_record[`VRX_PK_P_LEFT] != p[(kb + L - 1) % L] || pk_record[`VRX_PK_P_RIGHT] != p[(kb + 1) % L] ||
+        pk_record[`VRX_PK_P_LEFT] != p[(kb+L-1)%L] || pk_record[`VRX_PK_P_RIGHT] != p[(kb+1)%L] ||
         pk_record[`VRX_PK_TOTAL] != tot || pk_record[`VRX_PK_PAR] != par ||
         pk_record[`VRX_PK_CH] != ch || pk_record[`VRX_PK_EXP] != res_exp ||
         pk_record[`VRX_PK_LOG2N] != l || pk_record[`VRX_PK_GEN] != res_desc[`VRX_JOB_GEN] ||
-        pk_record[`VRX_PK_TYPE] != res_desc[`VRX_JOB_TYPE] || pk_record[`VRX_PK_MODE] != res_desc[`VRX_JOB_MODE]) begin
+        pk_record[`VRX_PK_TYPE] != res_desc[`VRX_JOB_TYPE] ||
+        pk_record[`VRX_PK_MODE] != res_desc[`VRX_JOB_MODE]) begin
       errors++;
-      $display("ERROR job %0d L=%0d: bin %0d/%0d peak %0d/%0d left %0d/%0d right %0d/%0d total %0d/%0d par %0d/%0d",
-               jobs, L, pk_record[`VRX_PK_BIN], kb, pk_record[`VRX_PK_P_PEAK], best,
-               pk_record[`VRX_PK_P_LEFT], p[(kb+L-1)%L], pk_record[`VRX_PK_P_RIGHT], p[(kb+1)%L],
-               pk_record[`VRX_PK_TOTAL], tot, pk_record[`VRX_PK_PAR], par);
+      $display(
+          "ERROR %s job %0d L=%0d: bin %0d/%0d peak %0d/%0d left %0d/%0d right %0d/%0d total %0d/%0d par %0d/%0d",
+          what, jobs, L, pk_record[`VRX_PK_BIN], kb, pk_record[`VRX_PK_P_PEAK], best,
+          pk_record[`VRX_PK_P_LEFT], p[(kb+L-1)%L], pk_record[`VRX_PK_P_RIGHT], p[(kb+1)%L],
+          pk_record[`VRX_PK_TOTAL], tot, pk_record[`VRX_PK_PAR], par);
     end
+    if (expect_bin >= 0 && kb != expect_bin) begin
+      errors++;
+      $display("ERROR %s: reference peak at bin %0d, expected %0d", what, kb, expect_bin);
+    end
+
+    got_frac = int'($signed(pk_record[`VRX_PK_FRAC]));
+    check_frac(mem[(kb+L-1)%L], mem[kb], mem[(kb+1)%L], l, got_frac, what);
+
+    if (truth) begin
+      real offset, miss;
+      offset = tone - real'(kb);
+      if (offset >= L / 2) offset -= L;
+      if (offset < -L / 2) offset += L;
+      miss = real'(got_frac) / 1024.0 - offset;
+      miss = miss < 0 ? -miss : miss;
+      truth_checked++;
+      if (miss > worst_truth) worst_truth = miss;
+      if (miss > TRUTH_TOLERANCE) begin
+        errors++;
+        $display("ERROR %s: FRAC %0d against a tone offset of %.5f bin", what, got_frac, offset);
+      end
+    end
+
     if (par) par_set++;
     jobs++;
     @(posedge clk);
     pk_ready <= 1;
+
+    // The latency is taken by the monitor at the edge where the record appeared
+    if (latency > LATENCY_LIMIT) begin
+      errors++;
+      $display("ERROR %s: record %0d cycles after the last bin", what, latency);
+    end
+    if (requests > requests_before) begin
+      if (latency < latency_min) latency_min = latency;
+      if (latency > latency_max) latency_max = latency;
+    end else begin
+      if (latency < latency_zero_min) latency_zero_min = latency;
+      if (latency > latency_zero_max) latency_zero_max = latency;
+    end
   endtask
 
   initial begin
+    int sizes[2] = '{7, 12};
     void'($urandom(32'h1234));
     cfg_par_thr = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1;
     repeat (2) @(posedge clk);
-    for (int i = 0; i < 300; i++) run_job($urandom_range(0, NC-1), $urandom_range(6, 12), i % 4);
-    $display("peak: %0d jobs, %0d with PAR set, %0d errors", jobs, par_set, errors);
+
+    // Random buffers
+    for (int i = 0; i < 300; i++) begin
+      int l;
+      l = $urandom_range(6, 12);
+      fill_random(l, i % 4);
+      run_job($urandom_range(0, NC - 1), l, 0, 0.0, -1, "random");
+    end
+
+    // Tones swept in 1/64 bin over a whole bin
+    foreach (sizes[s]) begin
+      for (int step = -32; step <= 32; step++) begin
+        int L, k0;
+        real delta;
+        L = 1 << sizes[s];
+        k0 = $urandom_range(2, L - 3);
+        delta = real'(step) / 64.0;
+        fill_tone(sizes[s], k0, delta, real'($urandom_range(8000, 25000)),
+                  2.0 * PI * real'($urandom) / 4294967296.0);
+        run_job($urandom_range(0, NC - 1), sizes[s], 1, real'(k0) + delta, -1, "sweep");
+      end
+    end
+
+    // Peaks at bin 0 and L-1, so one neighbour wraps
+    foreach (sizes[s]) begin
+      for (int side = 0; side < 2; side++) begin
+        for (int step = -8; step <= 8; step++) begin
+          int L, k0;
+          real delta, tone;
+          L = 1 << sizes[s];
+          k0 = side ? L - 1 : 0;
+          delta = real'(step) / 16.0;
+          tone = real'(k0) + delta;
+          fill_tone(sizes[s], k0, delta, 20000.0, 2.0 * PI * real'($urandom) / 4294967296.0);
+          run_job($urandom_range(0, NC - 1), sizes[s], 1, tone, -1, "wrap");
+        end
+      end
+    end
+
+    // Exactly half a bin: with the phase at -pi/2, c = -conj(b), so |b| = |c| exactly and
+    // the lower bin must win. Between L-1 and 0 that is bin 0, reading -1/2.
+    foreach (sizes[s]) begin
+      int L, tie_bins[4];
+      L = 1 << sizes[s];
+      tie_bins = '{$urandom_range(1, L - 3), 0, L - 2, L - 1};
+      foreach (tie_bins[t]) begin
+        int k0, upper;
+        logic [31:0] w;
+        k0 = tie_bins[t];
+        upper = (k0 + 1) % L;
+        fill_tone(sizes[s], k0, 0.5, 20000.0, -PI / 2.0);
+        w = mem[k0];
+        mem[upper] = {w[31:16], 16'(-$signed(w[15:0]))};
+        run_job($urandom_range(0, NC - 1), sizes[s], 1, real'(k0) + 0.5, (k0 == L - 1) ? 0 : k0,
+                "half-bin");
+        if (int'($signed(pk_record[`VRX_PK_FRAC])) != ((k0 == L - 1) ? -512 : 512)) begin
+          errors++;
+          $display("ERROR half-bin at %0d: FRAC %0d", k0, $signed(pk_record[`VRX_PK_FRAC]));
+        end
+      end
+    end
+
+    // Zero neighbours: a tone on a bin, then one neighbour forced to zero
+    foreach (sizes[s]) begin
+      int L, k0;
+      L  = 1 << sizes[s];
+      k0 = $urandom_range(1, L - 2);
+      fill_tone(sizes[s], k0, 0.0, 20000.0, 1.0);
+      run_job($urandom_range(0, NC - 1), sizes[s], 1, real'(k0), k0, "on-bin");
+      fill_tone(sizes[s], k0, 0.3, 20000.0, 2.0);
+      mem[k0-1] = '0;
+      run_job($urandom_range(0, NC - 1), sizes[s], 0, 0.0, k0, "left zero");
+      fill_tone(sizes[s], k0, -0.2, 20000.0, 3.0);
+      mem[k0+1] = '0;
+      run_job($urandom_range(0, NC - 1), sizes[s], 0, 0.0, k0, "right zero");
+      fill_tone(sizes[s], 0, 0.1, 20000.0, 4.0);
+      mem[L-1] = '0;
+      run_job($urandom_range(0, NC - 1), sizes[s], 0, 0.0, 0, "wrapped zero");
+    end
+
+    // Neighbours almost as strong as the peak, at other phases, so that |r| reaches
+    // two and beyond and the scaled numerator saturates
+    for (int i = 0; i < 60; i++) begin
+      int l, L, k0;
+      real magnitude, phase, ratio_left, ratio_right, angle_left, angle_right;
+      l = $urandom_range(6, 12);
+      L = 1 << l;
+      fill_random(l, 2);
+      k0 = $urandom_range(0, L - 1);
+      magnitude = real'($urandom_range(5000, 30000));
+      phase = 2.0 * PI * real'($urandom) / 4294967296.0;
+      ratio_left = 0.98 + 0.019 * real'($urandom_range(0, 1000)) / 1000.0;
+      ratio_right = 0.98 + 0.019 * real'($urandom_range(0, 1000)) / 1000.0;
+      angle_left = 0.6 * (real'($urandom_range(0, 1000)) / 1000.0 - 0.5);
+      angle_right = 0.6 * (real'($urandom_range(0, 1000)) / 1000.0 - 0.5);
+      mem[k0] = {
+        16'(round_half_up(magnitude * $sin(phase))), 16'(round_half_up(magnitude * $cos(phase)))
+      };
+      mem[(k0+L-1)%L] = {
+        16'(round_half_up(ratio_left * magnitude * $sin(phase + angle_left))),
+        16'(round_half_up(ratio_left * magnitude * $cos(phase + angle_left)))
+      };
+      mem[(k0+1)%L] = {
+        16'(round_half_up(ratio_right * magnitude * $sin(phase + angle_right))),
+        16'(round_half_up(ratio_right * magnitude * $cos(phase + angle_right)))
+      };
+      run_job($urandom_range(0, NC - 1), l, 0, 0.0, k0, "strong neighbours");
+    end
+
+    // Full-scale parts, where d reaches -131070 and needs the largest common shift
+    begin
+      logic [31:0] extremes[4][3] = '{
+          '{32'h7FFF_7FFF, 32'h8000_8000, 32'h7FFF_7FFF},
+          '{32'h7FFF_7FFF, 32'h8000_8000, 32'h0000_7FFF},
+          '{32'h7FFF_8000, 32'h8000_8000, 32'h7FFF_8001},
+          '{32'h8000_7FFF, 32'h8000_8000, 32'h7FFF_8000}
+      };
+      foreach (extremes[e]) begin
+        int l, L, k0;
+        l = 6 + 3 * (e % 3);
+        L = 1 << l;
+        for (int n = 0; n < L; n++) mem[n] = '0;
+        k0 = (e == 1) ? 0 : (e == 2) ? L - 1 : L / 2;
+        mem[(k0+L-1)%L] = extremes[e][0];
+        mem[k0] = extremes[e][1];
+        mem[(k0+1)%L] = extremes[e][2];
+        run_job($urandom_range(0, NC - 1), l, 0, 0.0, k0, "full scale");
+      end
+    end
+
+    // All-zero spectra
+    for (int l = 6; l <= 12; l += 3) begin
+      for (int n = 0; n < (1 << l); n++) mem[n] = '0;
+      run_job($urandom_range(0, NC - 1), l, 0, 0.0, 0, "all zero");
+      if (pk_record[`VRX_PK_FRAC] != '0) begin
+        errors++;
+        $display("ERROR all zero: FRAC %0d", $signed(pk_record[`VRX_PK_FRAC]));
+      end
+    end
+
+    // The correction is r 13/16384 at L = 64 (0.4 LSB at r = 1/2), well inside the
+    // rounding, so it is checked on the mean of many random offsets
+    bias_on = 1;
+    for (int i = 0; i < 200; i++) begin
+      real delta;
+      int  k0;
+      delta = (real'($urandom_range(0, 1 << 20)) / real'(1 << 20) - 0.5) * 0.9;
+      k0 = $urandom_range(2, 61);
+      fill_tone(6, k0, delta, real'($urandom_range(3000, 25000)),
+                2.0 * PI * real'($urandom) / 4294967296.0);
+      run_job($urandom_range(0, NC - 1), 6, 1, real'(k0) + delta, -1, "bias");
+    end
+    bias_on = 0;
+    if (bias_count == 0 || (bias_sum / bias_count) > BIAS_LIMIT ||
+        (bias_sum / bias_count) < -BIAS_LIMIT) begin
+      errors++;
+      $display("ERROR bias at L = 64: %.4f LSB over %0d estimates", bias_sum / bias_count,
+               bias_count);
+    end
+
+    $display("peak: %0d jobs, %0d with PAR set, %0d reciprocal requests", jobs, par_set, requests);
+    $display("peak: FRAC checked %0d, %0d with |d|^2 = 0, %0d clamped, %0d with |r| > 2",
+             frac_checked, frac_zero_divisor, frac_clamped, frac_beyond_two);
+    $display("peak: %0d FRAC values not the nearest to the formula", frac_inexact);
+    $display("peak: largest |FRAC - formula| %.3f LSB, bias at L = 64 %.4f LSB over %0d",
+             worst_deviation, bias_sum / bias_count, bias_count);
+    $display("peak: %0d tones, largest |FRAC - offset| %.6f bin", truth_checked, worst_truth);
+    $display("peak: record %0d to %0d cycles after the last bin read (%0d to %0d when |d|^2 = 0)",
+             latency_min, latency_max, latency_zero_min, latency_zero_max);
+    $display("peak: %0d errors", errors);
     if (errors) $fatal(1, "peak test failed");
     $finish;
   end

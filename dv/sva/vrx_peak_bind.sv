@@ -13,5 +13,9 @@ bind vrx_peak vrx_peak_sva #(
     .pk_valid   (pk_valid),
     .pk_ready   (pk_ready),
     .pk_record  (pk_record),
+    .recip_req  (recip_req),
+    .recip_value(recip_value),
+    .recip_ack  (recip_ack),
+    .recip_done (recip_done),
     .state_reg  (state_reg)
 );

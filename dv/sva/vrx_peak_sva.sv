@@ -1,4 +1,4 @@
-// Read-out, record and PAR checks of vrx_peak
+// Read-out, record, PAR and reciprocal handshake checks of vrx_peak
 `include "vrx_defs.vh"
 
 module vrx_peak_sva #(
@@ -15,8 +15,16 @@ module vrx_peak_sva #(
     input logic                       pk_valid,
     input logic                       pk_ready,
     input logic [      `VRX_PK_W-1:0] pk_record,
+    input logic                       recip_req,
+    input logic [`VRX_RECIP_IN_W-1:0] recip_value,
+    input logic                       recip_ack,
+    input logic                       recip_done,
     input logic [                3:0] state_reg
 );
+
+  localparam logic [3:0] ST_IDLE = 4'd0;
+  localparam logic [3:0] ST_SEND = 4'd11;
+  localparam int LATENCY_LIMIT = 100;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -58,7 +66,7 @@ module vrx_peak_sva #(
   // Two cycles per bin, in order from bin 0
   logic [12:0] next_addr;
   always_ff @(posedge clk) begin
-    if (!rst_n || state_reg == 4'd0) next_addr <= '0;
+    if (!rst_n || state_reg == ST_IDLE) next_addr <= '0;
     else if (rd_en) next_addr <= next_addr + 1'b1;
   end
   a_read_spacing :
@@ -113,6 +121,73 @@ module vrx_peak_sva #(
   ) |-> pk_record[`VRX_PK_PAR] == par_model(
       p_peak, total, record_thr, log2n
   ));
+
+  // FRAC in [-1/2, 1/2] bin
+  logic signed [`VRX_PK_FRAC_W-1:0] frac;
+  assign frac = pk_record[`VRX_PK_FRAC];
+  a_frac_range :
+  assert property (pk_valid |-> frac >= -512 && frac <= 512);
+
+  // Reciprocal request held with its value until acknowledged, then dropped
+  a_recip_hold :
+  assert property (recip_req && !recip_ack |=> recip_req && $stable(recip_value));
+  a_recip_release :
+  assert property (recip_ack |=> !recip_req);
+  a_recip_ack_requested :
+  assert property (recip_ack |-> recip_req);
+  a_recip_nonzero :
+  assert property (recip_req |-> recip_value != '0);
+
+  // A result only for an acknowledged request, and at most one request per record
+  logic recip_pending;
+  logic recip_used;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recip_pending <= 1'b0;
+      recip_used <= 1'b0;
+    end else begin
+      if (recip_ack) recip_pending <= 1'b1;
+      else if (recip_done) recip_pending <= 1'b0;
+      if (recip_ack) recip_used <= 1'b1;
+      else if (state_reg == ST_SEND) recip_used <= 1'b0;
+    end
+  end
+  a_recip_done_after_ack :
+  assert property (recip_done |-> recip_pending);
+  a_recip_once :
+  assert property (recip_ack |-> !recip_used);
+
+  // The record leaves at most 100 cycles after the last bin is read, not counting
+  // cycles spent waiting for the reciprocal or for vrx_sync to take the last record
+  logic [12:0] last_addr;
+  logic        timing;
+  int          elapsed;
+  assign last_addr = (13'd1 << res_desc[`VRX_JOB_LOG2N]) - 1'b1;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timing  <= 1'b0;
+      elapsed <= 0;
+    end else if (rd_en && {1'b0, rd_addr} == last_addr) begin
+      timing  <= 1'b1;
+      elapsed <= 0;
+    end else if (timing && state_reg == ST_SEND && (!pk_valid || pk_ready)) begin
+      timing <= 1'b0;
+    end else if (timing && !(recip_req && !recip_ack) && !(state_reg == ST_SEND)) begin
+      elapsed <= elapsed + 1;
+    end
+  end
+  a_record_latency :
+  assert property (timing && state_reg == ST_SEND && (!pk_valid || pk_ready) |->
+                   elapsed < LATENCY_LIMIT);
+
+  c_recip_wait :
+  cover property (recip_req && !recip_ack);
+  c_frac_high :
+  cover property ($rose(pk_valid) && frac == 512);
+  c_frac_low :
+  cover property ($rose(pk_valid) && frac == -512);
+  c_frac_inside :
+  cover property ($rose(pk_valid) && frac != 0 && frac > -512 && frac < 512);
 
   c_par_set :
   cover property ($rose(pk_valid) && pk_record[`VRX_PK_PAR]);
