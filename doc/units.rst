@@ -99,8 +99,9 @@ Peak record
 vrx_peak sends one ``VRX_PK_W``-bit record per CSS job: CH, GEN, TYPE, MODE,
 LOG2N, the block exponent EXP, the peak BIN, the PAR flag, the powers P_PEAK,
 P_LEFT and P_RIGHT (mantissa squares, 32 bits), the TOTAL over all bins
-(44 bits) and the fractional estimate FRAC (11 bits, signed, 2^-10 bin, in
-``[-512, 512]``).
+(44 bits), the fractional estimate FRAC (11 bits, signed, 2^-10 bin, in
+``[-512, 512]``) and the earliest-path map EARLY (31 bits, zero for up-dechirped
+windows).
 
 Symbol record
 -------------
@@ -393,6 +394,159 @@ vrx_sched; the configuration outputs ``cfg_enable``, ``cfg_sf``, ``cfg_bw``,
 ``cfg_s2``, ``cfg_par_thr``, ``cfg_cap_thr`` (12 NC), ``cfg_nco_freq``,
 ``cfg_gain``, ``cfg_llr_shift``, ``cfg_tick_cycles``; ``timestamp``; and every
 event, state and status input listed above, plus ``fft_owned``.
+
+OFDM unit
+---------
+
+vrx_ofdm takes the FFT buffer of every TRAINING and PAYLOAD job. A sequencer
+walks the used subcarriers in increasing k and issues one read at a pace set
+by the job kind, and each issued subcarrier runs down a fixed-latency pipeline
+keyed by its age, so no handshake is needed inside the unit. The per-channel
+context RAM (NC x 256 words of 48 bits) holds Y1 after the first training job
+and H with 1/|H|^2 after the second. The unit is split as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - vrx_ofdm
+     - sequencer, pipeline ages, job fields and exponents, context RAM, record
+   * - vrx_ofdm_products
+     - the unit's multiplier and the products the ages take from it (rho = Y conj(H), |H|^2)
+   * - vrx_ofdm_estimate
+     - ``H = X (Y1 + Y2) / 2`` at the larger exponent, rounded half away from zero
+   * - vrx_ofdm_track
+     - both pilot passes, C and S, the CORDIC and the phase ramp of the data pass
+   * - vrx_ofdm_recip
+     - vrx_recip behind the two-way arbiter shared with vrx_peak
+   * - vrx_ofdm_llr
+     - LLRs, or equalized symbols in capture mode, packed into beats and a small FIFO
+
+The first training job (TRAIN_INDEX 0) only copies Y1 into the context RAM,
+one subcarrier per cycle. The second one forms H and asks the reciprocal for
+1/|H|^2, one subcarrier at a time, so its pace is the reciprocal's latency.
+
+A payload job makes three passes over the buffer. The first pass reads the
+pilots six cycles apart and sums ``C = sum c_k`` while it finds the shift that
+brings every component of the pilot products below 2^14 in magnitude, which
+leaves them within 16 bits after rounding. The second reads them again eight
+cycles apart, rounds each c_k with that shift and sums the pair products of S
+on the multiplier in the cycles that no other age uses. The CORDIC then gives
+theta from C and 8 alpha from S, and the data pass issues one data subcarrier
+every 17 cycles. vrx_ofdm_track keeps the phase ``-(theta + k alpha)`` in
+2^-19 turn and steps it by alpha at every k, pilots and DC included, and each
+data product is rotated by that phase rounded to 2^-16 turn. The rotated
+product and |H|^2 then go to vrx_ofdm_llr. The unit test compares every rotated
+product with the exact rotation by the unit's own theta and alpha, and the
+worst error over all cases of ``make test-ofdm`` is 0.41 of the specification's
+bound ``2^-12 |p| + 2``. In capture mode the data pass
+slows to 33 cycles per subcarrier, because the equalized values borrow the
+multiplier for the stored reciprocal.
+
+CORDIC
+~~~~~~
+
+vrx_cordic is a shift-add CORDIC of 16 iterations, one per cycle, used for
+both modes. It takes a 38-bit complex input, which one shift common to x and
+y brings to a 16-bit mantissa with four guard bits. In vectoring mode a vector
+in the left half-plane is first turned by a half turn, and in rotation mode
+the nearest quarter turn is taken out of the angle exactly, so the iterations
+only see a residual within 1/8 turn. Angles are kept in 2^-20 turn inside and
+in 2^-16 turn at the ports. The gain of 1.64676 is removed with the constant
+``2^-1 + 2^-3 - 2^-6 - 2^-9 - 2^-13 - 2^-14 + 2^-16``, after which the guard
+bits are rounded off and the input shift is undone. An input on an axis, or a
+rotation by a whole number of quarter turns, skips the iterations and is
+exact when no shift was needed.
+
+Done follows start by 21 cycles, and a new start may come every 17 cycles, so
+two rotations can be in flight. This spacing sets the 17-cycle pace of the
+data pass. The unit test drives random vectors of every size in both modes,
+with axes and quarter turns among them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (``make test-ofdm``, case cordic)
+     - Measured
+     - Bound
+   * - Rotation error, worst over 10,053 rotations
+     - ``2 + 5.2e-5 |v|`` LSB
+     - ``2 + 2^-12 |v|`` LSB
+   * - Vectoring angle error, worst over 9,968 vectors
+     - 1.17 LSB of 2^-16 turn
+     - 2 LSB for ``|v| >= 4096``, the testbench's own limit
+
+Shared reciprocal
+~~~~~~~~~~~~~~~~~
+
+vrx_recip forms ``1/x = (1 + frac 2^-11) 2^-exp`` for a 31-bit unsigned x by a
+restoring recurrence, one quotient bit per cycle, and its done follows start
+by exactly 18 cycles. Zero gives exp 0 with every fraction bit set, which is
+larger than any true result. The reciprocal takes one start at a time.
+
+vrx_ofdm_recip places it between the two users. The OFDM side posts one
+request at a time with a tag (its H, bin and last flag) that comes back with
+the result. The peak side holds its request and value until the acknowledge,
+which is the start itself. When both wait at a free reciprocal, the side that
+was not served last goes first, so neither side can starve the other, and
+either side waits for at most one reciprocal of the other. The wait bounds of
+the specification (section "Fractional estimate") are asserted in the bound
+checker, and the unit test measures the peak side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (``make test-ofdm``)
+     - Measured
+     - Bound
+   * - Relative error, worst over 20,092 random inputs (case recip)
+     - 2.7e-4
+     - 2^-11
+   * - Peak request to acknowledge, longest (cases contention, retrain)
+     - 18 cycles
+     - 18 cycles
+
+Cycle budget
+~~~~~~~~~~~~
+
+A payload symbol at M = 64 lasts 72 samples, which is 86,400 cycles at
+500 kHz, so eight such channels leave 10,800 cycles to each symbol. The
+budget grows with M in the same ratio. We measure the tracked payload path
+in the case cycles of ``make test-ofdm``, with a sink that is always ready and
+no peak requests, and the testbench fails a payload record that comes later
+than the budget in any case with an always-ready sink. The hand-off runs from
+res_valid to res_done and holds the FFT buffer. The record follows the last
+LLR beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (``make test-ofdm``, case cycles)
+     - M = 64
+     - M = 256
+   * - Data subcarriers per symbol
+     - 42
+     - 168
+   * - Hand-off
+     - 842 cycles
+     - 3,236 cycles
+   * - Record after res_valid
+     - 886 cycles
+     - 3,279 cycles
+   * - Hand-off per data subcarrier
+     - 20.05 cycles
+     - 19.26 cycles
+   * - Data pass per data subcarrier
+     - 17.00 cycles
+     - 17.00 cycles
+   * - Budget per symbol, eight channels at 500 kHz
+     - 10,800 cycles
+     - 43,200 cycles
+
+At M = 64 a symbol thus takes 8.2% of its budget. The data pass takes 17
+cycles per data subcarrier, and the rest of the hand-off (about 130 cycles at
+M = 64) goes to the pilot passes, the two vectorings and the pipeline drain.
 
 Output path
 -----------

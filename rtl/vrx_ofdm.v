@@ -1,92 +1,90 @@
 // OFDM training and payload over one transform held in the FFT buffer.
 // A sequencer walks the used subcarriers in increasing k and issues one at a
 // fixed pace, and each issued subcarrier runs down a fixed-latency pipeline
-// keyed by its age. The first training job stores Y1, the second forms H and
-// 1/|H|^2 into the context RAM, and a payload job forms rho and |H|^2 on the
-// one multiplier and hands them to vrx_ofdm_llr. In capture mode the payload job
-// skips |H|^2 and lends the multiplier to the equalized-symbol path instead.
+// keyed by its age. The first training job stores Y1 and the second forms H and
+// 1/|H|^2 into the context RAM, while a payload job walks its pilots twice for the
+// tracking angles and then rotates rho = Y conj(H) of each data subcarrier before
+// handing it with |H|^2 to vrx_ofdm_llr. In capture mode the payload job skips |H|^2
+// and lends the multiplier to the equalized-symbol path instead.
 `include "vrx_defs.vh"
 
 module vrx_ofdm #(
     parameter NUM_CHANNELS = 8
 ) (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire                       res_valid,
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         res_valid,
     // We take only the header and AUX fields of the descriptor
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [     `VRX_JOB_W-1:0] res_desc,
+    input  wire [       `VRX_JOB_W-1:0] res_desc,
     // OFDM transforms have at most seven scaled stages, so bit 3 stays clear
-    input  wire [ `VRX_FFT_EXP_W-1:0] res_exp,
+    input  wire [   `VRX_FFT_EXP_W-1:0] res_exp,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire                       res_done,
-    output wire                       rd_en,
-    output wire [    `VRX_FFT_AW-1:0] rd_addr,
-    input  wire [`VRX_FFT_WORD_W-1:0] rd_data,
-    output wire                       m_llr_valid,
-    input  wire                       m_llr_ready,
-    output wire [               63:0] m_llr_data,
-    output wire [                7:0] m_llr_keep,
-    output wire                       m_llr_last,
-    output wire [                2:0] m_llr_ch,
-    output wire [                1:0] m_llr_type,
-    output wire                       of_valid,
-    input  wire                       of_ready,
-    output wire [      `VRX_OF_W-1:0] of_record
+    output wire                         res_done,
+    output wire                         rd_en,
+    output wire [      `VRX_FFT_AW-1:0] rd_addr,
+    input  wire [  `VRX_FFT_WORD_W-1:0] rd_data,
+    output wire                         m_llr_valid,
+    input  wire                         m_llr_ready,
+    output wire [                 63:0] m_llr_data,
+    output wire [                  7:0] m_llr_keep,
+    output wire                         m_llr_last,
+    output wire [                  2:0] m_llr_ch,
+    output wire [                  1:0] m_llr_type,
+    output wire                         of_valid,
+    input  wire                         of_ready,
+    output wire [        `VRX_OF_W-1:0] of_record,
+    input  wire                         peak_recip_req,
+    input  wire [  `VRX_RECIP_IN_W-1:0] peak_recip_value,
+    output wire                         peak_recip_ack,
+    output wire                         peak_recip_done,
+    output wire [ `VRX_RECIP_EXP_W-1:0] peak_recip_exp,
+    output wire [`VRX_RECIP_FRAC_W-1:0] peak_recip_frac
 );
 
   // Context word: H in [31:0] like an FFT word, 1/|H|^2 above it
   localparam CTX_DEPTH = NUM_CHANNELS * 256;
   localparam CTX_AW = $clog2(CTX_DEPTH);
   localparam CTX_W = 48;
-  localparam RECIP_FRAC_W = 11;
-  localparam RECIP_EXP_W = 5;
+  localparam BIN_W = 8;
+  localparam RECIP_FRAC_W = `VRX_RECIP_FRAC_W;
+  localparam RECIP_EXP_W = `VRX_RECIP_EXP_W;
+  localparam RECIP_TAG_W = 32 + BIN_W + 1;
   localparam [CTX_W-1-32:0] RECIP_SATURATED = {{RECIP_EXP_W{1'b0}}, {RECIP_FRAC_W{1'b1}}};
 
   // Must match the start-to-done latency of vrx_recip
   localparam RECIP_LATENCY = RECIP_FRAC_W + 7;
 
-  localparam BIN_W = 8;
   localparam K_W = 9;
   localparam EXP_W = 3;
-  localparam EST_W = 25;
-  localparam PIPE_DEPTH = 12;
+  localparam PIPE_DEPTH = 22;
+  localparam TAG_DEPTH = 12;
   localparam TAG_W = BIN_W + 2;
   localparam TAG_LAST = BIN_W + 1;
   localparam TAG_X = BIN_W;
-  localparam PACE_W = 5;
+  localparam PACE_W = 6;
+  localparam [K_W-1:0] PILOT_STEP = 9'd8;
+  localparam [K_W-1:0] PILOT_OFFSET = 9'd4;
 
-  // Issue spacing less one
-  localparam [PACE_W-1:0] PACE_PAYLOAD = 5'd5;
-  // The capture products run from age 5 to age 13, so subcarriers must be nine cycles apart
-  localparam [PACE_W-1:0] PACE_CAPTURE = 5'd8;
-  localparam [PACE_W-1:0] PACE_STORE = 5'd0;
+  // Issue spacing less one. Y and H are held from age 2 to the last product at age 8, so
+  // pilots are six cycles apart. Data subcarriers follow the CORDIC, which takes a rotation
+  // every 17 cycles. In capture mode the equalized-symbol products end at age 37, after the
+  // rotation, so the next subcarrier's products may start at age 5 of a 33-cycle spacing.
+  localparam [PACE_W-1:0] PACE_DATA = 6'd16;
+  localparam [PACE_W-1:0] PACE_CAPTURE = 6'd32;
+  localparam [PACE_W-1:0] PACE_PILOT_SUM = 6'd5;
+  localparam [PACE_W-1:0] PACE_PILOT_PAIR = 6'd7;
+  localparam [PACE_W-1:0] PACE_STORE = 6'd0;
   localparam [PACE_W-1:0] PACE_ESTIMATE = RECIP_LATENCY;
 
   // Pipeline ages
   localparam AT_CAPTURE = 2;
   localparam AT_STORE = 3;
   localparam AT_ALIGN = 3;
-  localparam AT_ADD = 4;
-  localparam AT_BIAS = 5;
-  localparam AT_SHIFT = 6;
-  localparam AT_SIGN = 7;
-  localparam AT_SQUARE_I = 8;
-  localparam AT_SQUARE_Q = 9;
-  localparam AT_PRODUCT = 3;
-  localparam AT_HOLD_POWER = 5;
-  localparam AT_SUM_POWER = 6;
-  localparam AT_HOLD_RE = 7;
-  localparam AT_SUM_RE = 8;
-  localparam AT_HOLD_IM = 9;
-  localparam AT_SUM_IM = 10;
-  localparam AT_HANDOFF = 11;
-  localparam AT_HOLD_SQUARE = 10;
-  localparam AT_SUM_SQUARE = 11;
+  // rho and |H|^2 from vrx_ofdm_products are complete at age 11
+  localparam AT_ROTATE = 11;
   localparam AT_RECIP = 12;
   localparam AT_EQ_SETUP = 3;
-  localparam AT_EQ_RE = 9;
-  localparam AT_EQ_IM = 11;
 
   // Window shift of the equalized symbols: 7 plus the training exponent less the symbol's
   localparam EQ_BASE_W = 4;
@@ -96,26 +94,35 @@ module vrx_ofdm #(
   localparam [1:0] MODE_ESTIMATE = 2'd1;
   localparam [1:0] MODE_PAYLOAD = 2'd2;
 
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_RUN = 2'd1;
-  localparam [1:0] ST_DRAIN = 2'd2;
-  localparam [1:0] ST_RECORD = 2'd3;
+  // Passes of a payload job
+  localparam [1:0] PASS_SUM = 2'd0;
+  localparam [1:0] PASS_PAIR = 2'd1;
+  localparam [1:0] PASS_SLOPE = 2'd2;
+  localparam [1:0] PASS_DATA = 2'd3;
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_RUN = 3'd1;
+  localparam [2:0] ST_SETTLE = 3'd2;
+  localparam [2:0] ST_DRAIN = 3'd3;
+  localparam [2:0] ST_RECORD = 3'd4;
 
   // Control state
-  reg     [                   1:0] state_reg;
-  reg     [                   1:0] state_next;
+  reg     [                   2:0] state_reg;
+  reg     [                   2:0] state_next;
+  reg     [                   1:0] pass_reg;
   reg                              release_wait_reg;
   reg                              done_pulse_reg;
   reg     [                   1:0] mode_reg;
   reg     [               K_W-1:0] k_reg;
   reg     [               K_W-1:0] k_end_reg;
+  reg     [               K_W-1:0] k_edge_reg;
   reg     [             BIN_W-1:0] bin_mask_reg;
   reg     [                   8:0] lfsr_reg;
   reg     [            PACE_W-1:0] pace_reg;
   reg     [            PACE_W-1:0] pace_reload_reg;
   reg                              zero_seen_reg;
   reg     [          PIPE_DEPTH:1] pipe_reg;
-  reg     [             TAG_W-1:0] tag_reg           [1:PIPE_DEPTH];
+  reg     [             TAG_W-1:0] tag_reg           [1:TAG_DEPTH];
 
   // Job fields
   reg     [                   2:0] job_ch_reg;
@@ -134,42 +141,17 @@ module vrx_ofdm #(
   // Shared datapath
   reg     [                  31:0] sample_reg;
   reg     [             CTX_W-1:0] context_reg;
-  reg     [                  31:0] hold_reg;
-  reg     [                  30:0] power_reg;
-  reg     [                  31:0] rho_re_reg;
-  reg     [                  31:0] rho_im_reg;
-  reg                              zero_hold_reg;
   reg     [                   5:0] eq_shift_reg;
   reg     [      RECIP_FRAC_W-1:0] eq_frac_reg;
   reg                              eq_zero_reg;
 
-  // Channel estimate
-  reg     [             EST_W-1:0] align_i_reg;
-  reg     [             EST_W-1:0] align_q_reg;
-  reg     [                  15:0] small_i_reg;
-  reg     [                  15:0] small_q_reg;
-  reg     [             EST_W-1:0] sum_i_reg;
-  reg     [             EST_W-1:0] sum_q_reg;
-  reg     [             EST_W-1:0] biased_i_reg;
-  reg     [             EST_W-1:0] biased_q_reg;
-  reg     [                  15:0] quotient_i_reg;
-  reg     [                  15:0] quotient_q_reg;
-  reg     [                  15:0] estimate_i_reg;
-  reg     [                  15:0] estimate_q_reg;
-  reg     [                  31:0] recip_h_reg;
-  reg     [             BIN_W-1:0] recip_bin_reg;
-  reg                              recip_last_reg;
-
   reg     [             EXP_W-1:0] first_exp_sel;
   reg     [             EXP_W-1:0] train_exp_sel;
-  reg     [               K_W-1:0] k_first;
-  reg     [               K_W-1:0] k_end;
+  reg     [               K_W-1:0] k_edge;
   reg     [             BIN_W-1:0] bin_mask;
   reg     [            PACE_W-1:0] pace_reload;
   reg     [                   1:0] mode_select;
   reg                              capture_select;
-  reg     [                  15:0] mult_a;
-  reg     [                  15:0] mult_b;
   integer                          c;
   integer                          j;
 
@@ -178,6 +160,14 @@ module vrx_ofdm #(
   wire                             mode_store;
   wire                             mode_estimate;
   wire                             mode_payload;
+  wire                             pilot_pass;
+  wire                             data_pass;
+  wire                             pipe_empty;
+  wire                             pair_begin;
+  wire                             slope_begin;
+  wire                             data_begin;
+  wire                             angles_ready;
+  wire    [               K_W-1:0] k_step;
   wire                             is_target;
   wire                             issue;
   wire                             advance;
@@ -194,30 +184,27 @@ module vrx_ofdm #(
   wire    [                   7:0] llr_beats;
   wire                             job_end;
   wire    [                  31:0] mult_p;
-  wire    [                  30:0] power_sum;
-  wire    [                  15:0] y_i;
-  wire    [                  15:0] y_q;
-  wire    [                  15:0] h_i;
-  wire    [                  15:0] h_q;
-  wire    [                  15:0] big_i;
-  wire    [                  15:0] big_q;
-  wire    [                  15:0] small_i;
-  wire    [                  15:0] small_q;
-  wire    [             EST_W-1:0] half;
-  wire    [                   3:0] halving;
-  // The halved sum fits 16 bits, so the bits above are sign copies
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire    [             EST_W-1:0] shifted_i;
-  wire    [             EST_W-1:0] shifted_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire                             recip_start;
-  // The bound checker watches busy
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                             recip_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [                  30:0] power;
+  wire    [                  31:0] rho_re;
+  wire    [                  31:0] rho_im;
+  wire    [                  15:0] estimate_i;
+  wire    [                  15:0] estimate_q;
+  wire                             recip_request;
+  wire                             recip_pending;
   wire                             recip_done;
+  wire    [       RECIP_TAG_W-1:0] recip_tag;
+  wire    [       RECIP_TAG_W-1:0] recip_done_tag;
   wire    [       RECIP_EXP_W-1:0] recip_exp;
   wire    [      RECIP_FRAC_W-1:0] recip_frac;
+  wire                             pair_mult_valid;
+  wire    [                  15:0] pair_mult_a;
+  wire    [                  15:0] pair_mult_b;
+  wire                             rotated_valid;
+  wire                             rotated_imag;
+  wire    [                  31:0] rotated_re;
+  wire    [                  31:0] rotated_im;
+  wire    [                  30:0] rotated_power;
+  wire                             rotated_last;
   wire                             store_write;
   wire                             estimate_write;
   wire                             ctx_write;
@@ -239,6 +226,9 @@ module vrx_ofdm #(
   assign mode_store = (mode_reg == MODE_STORE);
   assign mode_estimate = (mode_reg == MODE_ESTIMATE);
   assign mode_payload = (mode_reg == MODE_PAYLOAD);
+  assign pilot_pass = mode_payload & ~pass_reg[1];
+  assign data_pass = mode_payload & (pass_reg == PASS_DATA);
+  assign pipe_empty = ~|pipe_reg;
 
   // Per-channel exponents of the job's channel
   always @* begin
@@ -252,22 +242,19 @@ module vrx_ofdm #(
     end
   end
 
-  // Subcarrier range and bin mask of the transform size
+  // Band edge 3M/8 and bin mask of the transform size
   always @* begin
     case (res_desc[`VRX_JOB_LOG2N])
       4'd6: begin
-        k_first  = -9'sd24;
-        k_end    = 9'd24;
+        k_edge   = 9'd24;
         bin_mask = 8'h3F;
       end
       4'd7: begin
-        k_first  = -9'sd48;
-        k_end    = 9'd48;
+        k_edge   = 9'd48;
         bin_mask = 8'h7F;
       end
       default: begin
-        k_first  = -9'sd96;
-        k_end    = 9'd96;
+        k_edge   = 9'd96;
         bin_mask = 8'hFF;
       end
     endcase
@@ -286,15 +273,18 @@ module vrx_ofdm #(
     end else begin
       mode_select = MODE_PAYLOAD;
       capture_select = res_aux[`VRX_AUX_EQ_CAPTURE];
-      pace_reload = capture_select ? PACE_CAPTURE : PACE_PAYLOAD;
+      pace_reload = PACE_PILOT_SUM;
     end
   end
 
-  // Sequencer: skip DC, and pilots in payload symbols, one step per cycle
-  assign is_target = (k_reg != {K_W{1'b0}}) & ~(mode_payload & (k_reg[2:0] == 3'b100));
-  assign issue = running & is_target & (pace_reg == {PACE_W{1'b0}}) & (~mode_payload | llr_room) &
-      ~estimate_write;
+  // Sequencer: one step per cycle, skipping DC and, in the data pass, the pilots. The pilot
+  // passes step from pilot to pilot. An estimate subcarrier waits until the one before it
+  // holds the reciprocal, because the request has room for one.
+  assign is_target = pilot_pass | ((k_reg != {K_W{1'b0}}) & ~(data_pass & (k_reg[2:0] == 3'b100)));
+  assign issue = running & is_target & (pace_reg == {PACE_W{1'b0}}) & (~data_pass | llr_room) &
+      ~estimate_write & ~(mode_estimate & recip_pending);
   assign advance = running & (~is_target | issue);
+  assign k_step = pilot_pass ? PILOT_STEP : {{(K_W - 1) {1'b0}}, 1'b1};
   assign k_at_end = (k_reg == k_end_reg);
   assign k_bin = k_reg[BIN_W-1:0] & bin_mask_reg;
   assign issue_tag = {k_at_end, lfsr_reg[8], k_bin};
@@ -306,13 +296,20 @@ module vrx_ofdm #(
   assign store_write = mode_store & pipe_reg[AT_STORE];
   assign estimate_write = mode_estimate & recip_done;
   assign job_end = (store_write & tag_reg[AT_STORE][TAG_LAST]) |
-      (estimate_write & recip_last_reg) | (mode_payload & llr_burst_done);
+      (estimate_write & recip_done_tag[RECIP_TAG_W-1]) | (mode_payload & llr_burst_done);
+
+  // Between passes: C goes to the CORDIC once the first pilot pass has drained, S once the
+  // second has, and the data pass starts when both angles are known
+  assign pair_begin = (state_reg == ST_SETTLE) & (pass_reg == PASS_SUM) & pipe_empty;
+  assign slope_begin = (state_reg == ST_SETTLE) & (pass_reg == PASS_PAIR) & pipe_empty;
+  assign data_begin = (state_reg == ST_SETTLE) & (pass_reg == PASS_SLOPE) & angles_ready;
 
   always @* begin
     state_next = state_reg;
     case (state_reg)
       ST_IDLE:   if (accept) state_next = ST_RUN;
-      ST_RUN:    if (issue & k_at_end) state_next = ST_DRAIN;
+      ST_RUN:    if (issue & k_at_end) state_next = pilot_pass ? ST_SETTLE : ST_DRAIN;
+      ST_SETTLE: if (pair_begin | data_begin) state_next = ST_RUN;
       ST_DRAIN:  if (job_end) state_next = ST_RECORD;
       ST_RECORD: if (of_ready) state_next = ST_IDLE;
       default:   state_next = ST_IDLE;
@@ -338,8 +335,10 @@ module vrx_ofdm #(
       release_wait_reg  <= 1'b0;
       done_pulse_reg    <= 1'b0;
       mode_reg          <= MODE_STORE;
+      pass_reg          <= PASS_SUM;
       k_reg             <= {K_W{1'b0}};
       k_end_reg         <= {K_W{1'b0}};
+      k_edge_reg        <= {K_W{1'b0}};
       bin_mask_reg      <= {BIN_W{1'b0}};
       lfsr_reg          <= 9'h1FF;
       pace_reg          <= {PACE_W{1'b0}};
@@ -357,7 +356,7 @@ module vrx_ofdm #(
       first_exp_reg     <= {(EXP_W * NUM_CHANNELS) {1'b0}};
     end else begin
       state_reg      <= state_next;
-      done_pulse_reg <= pipe_reg[AT_CAPTURE] & tag_reg[AT_CAPTURE][TAG_LAST];
+      done_pulse_reg <= pipe_reg[AT_CAPTURE] & tag_reg[AT_CAPTURE][TAG_LAST] & ~pilot_pass;
 
       // A store job ends with its earlier subcarriers still in the older ages, so we clear them here
       if (accept) pipe_reg <= {PIPE_DEPTH{1'b0}};
@@ -368,9 +367,16 @@ module vrx_ofdm #(
       else if (!res_valid) release_wait_reg <= 1'b0;
 
       if (accept) begin
-        mode_reg <= mode_select;
-        k_reg <= k_first;
-        k_end_reg <= k_end;
+        mode_reg   <= mode_select;
+        pass_reg   <= PASS_SUM;
+        k_edge_reg <= k_edge;
+        if (mode_select == MODE_PAYLOAD) begin
+          k_reg <= PILOT_OFFSET - k_edge;
+          k_end_reg <= k_edge - PILOT_OFFSET;
+        end else begin
+          k_reg <= {K_W{1'b0}} - k_edge;
+          k_end_reg <= k_edge;
+        end
         bin_mask_reg <= bin_mask;
         lfsr_reg <= 9'h1FF;
         pace_reg <= {PACE_W{1'b0}};
@@ -390,8 +396,19 @@ module vrx_ofdm #(
             if (mode_select == MODE_STORE) first_exp_reg[c*EXP_W+:EXP_W] <= res_exp_low;
           end
         end
+      end else if (pair_begin) begin
+        pass_reg <= PASS_PAIR;
+        k_reg <= PILOT_OFFSET - k_edge_reg;
+        pace_reload_reg <= PACE_PILOT_PAIR;
+      end else if (slope_begin) begin
+        pass_reg <= PASS_SLOPE;
+      end else if (data_begin) begin
+        pass_reg <= PASS_DATA;
+        k_reg <= {K_W{1'b0}} - k_edge_reg;
+        k_end_reg <= k_edge_reg;
+        pace_reload_reg <= job_capture_reg ? PACE_CAPTURE : PACE_DATA;
       end else begin
-        if (advance) k_reg <= k_reg + 1'b1;
+        if (advance) k_reg <= k_reg + k_step;
         if (issue) begin
           lfsr_reg <= {lfsr_reg[7:0], lfsr_reg[8] ^ lfsr_reg[4]};
           pace_reg <= pace_reload_reg;
@@ -400,15 +417,16 @@ module vrx_ofdm #(
         end
       end
 
-      if (mode_payload & pipe_reg[AT_HANDOFF] & zero_hold_reg) zero_seen_reg <= 1'b1;
-      if (recip_start & (power_reg == 31'd0)) zero_seen_reg <= 1'b1;
+      if (data_pass & pipe_reg[AT_EQ_SETUP] & (context_reg[CTX_W-1:32] == RECIP_SATURATED))
+        zero_seen_reg <= 1'b1;
+      if (recip_request & (power == 31'd0)) zero_seen_reg <= 1'b1;
     end
   end
 
   // Tags follow the issue pipeline
   always @(posedge clk) begin
     tag_reg[1] <= issue_tag;
-    for (j = 2; j <= PIPE_DEPTH; j = j + 1) tag_reg[j] <= tag_reg[j-1];
+    for (j = 2; j <= TAG_DEPTH; j = j + 1) tag_reg[j] <= tag_reg[j-1];
   end
 
   assign res_done = done_pulse_reg;
@@ -421,139 +439,112 @@ module vrx_ofdm #(
     end
   end
 
-  assign y_i = sample_reg[15:0];
-  assign y_q = sample_reg[31:16];
-  assign h_i = context_reg[15:0];
-  assign h_q = context_reg[31:16];
-
-  // Multiplier operands: six products per payload subcarrier, two per estimate. In capture
-  // mode the two squares give way to the two equalized-symbol products.
-  always @* begin
-    mult_a = 16'd0;
-    mult_b = 16'd0;
-    if (mode_payload) begin
-      if (eq_mult_valid) begin
-        mult_a = eq_mult_a;
-        mult_b = eq_mult_b;
-      end else if (pipe_reg[AT_PRODUCT] & ~job_capture_reg) begin
-        mult_a = h_i;
-        mult_b = h_i;
-      end else if (pipe_reg[AT_PRODUCT+1] & ~job_capture_reg) begin
-        mult_a = h_q;
-        mult_b = h_q;
-      end else if (pipe_reg[AT_PRODUCT+2]) begin
-        mult_a = y_i;
-        mult_b = h_i;
-      end else if (pipe_reg[AT_PRODUCT+3]) begin
-        mult_a = y_q;
-        mult_b = h_q;
-      end else if (pipe_reg[AT_PRODUCT+4]) begin
-        mult_a = y_q;
-        mult_b = h_i;
-      end else if (pipe_reg[AT_PRODUCT+5]) begin
-        mult_a = y_i;
-        mult_b = h_q;
-      end
-    end else if (mode_estimate) begin
-      if (pipe_reg[AT_SQUARE_I]) begin
-        mult_a = estimate_i_reg;
-        mult_b = estimate_i_reg;
-      end else if (pipe_reg[AT_SQUARE_Q]) begin
-        mult_a = estimate_q_reg;
-        mult_b = estimate_q_reg;
-      end
-    end
-  end
-
-  vrx_mult #(
-      .A_W(16),
-      .B_W(16)
-  ) u_mult (
-      .clk  (clk),
-      .in_a (mult_a),
-      .in_b (mult_b),
-      .out_p(mult_p)
+  // Multiplier and products
+  vrx_ofdm_products #(
+      .PIPE_DEPTH(PIPE_DEPTH)
+  ) u_products (
+      .clk            (clk),
+      .mode_payload   (mode_payload),
+      .mode_estimate  (mode_estimate),
+      .squares        (data_pass & ~job_capture_reg),
+      .ages           (pipe_reg),
+      .sample         (sample_reg),
+      .channel        (context_reg[31:0]),
+      .estimate_i     (estimate_i),
+      .estimate_q     (estimate_q),
+      .eq_mult_valid  (eq_mult_valid),
+      .eq_mult_a      (eq_mult_a),
+      .eq_mult_b      (eq_mult_b),
+      .pair_mult_valid(pair_mult_valid),
+      .pair_mult_a    (pair_mult_a),
+      .pair_mult_b    (pair_mult_b),
+      .mult_p         (mult_p),
+      .power          (power),
+      .rho_re         (rho_re),
+      .rho_im         (rho_im)
   );
 
-  // Both squares are below 2^30, so their sum fits 31 bits
-  assign power_sum = {1'b0, hold_reg[29:0]} + {1'b0, mult_p[29:0]};
-
-  // Products: |H|^2, then rho = Y conj(H)
+  // Equalized-symbol setup from the stored reciprocal
   always @(posedge clk) begin
-    if (mode_payload) begin
-      if (pipe_reg[AT_HOLD_POWER] | pipe_reg[AT_HOLD_RE] | pipe_reg[AT_HOLD_IM]) hold_reg <= mult_p;
-      if (pipe_reg[AT_SUM_POWER]) power_reg <= power_sum;
-      if (pipe_reg[AT_SUM_RE]) rho_re_reg <= hold_reg + mult_p;
-      if (pipe_reg[AT_SUM_IM]) rho_im_reg <= hold_reg - mult_p;
-      if (pipe_reg[AT_SUM_RE]) zero_hold_reg <= (context_reg[CTX_W-1:32] == RECIP_SATURATED);
-      if (pipe_reg[AT_EQ_SETUP]) begin
-        eq_shift_reg <= {1'b0, context_reg[CTX_W-1-:RECIP_EXP_W]} + {2'd0, job_eq_base_reg};
-        eq_frac_reg  <= context_reg[32+:RECIP_FRAC_W];
-        eq_zero_reg  <= (context_reg[CTX_W-1:32] == RECIP_SATURATED);
-      end
-    end else if (mode_estimate) begin
-      if (pipe_reg[AT_HOLD_SQUARE]) hold_reg <= mult_p;
-      if (pipe_reg[AT_SUM_SQUARE]) power_reg <= power_sum;
+    if (mode_payload & pipe_reg[AT_EQ_SETUP]) begin
+      eq_shift_reg <= {1'b0, context_reg[CTX_W-1-:RECIP_EXP_W]} + {2'd0, job_eq_base_reg};
+      eq_frac_reg  <= context_reg[32+:RECIP_FRAC_W];
+      eq_zero_reg  <= (context_reg[CTX_W-1:32] == RECIP_SATURATED);
     end
   end
 
-  // Estimate: bring Y1 and Y2 to the larger exponent, halve with rounding, apply X
-  assign big_i = job_first_big_reg ? h_i : y_i;
-  assign big_q = job_first_big_reg ? h_q : y_q;
-  assign small_i = job_first_big_reg ? y_i : h_i;
-  assign small_q = job_first_big_reg ? y_q : h_q;
-  assign half = {{(EST_W - 1) {1'b0}}, 1'b1} << job_spread_reg;
-  assign halving = {1'b0, job_spread_reg} + 4'd1;
-  assign shifted_i = $signed(biased_i_reg) >>> halving;
-  assign shifted_q = $signed(biased_q_reg) >>> halving;
+  // Channel estimate: Y1 is in the context word, Y2 in the sample
+  vrx_ofdm_estimate u_estimate (
+      .clk          (clk),
+      .job_first_big(job_first_big_reg),
+      .job_spread   (job_spread_reg),
+      .steps        (mode_estimate ? pipe_reg[AT_ALIGN+4:AT_ALIGN] : 5'd0),
+      .negative     (tag_reg[AT_ALIGN+4][TAG_X]),
+      .first        (context_reg[31:0]),
+      .second       (sample_reg),
+      .estimate_i   (estimate_i),
+      .estimate_q   (estimate_q)
+  );
 
-  always @(posedge clk) begin
-    if (mode_estimate) begin
-      if (pipe_reg[AT_ALIGN]) begin
-        align_i_reg <= {{(EST_W - 16) {big_i[15]}}, big_i} << job_spread_reg;
-        align_q_reg <= {{(EST_W - 16) {big_q[15]}}, big_q} << job_spread_reg;
-        small_i_reg <= small_i;
-        small_q_reg <= small_q;
-      end
-      if (pipe_reg[AT_ADD]) begin
-        sum_i_reg <= align_i_reg + {{(EST_W - 16) {small_i_reg[15]}}, small_i_reg};
-        sum_q_reg <= align_q_reg + {{(EST_W - 16) {small_q_reg[15]}}, small_q_reg};
-      end
-      if (pipe_reg[AT_BIAS]) begin
-        biased_i_reg <= sum_i_reg + half - {{(EST_W - 1) {1'b0}}, sum_i_reg[EST_W-1]};
-        biased_q_reg <= sum_q_reg + half - {{(EST_W - 1) {1'b0}}, sum_q_reg[EST_W-1]};
-      end
-      if (pipe_reg[AT_SHIFT]) begin
-        quotient_i_reg <= (shifted_i[15:0] == 16'h8000) ? 16'h8001 : shifted_i[15:0];
-        quotient_q_reg <= (shifted_q[15:0] == 16'h8000) ? 16'h8001 : shifted_q[15:0];
-      end
-      if (pipe_reg[AT_SIGN]) begin
-        estimate_i_reg <= tag_reg[AT_SIGN][TAG_X] ? 16'd0 - quotient_i_reg : quotient_i_reg;
-        estimate_q_reg <= tag_reg[AT_SIGN][TAG_X] ? 16'd0 - quotient_q_reg : quotient_q_reg;
-      end
-      if (recip_start) begin
-        recip_h_reg    <= {estimate_q_reg, estimate_i_reg};
-        recip_bin_reg  <= tag_reg[AT_RECIP][BIN_W-1:0];
-        recip_last_reg <= tag_reg[AT_RECIP][TAG_LAST];
-      end
-    end
-  end
+  // Shared reciprocal: H, bin and last flag come back with the result
+  assign recip_request = mode_estimate & pipe_reg[AT_RECIP];
+  assign recip_tag = {
+    tag_reg[AT_RECIP][TAG_LAST], tag_reg[AT_RECIP][BIN_W-1:0], estimate_q, estimate_i
+  };
 
-  assign recip_start = mode_estimate & pipe_reg[AT_RECIP];
-
-  vrx_recip #(
-      .IN_W  (31),
-      .FRAC_W(RECIP_FRAC_W),
-      .EXP_W (RECIP_EXP_W)
+  vrx_ofdm_recip #(
+      .TAG_W(RECIP_TAG_W)
   ) u_recip (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (recip_start),
-      .din       (power_reg),
-      .busy      (recip_busy),
-      .done      (recip_done),
-      .recip_exp (recip_exp),
-      .recip_frac(recip_frac)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ofdm_request (recip_request),
+      .ofdm_value   (power),
+      .ofdm_tag     (recip_tag),
+      .ofdm_pending (recip_pending),
+      .ofdm_done    (recip_done),
+      .ofdm_done_tag(recip_done_tag),
+      .peak_request (peak_recip_req),
+      .peak_value   (peak_recip_value),
+      .peak_ack     (peak_recip_ack),
+      .peak_done    (peak_recip_done),
+      .recip_exp    (recip_exp),
+      .recip_frac   (recip_frac)
+  );
+
+  assign peak_recip_exp  = recip_exp;
+  assign peak_recip_frac = recip_frac;
+
+  // Pilot tracking and rotation
+  vrx_ofdm_track #(
+      .PIPE_DEPTH(PIPE_DEPTH)
+  ) u_track (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .job_start      (accept),
+      .job_log2n      (res_desc[`VRX_JOB_LOG2N]),
+      .pass_sum       (mode_payload & (pass_reg == PASS_SUM)),
+      .pass_pair      (mode_payload & (pass_reg == PASS_PAIR)),
+      .pass_data      (data_pass),
+      .ages           (pipe_reg),
+      .rho_re         (rho_re),
+      .rho_im         (rho_im),
+      .power          (power),
+      .last           (tag_reg[AT_ROTATE][TAG_LAST]),
+      .pair_begin     (pair_begin),
+      .slope_begin    (slope_begin),
+      .angles_ready   (angles_ready),
+      .advance        (advance),
+      .issue          (issue),
+      .pair_mult_valid(pair_mult_valid),
+      .pair_mult_a    (pair_mult_a),
+      .pair_mult_b    (pair_mult_b),
+      .mult_p         (mult_p),
+      .rotated_valid  (rotated_valid),
+      .rotated_imag   (rotated_imag),
+      .rotated_re     (rotated_re),
+      .rotated_im     (rotated_im),
+      .rotated_power  (rotated_power),
+      .rotated_last   (rotated_last)
   );
 
   // Context RAM: one word per channel and bin
@@ -561,10 +552,12 @@ module vrx_ofdm #(
   assign ctx_en = ctx_write | (issue & ~mode_store);
   assign ctx_we = ctx_write;
   assign ctx_read_full = {job_ch_reg, k_bin};
-  assign ctx_write_full = {job_ch_reg, mode_store ? tag_reg[AT_STORE][BIN_W-1:0] : recip_bin_reg};
+  assign ctx_write_full = {
+    job_ch_reg, mode_store ? tag_reg[AT_STORE][BIN_W-1:0] : recip_done_tag[32+:BIN_W]
+  };
   assign ctx_addr = ctx_write ? ctx_write_full[CTX_AW-1:0] : ctx_read_full[CTX_AW-1:0];
   assign ctx_wdata = mode_store ? {{(CTX_W - 32) {1'b0}}, sample_reg} :
-      {recip_exp, recip_frac, recip_h_reg};
+      {recip_exp, recip_frac, recip_done_tag[31:0]};
 
   vrx_ram_sp #(
       .DEPTH(CTX_DEPTH),
@@ -587,18 +580,18 @@ module vrx_ofdm #(
       .job_llr_shift(res_aux[`VRX_AUX_LLR_SHIFT]),
       .job_exp      (res_exp_low),
       .job_train_exp(train_exp_sel),
-      .reserve      (issue & mode_payload),
+      .reserve      (issue & data_pass),
       .room         (llr_room),
-      .in_valid     (mode_payload & ~job_capture_reg & pipe_reg[AT_HANDOFF]),
-      .in_rho_re    (rho_re_reg),
-      .in_rho_im    (rho_im_reg),
-      .in_power     (power_reg),
-      .in_last      (tag_reg[AT_HANDOFF][TAG_LAST]),
+      .in_valid     (data_pass & ~job_capture_reg & rotated_valid),
+      .in_rho_re    (rotated_re),
+      .in_rho_im    (rotated_im),
+      .in_power     (rotated_power),
+      .in_last      (rotated_last),
       .job_capture  (capture_select),
-      .eq_valid     (mode_payload & job_capture_reg & (pipe_reg[AT_EQ_RE] | pipe_reg[AT_EQ_IM])),
-      .eq_imag      (pipe_reg[AT_EQ_IM]),
-      .eq_last      (tag_reg[AT_EQ_IM][TAG_LAST]),
-      .eq_rho       (pipe_reg[AT_EQ_IM] ? rho_im_reg : rho_re_reg),
+      .eq_valid     (data_pass & job_capture_reg & (rotated_valid | rotated_imag)),
+      .eq_imag      (rotated_imag),
+      .eq_last      (rotated_last),
+      .eq_rho       (rotated_imag ? rotated_im : rotated_re),
       .eq_shift     (eq_shift_reg),
       .eq_frac      (eq_frac_reg),
       .eq_zero      (eq_zero_reg),

@@ -113,6 +113,14 @@ module vrx_top #(
   wire                           of_ready;
   wire [          `VRX_OF_W-1:0] of_record;
 
+  // Shared reciprocal between vrx_peak and vrx_ofdm
+  wire                           peak_recip_req;
+  wire [    `VRX_RECIP_IN_W-1:0] peak_recip_value;
+  wire                           peak_recip_ack;
+  wire                           peak_recip_done;
+  wire [   `VRX_RECIP_EXP_W-1:0] peak_recip_exp;
+  wire [  `VRX_RECIP_FRAC_W-1:0] peak_recip_frac;
+
   // Output bursts
   wire                           llr_valid;
   wire                           llr_ready;
@@ -261,31 +269,43 @@ module vrx_top #(
       .cfg_par_thr(cfg_par_thr),
       .pk_valid   (pk_valid),
       .pk_ready   (pk_ready),
-      .pk_record  (pk_record)
+      .pk_record  (pk_record),
+      .recip_req  (peak_recip_req),
+      .recip_value(peak_recip_value),
+      .recip_ack  (peak_recip_ack),
+      .recip_done (peak_recip_done),
+      .recip_exp  (peak_recip_exp),
+      .recip_frac (peak_recip_frac)
   );
 
   vrx_ofdm #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_ofdm (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .res_valid  (of_res_valid),
-      .res_desc   (res_desc),
-      .res_exp    (res_exp),
-      .res_done   (of_res_done),
-      .rd_en      (of_rd_en),
-      .rd_addr    (of_rd_addr),
-      .rd_data    (buf_rd_data),
-      .m_llr_valid(llr_valid),
-      .m_llr_ready(llr_ready),
-      .m_llr_data (llr_data),
-      .m_llr_keep (llr_keep),
-      .m_llr_last (llr_last),
-      .m_llr_ch   (llr_ch),
-      .m_llr_type (llr_type),
-      .of_valid   (of_valid),
-      .of_ready   (of_ready),
-      .of_record  (of_record)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .res_valid       (of_res_valid),
+      .res_desc        (res_desc),
+      .res_exp         (res_exp),
+      .res_done        (of_res_done),
+      .rd_en           (of_rd_en),
+      .rd_addr         (of_rd_addr),
+      .rd_data         (buf_rd_data),
+      .m_llr_valid     (llr_valid),
+      .m_llr_ready     (llr_ready),
+      .m_llr_data      (llr_data),
+      .m_llr_keep      (llr_keep),
+      .m_llr_last      (llr_last),
+      .m_llr_ch        (llr_ch),
+      .m_llr_type      (llr_type),
+      .of_valid        (of_valid),
+      .of_ready        (of_ready),
+      .of_record       (of_record),
+      .peak_recip_req  (peak_recip_req),
+      .peak_recip_value(peak_recip_value),
+      .peak_recip_ack  (peak_recip_ack),
+      .peak_recip_done (peak_recip_done),
+      .peak_recip_exp  (peak_recip_exp),
+      .peak_recip_frac (peak_recip_frac)
   );
 
   vrx_sync #(

@@ -3,16 +3,19 @@
 
 Each channel sends two training symbols and a few payload symbols, built in
 the time domain from the specification (subcarrier map, LFSR, Gray mapping),
-through a multipath channel with noise. The windows start b = 2 samples inside
-the prefix, go through numpy's FFT and are quantized to the mantissas and
-exponent that the FFT buffer would hold. The expected LLRs follow the
-specification's formula in float64 from those mantissas. A payload symbol in
-capture mode expects the equalized values z = Y conj(H) / |H|^2 in Q3.12
-instead, from the same mantissas.
+through a multipath channel with noise. Payload symbols also carry a common
+phase of their own, a timing shift that grows from symbol to symbol and a
+small residual frequency offset, which the pilot tracking must remove. The
+windows start b = 2 samples inside the prefix, go through numpy's FFT and are
+quantized to the mantissas and exponent that the FFT buffer would hold. The
+expected LLRs follow the specification's tracking and LLR formulas in float64
+from those mantissas. A payload symbol in capture mode expects the equalized
+values z = p / |H|^2 in Q3.12 instead, p being the tracked product.
 
 Usage: gen_ofdm.py OUTDIR
 """
 
+import cmath
 import math
 import os
 import sys
@@ -25,6 +28,7 @@ EQ_ONE = 4096.0
 EQ_LIMIT = 32767
 MOD_BITS = {0: 1, 1: 2, 2: 4}
 MOD_AXIS = {0: 1.0, 1: 1.0 / math.sqrt(2.0), 2: 1.0 / math.sqrt(10.0)}
+PILOT_LIMIT = 32767
 TYPE_TRAINING = 3
 TYPE_PAYLOAD = 4
 
@@ -73,13 +77,31 @@ def round_away(x):
     return np.sign(x) * np.floor(np.abs(x) + 0.5)
 
 
-def expected_llrs(mod, shift, y, h):
-    """Max-log LLRs of one data subcarrier, straight from the specification."""
-    g = abs(h) ** 2
+def tracking_angles(pilots):
+    """theta and alpha in turns from the pilot products c_k in increasing k.
+
+    Before the pair products every c_k is shifted right by the smallest amount that
+    leaves the largest rounded component within 16 bits, and rounded half up.
+    """
+    common = sum(pilots)
+    largest = max(max(abs(c.real), abs(c.imag)) for c in pilots)
+    shift = 0
+    while math.floor(largest / 2.0 ** shift + 0.5) > PILOT_LIMIT:
+        shift += 1
+
+    def shifted(c):
+        return complex(math.floor(c.real / 2.0 ** shift + 0.5), math.floor(c.imag / 2.0 ** shift + 0.5))
+
+    slope = sum(shifted(newer) * np.conj(shifted(older)) for older, newer in zip(pilots, pilots[1:]))
+    return np.angle(common) / (2.0 * math.pi), np.angle(slope) / (2.0 * math.pi) / 8.0
+
+
+def expected_llrs(mod, shift, p, g):
+    """Max-log LLRs of one data subcarrier from its tracked product p and g = |H|^2."""
     nbits = MOD_BITS[mod]
     if g == 0.0:
         return [0] * nbits
-    z = y * np.conj(h) / g
+    z = p / g
     u = z / MOD_AXIS[mod]
     if mod == 0:
         metrics = [u.real]
@@ -100,12 +122,11 @@ def expected_llrs(mod, shift, y, h):
     return out
 
 
-def expected_equalized(y, h):
+def expected_equalized(p, g):
     """Re z and Im z of one data subcarrier in Q3.12, z = 0 where H = 0."""
-    g = abs(h) ** 2
     if g == 0.0:
         return [0, 0]
-    z = y * np.conj(h) / g * EQ_ONE
+    z = p / g * EQ_ONE
     return [int(max(-EQ_LIMIT, min(EQ_LIMIT, round_away(part)))) for part in (z.real, z.imag)]
 
 
@@ -142,7 +163,10 @@ def build_packet(rng, cfg):
     train = training_values(m)
 
     symbols = [train, train]
-    for _ in range(nsym):
+    for j in range(nsym):
+        # Common phase and a timing shift of tau samples, which turns subcarrier k by -k tau / M
+        tau = cfg["drift"] * (j + 1)
+        turn = cmath.exp(1j * cfg["phases"][j])
         values = {}
         for k in used:
             if is_pilot(k):
@@ -150,9 +174,11 @@ def build_packet(rng, cfg):
             else:
                 bits = rng.integers(0, 2, MOD_BITS[mod])
                 values[k] = map_bits(mod, bits)
+            values[k] *= turn * cmath.exp(-2j * math.pi * k * tau / m)
         symbols.append(values)
 
     stream = np.concatenate([time_symbol(m, v) for v in symbols]) * cfg["amplitude"]
+    stream = stream * np.exp(2j * np.pi * cfg["cfo"] * np.arange(len(stream)) / m)
     taps = np.array(cfg["taps"], dtype=complex)
     received = np.convolve(stream, taps)[: len(stream)]
     noise = cfg.get("noise", 0.0) * cfg["amplitude"]
@@ -181,8 +207,12 @@ def build_packet(rng, cfg):
             mants[j][0][k % m] = 0
             mants[j][1][k % m] = 0
 
-    # Directed bins: Y1 = Y2 = X h and fixed payload values, all on integer mantissas
-    for k, h_mant, y_mant in cfg.get("directed", []):
+    # Directed bins: Y1 = Y2 = X h and fixed payload values, all on integer mantissas. Flat
+    # pilots give every symbol theta = alpha = 0, so the directed values stay unrotated.
+    directed_bins = list(cfg.get("directed", []))
+    if cfg.get("flat_pilots"):
+        directed_bins += [(k, 256, 128) for k in used if is_pilot(k)]
+    for k, h_mant, y_mant in directed_bins:
         for j in range(len(symbols)):
             value = train[k] * h_mant if j < 2 else y_mant
             mants[j][0][k % m] = int(value.real)
@@ -195,6 +225,17 @@ def build_packet(rng, cfg):
     h = {k: train[k] * (true_value(0, k) + true_value(1, k)) / 2.0 for k in used}
     train_exp = max(exps[0], exps[1])
 
+    # Tracked products p_k = Y_k conj(H_k) exp(-j 2 pi (theta + k alpha)), pilots taken in
+    # mantissa units like the unit's own products
+    pilot_bins = [k for k in used if is_pilot(k)]
+    tracked = {}
+    for j in range(2, len(symbols)):
+        mantissa = [complex(mants[j][0][k % m], mants[j][1][k % m]) * np.conj(h[k] / 2.0 ** (train_exp - 4))
+                    for k in pilot_bins]
+        theta, alpha = tracking_angles(mantissa)
+        tracked[j] = {k: true_value(j, k) * np.conj(h[k]) * cmath.exp(-2j * math.pi * (theta + k * alpha))
+                      for k in data}
+
     shift = cfg.get("shift")
     if shift is None:
         sample = []
@@ -202,7 +243,7 @@ def build_packet(rng, cfg):
             for k in data:
                 g = abs(h[k]) ** 2
                 if g > 0:
-                    sample.append(abs(true_value(j, k) * np.conj(h[k])) / MOD_AXIS[mod])
+                    sample.append(abs(tracked[j][k]) / MOD_AXIS[mod])
         shift = int(round(math.log2(np.percentile(sample, 90) / 60.0)))
         shift = max(0, min(31, shift + cfg.get("shift_offset", 0)))
 
@@ -243,11 +284,11 @@ def build_packet(rng, cfg):
                     # Directed bins with an exact reciprocal are exact through the whole datapath
                     if k in directed and exact_reciprocal(h[k] / 2.0 ** (train_exp - 4)):
                         exact += [len(llrs), len(llrs) + 1]
-                    llrs += expected_equalized(true_value(j, k), h[k])
+                    llrs += expected_equalized(tracked[j][k], abs(h[k]) ** 2)
                 else:
                     if k in directed and mod == 0 and len(set(exps)) == 1:
                         exact.append(len(llrs))
-                    llrs += expected_llrs(mod, shift, true_value(j, k), h[k])
+                    llrs += expected_llrs(mod, shift, tracked[j][k], abs(h[k]) ** 2)
             job["type"] = TYPE_PAYLOAD
             job["train_index"] = 0
             job["eq_capture"] = capture
@@ -271,11 +312,11 @@ def interleave(rng, packets):
     return out
 
 
-def write_case(outdir, name, ready_pct, record_pct, stall_max, jobs):
+def write_case(outdir, name, ready_pct, record_pct, stall_max, jobs, peak_pct):
     path = os.path.join(outdir, name)
     os.makedirs(path, exist_ok=True)
     with open(os.path.join(path, "case.txt"), "w") as f:
-        f.write("C %d %d %d %d\n" % (ready_pct, record_pct, stall_max, len(jobs)))
+        f.write("C %d %d %d %d %d\n" % (ready_pct, record_pct, stall_max, peak_pct, len(jobs)))
         for job in jobs:
             f.write("J %d %d %d %d %d %d %d %d %d %d %d %d %d\n" % (
                 job["type"], job["ch"], job["gen"], job["log2n"], job["mod"], job["train_index"],
@@ -303,6 +344,8 @@ def write_case(outdir, name, ready_pct, record_pct, stall_max, jobs):
 
 
 def config(ch, m, mod, **kw):
+    # Impairments come from their own generator, so the payload bits do not depend on them
+    impairments = np.random.default_rng(1000 * ch + 10 * m + mod + 7 * kw.get("nsym", 3))
     cfg = {
         "ch": ch,
         "gen": ch & 1,
@@ -313,6 +356,9 @@ def config(ch, m, mod, **kw):
         "taps": [1.0, 0.35 - 0.2j, 0.1j],
         "noise": 0.05,
         "exps": [0, 0, 0, 0, 0],
+        "phases": list(impairments.uniform(-math.pi, math.pi, 8)),
+        "drift": float(impairments.uniform(-0.3, 0.3)),
+        "cfo": float(impairments.uniform(-0.02, 0.02)),
     }
     cfg.update(kw)
     cfg["exps"] = list(cfg["exps"]) + [cfg["exps"][-1]] * (cfg["nsym"] + 2 - len(cfg["exps"]))
@@ -373,20 +419,23 @@ def all_channels(rng):
 
 
 def extra_cases():
-    # Far past saturation, where only LLRs near a decision boundary stay inside [-127, 127]
+    # Far past saturation, where only LLRs near a decision boundary stay inside [-127, 127].
+    # Flat pilots leave the tracking out, because at these gains an angle error of 2^-16 turn
+    # moves such an LLR by more than the tolerance.
+    untracked = {"flat_pilots": True, "phases": [0.0] * 8, "drift": 0.0, "cfo": 0.0}
     yield "deep_saturate", 60, 60, 300, [
-        config(0, 128, 2, exps=[5, 5, 5], noise=0.25, shift_offset=-12, nsym=4),
-        config(1, 256, 2, exps=[6, 6, 6], noise=0.3, shift_offset=-10, nsym=3),
-        config(2, 64, 1, exps=[4, 4, 4], noise=0.3, shift_offset=-12, nsym=4),
+        config(0, 128, 2, exps=[5, 5, 5], noise=0.25, shift_offset=-12, nsym=4, **untracked),
+        config(1, 256, 2, exps=[6, 6, 6], noise=0.3, shift_offset=-10, nsym=3, **untracked),
+        config(2, 64, 1, exps=[4, 4, 4], noise=0.3, shift_offset=-12, nsym=4, **untracked),
     ]
     # BPSK values that the datapath holds exactly: ties, -128 and the saturation edges
     yield "sat_edges", 70, 70, 0, [
-        config(3, 64, 0, exps=[4, 4, 4], shift=8, nsym=2, directed=[
+        config(3, 64, 0, exps=[4, 4, 4], shift=8, nsym=2, flat_pilots=True, directed=[
             (1, 256, -128), (2, 255, -128), (3, 256, 127), (5, 255, -127), (6, 128, -1),
             (7, 128, 1), (9, 128, -3), (10, 256j, -128j), (11, 256, 128), (-1, 200, -164),
             (-2, 256, 0), (-3, 1, -1), (-5, 32767, -32768), (-6, -32767 + 32767j, 5 - 3j),
         ]),
-        config(4, 256, 0, exps=[6, 6, 6], shift=12, nsym=1, directed=[
+        config(4, 256, 0, exps=[6, 6, 6], shift=12, nsym=1, flat_pilots=True, directed=[
             (1, 4096, -2048), (2, 4096, 2047), (3, 4096, -2049), (-96, 4096, -8), (96, 4096, 8),
         ]),
     ]
@@ -417,17 +466,62 @@ def capture_cases():
     ]
     # Values that the datapath holds exactly: ties of both signs, clamping and H = 0
     yield "capture_edges", 60, 60, 0, [
-        config(3, 64, 0, exps=[4, 4, 4], nsym=2, capture_symbols=every, zero_bins=[13], directed=[
+        config(3, 64, 0, exps=[4, 4, 4], nsym=2, capture_symbols=every, zero_bins=[13], flat_pilots=True, directed=[
             (1, 256, 128), (2, 1, 32767), (3, 1, -32768), (5, 8192, 1), (6, 8192, -1),
             (7, 8192, 3), (9, 8192, -3), (10, 256j, 128j), (11, 4096, 32767), (-1, 4096, -32768),
             (-2, 4096, 32767 + 32767j), (-3, 2048, 16384), (-5, 32 + 32j, 7 - 5j), (-6, 1 + 1j, 3),
             (-7, 64, -1), (-9, 16384, -1), (-10, 16384, -2), (-11, 3, 5), (-13, -23170, 23170j),
         ]),
-        config(4, 256, 2, exps=[6, 6, 3], nsym=1, capture_symbols=every, directed=[
+        config(4, 256, 2, exps=[6, 6, 3], nsym=1, capture_symbols=every, flat_pilots=True, directed=[
             (1, 4096, -2048), (2, 4096, 2047), (3, 4096, -2049), (-96, 4096, -8), (96, 4096, 8),
             (5, 1, -1), (6, 1, 32767),
         ]),
     ]
+
+
+def tracking_cases():
+    quadrants = [0.0, math.pi / 2, math.pi, -math.pi / 2, 3 * math.pi / 4, -math.pi / 4, 2.0, -2.5]
+    # Timing shifts of up to 2.4 samples and frequency offsets of 0.03 subcarrier
+    yield "track_drift", 80, 80, 60, [
+        config(0, 64, 0, exps=[4, 4, 4], nsym=6, drift=0.4, cfo=0.03, noise=0.01),
+        config(1, 128, 1, exps=[5, 5, 5], nsym=5, drift=-0.35, cfo=-0.02, noise=0.01),
+        config(2, 256, 2, exps=[6, 6, 6], nsym=4, drift=0.5, cfo=-0.03, noise=0.01),
+        config(3, 64, 2, exps=[4, 5, 4], nsym=4, drift=-0.3, cfo=0.01, capture_symbols=[1, 3]),
+    ]
+    # Common phases on and near the quarter turns, with no timing shift
+    yield "track_quadrants", 90, 90, 0, [
+        config(4, 64, 1, exps=[4, 4, 4], nsym=8, drift=0.0, cfo=0.0, noise=0.01, phases=quadrants),
+        config(5, 256, 0, exps=[6, 6, 6], nsym=8, drift=0.0, cfo=0.0, noise=0.01, phases=quadrants,
+               capture_symbols=[0, 2, 5]),
+    ]
+    # The same far past saturation with tracking, listed as a known failure
+    yield "deep_saturate_tracked", 60, 60, 300, [
+        config(0, 128, 2, exps=[5, 5, 5], noise=0.25, shift_offset=-12, nsym=4),
+        config(1, 256, 2, exps=[6, 6, 6], noise=0.3, shift_offset=-10, nsym=3),
+        config(2, 64, 1, exps=[4, 4, 4], noise=0.3, shift_offset=-12, nsym=4),
+    ]
+    # Training of three channels at once while the peak side keeps the reciprocal busy
+    yield "contention", 100, 100, 0, [
+        config(5, 256, 1, exps=[6, 6, 6], nsym=1),
+        config(6, 128, 2, exps=[5, 6, 5], nsym=1),
+        config(7, 64, 0, exps=[4, 4, 4], nsym=1),
+        config(0, 64, 2, exps=[4, 5, 4], nsym=1),
+        config(1, 128, 0, exps=[5, 5, 5], nsym=1),
+    ]
+
+
+def timing_cases():
+    # Every job kind and size with an always-ready sink and no peak requests, for the cycle counts
+    yield "cycles", 100, 100, 0, [
+        config(0, 64, 1, exps=[4, 4, 4], nsym=2, capture_symbols=[1]),
+        config(1, 128, 2, exps=[5, 5, 5], nsym=2, capture_symbols=[1]),
+        config(2, 256, 0, exps=[6, 6, 6], nsym=2, capture_symbols=[1]),
+    ]
+
+
+# Peak-side reciprocal requests, in percent per idle cycle
+PEAK_PCT = {"retrain": 100, "exponents": 50, "contention": 100, "track_drift": 30, "cycles": 0}
+PEAK_PCT_DEFAULT = 5
 
 
 def main():
@@ -459,8 +553,16 @@ def main():
         packets = [build_packet(rng, cfg) for cfg in configs]
         built.append((name, ready_pct, record_pct, stall_max, interleave(rng, packets)))
 
+    rng = np.random.default_rng(20250302)
+    for name, ready_pct, record_pct, stall_max, configs in tracking_cases():
+        packets = [build_packet(rng, cfg) for cfg in configs]
+        built.append((name, ready_pct, record_pct, stall_max, interleave(rng, packets)))
+    for name, ready_pct, record_pct, stall_max, configs in timing_cases():
+        packets = [build_packet(rng, cfg) for cfg in configs]
+        built.append((name, ready_pct, record_pct, stall_max, [job for packet in packets for job in packet]))
+
     for name, ready_pct, record_pct, stall_max, jobs in built:
-        write_case(outdir, name, ready_pct, record_pct, stall_max, jobs)
+        write_case(outdir, name, ready_pct, record_pct, stall_max, jobs, PEAK_PCT.get(name, PEAK_PCT_DEFAULT))
     with open(os.path.join(outdir, "list.txt"), "w") as f:
         for name in [entry[0] for entry in built]:
             f.write(name + "\n")

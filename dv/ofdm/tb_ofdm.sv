@@ -1,5 +1,5 @@
-// Unit testbench of vrx_ofdm: plays the FFT hand-off and checks LLRs, equalized symbols, records
-// and context words
+// Unit testbench of vrx_ofdm: plays the FFT hand-off and the peak side of the shared reciprocal,
+// and checks LLRs, equalized symbols, records, context words and the peak's reciprocals
 `include "vrx_defs.vh"
 
 // Testbench signals start from their declared values, and job numbers are wider than needed
@@ -13,6 +13,7 @@ module tb_ofdm;
   localparam MAX_LLRS = 704;
   localparam MAX_WORDS = 256;
   localparam READ_GARBAGE = 32'hDEAD_BEEF;
+  localparam RECIP_LATENCY = 18;
 
   logic                       clk = 1'b0;
   logic                       rst_n = 1'b0;
@@ -33,6 +34,12 @@ module tb_ofdm;
   logic                       of_valid;
   logic                       of_ready = 1'b0;
   logic [      `VRX_OF_W-1:0] of_record;
+  logic                       peak_recip_req = 1'b0;
+  logic [`VRX_RECIP_IN_W-1:0] peak_recip_value = '0;
+  logic                       peak_recip_ack;
+  logic                       peak_recip_done;
+  logic [`VRX_RECIP_EXP_W-1:0] peak_recip_exp;
+  logic [`VRX_RECIP_FRAC_W-1:0] peak_recip_frac;
 
   always #1 clk = ~clk;
 
@@ -57,7 +64,13 @@ module tb_ofdm;
       .m_llr_type (m_llr_type),
       .of_valid   (of_valid),
       .of_ready   (of_ready),
-      .of_record  (of_record)
+      .of_record  (of_record),
+      .peak_recip_req  (peak_recip_req),
+      .peak_recip_value(peak_recip_value),
+      .peak_recip_ack  (peak_recip_ack),
+      .peak_recip_done (peak_recip_done),
+      .peak_recip_exp  (peak_recip_exp),
+      .peak_recip_frac (peak_recip_frac)
   );
 
   // Case contents
@@ -65,6 +78,7 @@ module tb_ofdm;
   int ready_pct;
   int record_pct;
   int stall_max;
+  int peak_pct;
   int stall_left = 0;
   int job_type[MAX_JOBS];
   int job_ch[MAX_JOBS];
@@ -111,7 +125,11 @@ module tb_ofdm;
   int words_checked = 0;
   bit burst_complete[MAX_JOBS];
   int hand_cycles[MAX_JOBS];
+  int record_cycles[MAX_JOBS];
   longint hand_start;
+  longint job_start_cycle[MAX_JOBS];
+  longint read_cycles[$];
+  real data_pace[MAX_JOBS];
 
   task automatic fail(input string reason);
     failures++;
@@ -136,8 +154,8 @@ module tb_ofdm;
       $display("TEST FAILED %s: cannot open %s", case_name, path);
       $fatal(1);
     end
-    n = $fscanf(fd, "%s %d %d %d %d", tag, ready_pct, record_pct, stall_max, job_count);
-    if (n != 5 || tag != "C" || job_count > MAX_JOBS) begin
+    n = $fscanf(fd, "%s %d %d %d %d %d", tag, ready_pct, record_pct, stall_max, peak_pct, job_count);
+    if (n != 6 || tag != "C" || job_count > MAX_JOBS) begin
       $display("TEST FAILED %s: bad case header", case_name);
       $fatal(1);
     end
@@ -251,6 +269,7 @@ module tb_ofdm;
       if (!handed) fail("buffer read while the buffer is not handed over");
       else if (rd_addr >= (1 << job_log2n[hand_job])) fail($sformatf("read of bin %0d outside M", rd_addr));
       else read_d1 <= buffer[rd_addr[7:0]];
+      read_cycles.push_back(cycle);
     end
     read_d2 <= read_d1;
     if (res_done) begin
@@ -271,10 +290,13 @@ module tb_ofdm;
       res_desc <= descriptor(job);
       res_exp <= job_exp[job][`VRX_FFT_EXP_W-1:0];
       res_valid <= 1'b1;
+      read_cycles.delete();
       @(posedge clk);
       hand_start = cycle;
+      job_start_cycle[job] = cycle;
       while (!res_done) @(posedge clk);
       hand_cycles[job] = int'(cycle - hand_start);
+      data_pace[job] = data_pass_pace(job);
       // The engine may take a few cycles to drop its valid after our done
       repeat ($urandom_range(0, 3)) @(posedge clk);
       res_valid <= 1'b0;
@@ -422,6 +444,163 @@ module tb_ofdm;
     if (bad >= 5) fail($sformatf("job %0d: %0d LLRs outside the tolerance", job, bad));
   endtask
 
+  // Peak side of the shared reciprocal: requests of every magnitude, held until the
+  // acknowledge, and each result checked against 1/x when its done arrives. Like vrx_peak, we
+  // ask again only after the result. At 100 percent we ask often between estimate jobs, so
+  // that the peak side was served last when one starts, and during an estimate job only in
+  // the cycle after every third OFDM request, so that both meet a free reciprocal after
+  // either side was served last.
+  typedef struct {
+    longint ack_cycle;
+    logic [`VRX_RECIP_IN_W-1:0] value;
+  } peak_request_t;
+
+  peak_request_t peak_queue[$];
+  longint peak_rise_cycle = 0;
+  int peak_requests = 0;
+  int peak_results = 0;
+  int peak_longest_wait = 0;
+  int contention_cycles = 0;
+  int ties[2] = '{0, 0};
+  int ofdm_requests = 0;
+  real peak_worst = 0.0;
+  logic estimate_job;
+
+  assign estimate_job = handed && job_type[hand_job] == int'(`VRX_TYPE_TRAINING) && job_train_index[hand_job] == 1;
+
+  function automatic logic [`VRX_RECIP_IN_W-1:0] peak_value();
+    logic [`VRX_RECIP_IN_W-1:0] value;
+    if ($urandom_range(0, 49) == 0) return '0;
+    value = `VRX_RECIP_IN_W'($urandom) >> $urandom_range(0, `VRX_RECIP_IN_W - 1);
+    return (value == '0) ? `VRX_RECIP_IN_W'(1) : value;
+  endfunction
+
+  task automatic check_peak_result();
+    peak_request_t request;
+    real got;
+    real error;
+    if (peak_queue.size() == 0) begin
+      fail("peak done without an acknowledged request");
+      return;
+    end
+    request = peak_queue.pop_front();
+    peak_results++;
+    if (cycle - request.ack_cycle != RECIP_LATENCY)
+      fail($sformatf("peak done %0d cycles after its acknowledge", cycle - request.ack_cycle));
+    if (request.value == '0) begin
+      if (peak_recip_exp != '0 || peak_recip_frac != '1) fail("peak reciprocal of zero not saturated");
+    end else begin
+      got = (1.0 + real'(peak_recip_frac) / 2048.0) / (2.0 ** peak_recip_exp);
+      error = magnitude(got * real'(request.value) - 1.0);
+      if (error > peak_worst) peak_worst = error;
+      if (error > 1.0 / 2048.0) fail($sformatf("peak 1/%0d: got %e, relative error %e", request.value, got, error));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (peak_recip_done) check_peak_result();
+      if (peak_recip_req && dut.recip_pending) contention_cycles++;
+      if (peak_recip_req && dut.recip_pending && !dut.u_recip.busy) ties[dut.u_recip.served_peak_reg]++;
+      if (peak_recip_req && peak_recip_ack) begin
+        peak_queue.push_back('{cycle, peak_recip_value});
+        if (int'(cycle - peak_rise_cycle) > peak_longest_wait) peak_longest_wait = int'(cycle - peak_rise_cycle);
+        if (cycle - peak_rise_cycle > RECIP_LATENCY)
+          fail($sformatf("peak request waited %0d cycles for its acknowledge", cycle - peak_rise_cycle));
+      end
+      if (peak_recip_ack) begin
+        peak_recip_req <= 1'b0;
+        peak_recip_value <= `VRX_RECIP_IN_W'($urandom);
+      end else if (!peak_recip_req && peak_queue.size() == 0 && handed &&
+                   ((peak_pct < 100) ? ($urandom_range(0, 99) < peak_pct) :
+                    estimate_job ? (dut.recip_request && (ofdm_requests % 3 == 0)) : ($urandom_range(0, 4) == 0))) begin
+        peak_recip_req <= 1'b1;
+        peak_recip_value <= peak_value();
+        peak_rise_cycle <= cycle + 1;
+        peak_requests++;
+      end
+      if (dut.recip_request) ofdm_requests++;
+    end
+  end
+
+  // Rotation of every data product against the exact rotation by -(theta + k alpha), with
+  // theta and 8 alpha as the unit's CORDIC gave them in 2^-16 turn
+  typedef struct {
+    real re;
+    real im;
+    int k;
+  } rotation_t;
+
+  rotation_t rotation_queue[$];
+  int rotation_job = 0;
+  int rotation_k = 0;
+  int rotations_checked = 0;
+  int rotation_bad = 0;
+  int rotation_count[MAX_JOBS];
+  int payload_jobs = 0;
+  real rotation_theta = 0.0;
+  real rotation_alpha = 0.0;
+  real rotation_worst = 0.0;
+
+  function automatic int next_data_k(input int k);
+    int next;
+    next = k + 1;
+    while (next == 0 || ((next < 0 ? -next : next) % 8 == 4)) next++;
+    return next;
+  endfunction
+
+  task automatic check_rotation();
+    rotation_t request;
+    real turn;
+    real exact_re;
+    real exact_im;
+    real length;
+    real error;
+    if (rotation_queue.size() == 0) begin
+      fail("rotated product without a rotation");
+      return;
+    end
+    request = rotation_queue.pop_front();
+    rotation_count[rotation_job]++;
+    if (request.k > 3 * (1 << job_log2n[rotation_job]) / 8) fail($sformatf("job %0d: more rotations than data subcarriers", rotation_job));
+    turn = -2.0 * 3.14159265358979323846 * (rotation_theta + real'(request.k) * rotation_alpha);
+    exact_re = request.re * $cos(turn) - request.im * $sin(turn);
+    exact_im = request.re * $sin(turn) + request.im * $cos(turn);
+    length = $sqrt(request.re ** 2 + request.im ** 2);
+    error = $sqrt((real'($signed(dut.u_track.rotated_re)) - exact_re) ** 2 +
+                  (real'($signed(dut.u_track.rotated_im)) - exact_im) ** 2);
+    rotations_checked++;
+    if (error / (length / 4096.0 + 2.0) > rotation_worst) rotation_worst = error / (length / 4096.0 + 2.0);
+    if (error > length / 4096.0 + 2.0) begin
+      if (rotation_bad < 5)
+        fail($sformatf("job %0d k %0d: rotated (%0d, %0d), expected (%f, %f)", rotation_job, request.k,
+                       $signed(dut.u_track.rotated_re), $signed(dut.u_track.rotated_im), exact_re, exact_im));
+      rotation_bad++;
+    end
+  endtask
+
+  // Angles in 2^-16 turn, alpha in 2^-19 turn as 8 alpha in 2^-16
+  task automatic load_angles();
+    rotation_job = hand_job;
+    rotation_theta = real'($signed(dut.u_track.theta_reg)) / 65536.0;
+    rotation_alpha = real'($signed(dut.u_track.alpha_reg)) / 524288.0;
+    rotation_k = -3 * (1 << job_log2n[hand_job]) / 8;
+    if (rotation_queue.size() != 0) fail("rotations left over from the previous symbol");
+  endtask
+
+  task automatic queue_rotation();
+    rotation_queue.push_back('{real'($signed(dut.u_track.rho_re)), real'($signed(dut.u_track.rho_im)), rotation_k});
+    rotation_k = next_data_k(rotation_k);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_track.phase_load_reg) load_angles();
+      if (dut.u_track.rotated_valid) check_rotation();
+      if (dut.u_track.rotate_start) queue_rotation();
+    end
+  end
+
   // Records with random ready
   always @(posedge clk) begin
     if (rst_n && of_valid && of_ready) take_record();
@@ -436,6 +615,7 @@ module tb_ofdm;
     end
     job = record_job_queue.pop_front();
     records_seen++;
+    record_cycles[job] = int'(cycle - job_start_cycle[job]);
     if (of_record[`VRX_OF_CH] != job_ch[job][2:0]) fail($sformatf("job %0d: record channel", job));
     if (of_record[`VRX_OF_GEN] != job_gen[job][0]) fail($sformatf("job %0d: record generation", job));
     if (of_record[`VRX_OF_TYPE] != job_type[job][2:0]) fail($sformatf("job %0d: record type", job));
@@ -445,6 +625,8 @@ module tb_ofdm;
     if (of_record[`VRX_OF_BEATS] != job_beats[job][7:0])
       fail($sformatf("job %0d: BEATS %0d, expected %0d", job, of_record[`VRX_OF_BEATS], job_beats[job]));
     if (job_type[job] == int'(`VRX_TYPE_PAYLOAD) && !burst_complete[job]) fail($sformatf("job %0d: record before its burst", job));
+    if (job_type[job] == int'(`VRX_TYPE_PAYLOAD) && rotation_count[job] != data_subcarriers(job))
+      fail($sformatf("job %0d: %0d rotations, expected %0d", job, rotation_count[job], data_subcarriers(job)));
     if (job_h_count[job] != 0) check_context(job);
   endtask
 
@@ -486,19 +668,76 @@ module tb_ofdm;
     if (bad >= 5) fail($sformatf("job %0d: %0d context words wrong", job, bad));
   endtask
 
-  // Longest hand-off, from res_valid to res_done, per job kind and size
+  // Shortest and longest hand-off, from res_valid to res_done, and the record's latency from
+  // res_valid, per job kind and size
   task automatic report_cycles();
     int longest[4][3];
+    int shortest[4][3];
+    int record_longest[4][3];
+    int record_shortest[4][3];
     int kind;
     string names[4] = '{"store", "estimate", "payload", "capture"};
-    for (int k = 0; k < 4; k++) for (int m = 0; m < 3; m++) longest[k][m] = 0;
+    for (int k = 0; k < 4; k++)
+      for (int m = 0; m < 3; m++) begin
+        longest[k][m] = 0;
+        shortest[k][m] = 1 << 30;
+        record_longest[k][m] = 0;
+        record_shortest[k][m] = 1 << 30;
+      end
     for (int job = 0; job < job_count; job++) begin
       kind = is_capture(job) ? 3 : (job_type[job] == int'(`VRX_TYPE_PAYLOAD)) ? 2 : job_train_index[job];
       if (hand_cycles[job] > longest[kind][job_log2n[job]-6]) longest[kind][job_log2n[job]-6] = hand_cycles[job];
+      if (hand_cycles[job] < shortest[kind][job_log2n[job]-6]) shortest[kind][job_log2n[job]-6] = hand_cycles[job];
+      if (record_cycles[job] > record_longest[kind][job_log2n[job]-6])
+        record_longest[kind][job_log2n[job]-6] = record_cycles[job];
+      if (record_cycles[job] < record_shortest[kind][job_log2n[job]-6])
+        record_shortest[kind][job_log2n[job]-6] = record_cycles[job];
     end
     for (int k = 0; k < 4; k++)
       for (int m = 0; m < 3; m++)
-        if (longest[k][m] != 0) $display("%s: %s M=%0d hand-off %0d cycles", case_name, names[k], 64 << m, longest[k][m]);
+        if (longest[k][m] != 0)
+          $display("%s: %s M=%0d hand-off %0d to %0d cycles, record after %0d to %0d cycles", case_name, names[k],
+                   64 << m, shortest[k][m], longest[k][m], record_shortest[k][m], record_longest[k][m]);
+  endtask
+
+  function automatic int data_subcarriers(input int job);
+    return 21 * (1 << job_log2n[job]) / 32;
+  endfunction
+
+  // The data pass reads the data subcarriers last, one read each
+  function automatic real data_pass_pace(input int job);
+    int count;
+    int size;
+    count = data_subcarriers(job);
+    size = read_cycles.size();
+    if (job_type[job] != int'(`VRX_TYPE_PAYLOAD) || size < count) return 0.0;
+    return real'(read_cycles[size-1] - read_cycles[size-count]) / real'(count - 1);
+  endfunction
+
+  // Cycle budget of a tracked payload symbol. One symbol of 9M/8 samples at 500 kHz lasts
+  // 1350 M cycles at 600 MHz, and eight such channels leave an eighth of that to each. Only
+  // a sink that is always ready gives latencies that mean something here.
+  task automatic check_budget();
+    int budget;
+    int latency;
+    int measured[3];
+    bit free_running;
+    free_running = (ready_pct >= 100) && (record_pct >= 100) && (stall_max == 0);
+    for (int m = 0; m < 3; m++) measured[m] = 0;
+    for (int job = 0; job < job_count; job++) begin
+      if (job_type[job] != int'(`VRX_TYPE_PAYLOAD) || is_capture(job)) continue;
+      budget = 1350 * (1 << job_log2n[job]) / 8;
+      latency = record_cycles[job];
+      if (free_running && measured[job_log2n[job]-6] == 0)
+        $display("%s: tracked payload M=%0d record after %0d cycles, hand-off %0d cycles, %0d data subcarriers, %.2f cycles each over the hand-off, data pass %.2f cycles each, budget %0d cycles",
+                 case_name, 1 << job_log2n[job], latency, hand_cycles[job], data_subcarriers(job),
+                 real'(hand_cycles[job]) / real'(data_subcarriers(job)), data_pace[job], budget);
+      measured[job_log2n[job]-6]++;
+      if (free_running && latency > budget)
+        fail($sformatf("job %0d: payload record after %0d cycles, over the budget of %0d", job, latency, budget));
+    end
+    if (case_name == "cycles" && (measured[0] == 0 || measured[2] == 0))
+      fail("no tracked payload symbol at M = 64 or M = 256 to hold against the budget");
   endtask
 
   initial begin
@@ -508,7 +747,11 @@ module tb_ofdm;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($urandom(32'd7331));
     load_case({dir, "/", case_name, "/case.txt"});
-    for (int j = 0; j < MAX_JOBS; j++) burst_complete[j] = 1'b0;
+    for (int j = 0; j < MAX_JOBS; j++) begin
+      burst_complete[j] = 1'b0;
+      rotation_count[j] = 0;
+    end
+    for (int j = 0; j < job_count; j++) if (job_type[j] == int'(`VRX_TYPE_PAYLOAD)) payload_jobs++;
     for (int j = 0; j < job_count; j++) if (is_capture(j)) eq_capture_jobs++;
 
     repeat (5) @(posedge clk);
@@ -523,14 +766,25 @@ module tb_ofdm;
     if (burst_job_queue.size() != 0) fail($sformatf("%0d LLR bursts missing", burst_job_queue.size()));
     if (m_llr_valid || of_valid) fail("output still pending at the end");
     if (llrs_checked == 0 && eq_checked == 0) fail("no LLR or z component was checked");
+    if (rotation_bad >= 5) fail($sformatf("%0d rotated products outside the bound", rotation_bad));
+    if (rotation_queue.size() != 0) fail($sformatf("%0d rotations without a result", rotation_queue.size()));
+    if (payload_jobs != 0 && rotations_checked == 0) fail("payload symbols but no rotation checked");
     if (eq_capture_jobs != 0 && eq_checked == 0) fail("capture jobs but no z component checked");
+    if (peak_recip_req) fail("peak request still waiting at the end");
+    if (peak_queue.size() != 0) fail($sformatf("%0d peak reciprocals without a result", peak_queue.size()));
+    if (peak_pct >= 100 && (ties[0] == 0 || ties[1] == 0))
+      fail($sformatf("ties at a free reciprocal: %0d after an OFDM start, %0d after a peak start", ties[0], ties[1]));
 
     report_cycles();
+    check_budget();
     $display("%s: %0d jobs, %0d LLRs checked, largest error %0d, %0d off by more than one, %0d context words, %0d cycles",
              case_name, job_count, llrs_checked, llr_max_error, llr_off_by_more_than_one, words_checked, cycle);
+    $display("%s: %0d rotations checked, worst error %.3f of 2^-12 |p| + 2", case_name, rotations_checked, rotation_worst);
     if (eq_checked != 0)
       $display("%s: %0d z components checked in %0d capture jobs, largest error %0d", case_name, eq_checked,
                eq_capture_jobs, eq_max_error);
+    $display("%s: %0d peak reciprocals, longest wait %0d cycles, %0d cycles of contention, %0d + %0d ties, worst relative error %e",
+             case_name, peak_results, peak_longest_wait, contention_cycles, ties[0], ties[1], peak_worst);
     if (failures == 0) begin
       $display("TEST PASSED %s", case_name);
       $finish;

@@ -1,4 +1,5 @@
-// Checker for vrx_ofdm: output stream, record order, hand-off, multiplier sharing and context RAM use
+// Checker for vrx_ofdm: output stream, record order, hand-off, multiplier sharing, context RAM
+// use, the shared reciprocal and the CORDIC
 `include "vrx_defs.vh"
 
 module vrx_ofdm_sva #(
@@ -30,6 +31,20 @@ module vrx_ofdm_sva #(
     input logic [                         2:0] job_ch_reg,
     input logic                                recip_start,
     input logic                                recip_busy,
+    input logic [         `VRX_RECIP_IN_W-1:0] recip_din,
+    input logic                                recip_request,
+    input logic                                recip_pending,
+    input logic                                recip_done,
+    input logic                                peak_recip_req,
+    input logic [         `VRX_RECIP_IN_W-1:0] peak_recip_value,
+    input logic                                peak_recip_ack,
+    input logic                                peak_recip_done,
+    input logic                                cordic_start,
+    input logic                                pair_mult_valid,
+    input logic                                theta_wait,
+    input logic                                slope_begin,
+    input logic                                rotate_start,
+    input logic                                rotation_done,
     input logic                                llr_in_valid,
     input logic                                eq_in_valid,
     input logic                                eq_in_imag,
@@ -41,6 +56,10 @@ module vrx_ofdm_sva #(
 
   localparam CTX_AW = $clog2(NUM_CHANNELS * 256);
   localparam LLR_FIFO_DEPTH = 4;
+  localparam RECIP_LATENCY = 18;
+  localparam OFDM_REQUEST_GAP = 13;
+  localparam OFDM_WAIT_LIMIT = RECIP_LATENCY + RECIP_LATENCY - OFDM_REQUEST_GAP;
+  localparam CORDIC_SPACING = 17;
 
   default clocking @(posedge clk);
   endclocking
@@ -175,9 +194,83 @@ module vrx_ofdm_sva #(
   a_record_after_done :
   assert property (of_valid |-> done_seen);
 
-  // Internal pacing and FIFO bounds
+  // Shared reciprocal. Either side waits for at most one reciprocal of the other. A peak
+  // request is acknowledged within 18 cycles of rising, because the peak side asks again only
+  // after the result of its last request, which we check as well. An OFDM request comes at
+  // least 13 cycles after its previous one started, so it may also wait for the last 5
+  // cycles of that one and is started within 23 cycles of its pulse.
+  logic [4:0] peak_wait;
+  logic [4:0] ofdm_wait;
+  logic served_peak;
+  logic peak_in_flight;
+  logic [4:0] ofdm_since_start;
+  logic [2:0] rotations_in_flight;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      peak_wait <= 5'd0;
+      ofdm_wait <= 5'd0;
+      served_peak <= 1'b0;
+      peak_in_flight <= 1'b0;
+      ofdm_since_start <= 5'd31;
+    end else begin
+      if (recip_start && !peak_recip_ack) ofdm_since_start <= 5'd0;
+      else if (ofdm_since_start != 5'd31) ofdm_since_start <= ofdm_since_start + 5'd1;
+      if (peak_recip_ack) peak_in_flight <= 1'b1;
+      else if (peak_recip_done) peak_in_flight <= 1'b0;
+      peak_wait <= (peak_recip_req && !peak_recip_ack) ? peak_wait + 5'd1 : 5'd0;
+      ofdm_wait <= recip_pending ? ofdm_wait + 5'd1 : 5'd0;
+      if (recip_start) served_peak <= peak_recip_ack;
+    end
+  end
+
   a_recip_free :
   assert property (recip_start |-> !recip_busy);
+  a_peak_request_held :
+  assert property (peak_recip_req && !peak_recip_ack |=> peak_recip_req && $stable(
+      peak_recip_value
+  ));
+  a_peak_one_outstanding :
+  assert property (peak_recip_req |-> !peak_in_flight);
+  a_peak_ack_bound :
+  assert property (peak_recip_req && !peak_recip_ack |-> peak_wait < 5'(RECIP_LATENCY));
+  a_ofdm_start_bound :
+  assert property (recip_pending |-> ofdm_wait < 5'(OFDM_WAIT_LIMIT));
+  a_ofdm_request_gap :
+  assert property (recip_request |-> ofdm_since_start >= 5'(OFDM_REQUEST_GAP - 1));
+  a_ofdm_one_request :
+  assert property (recip_request |-> !recip_pending);
+  a_peak_ack_starts :
+  assert property (peak_recip_ack |-> peak_recip_req && recip_start && recip_din == peak_recip_value);
+  a_round_robin :
+  assert property (peak_recip_req && recip_pending && !recip_busy |-> recip_start && (peak_recip_ack == !served_peak));
+  a_no_idle_grant :
+  assert property ((peak_recip_req || recip_pending) && !recip_busy |-> recip_start);
+  a_peak_done_latency :
+  assert property (peak_recip_ack |-> ##RECIP_LATENCY peak_recip_done && !recip_done);
+  a_ofdm_done_latency :
+  assert property (recip_start && !peak_recip_ack |-> ##RECIP_LATENCY recip_done && !peak_recip_done);
+  a_peak_done_owner :
+  assert property (peak_recip_done |-> $past(peak_recip_ack, RECIP_LATENCY));
+  a_ofdm_done_owner :
+  assert property (recip_done |-> $past(recip_start && !peak_recip_ack, RECIP_LATENCY));
+
+  // CORDIC: starts 17 cycles apart, C done before S starts, at most two rotations in flight
+  always_ff @(posedge clk) begin
+    if (!rst_n || accept) rotations_in_flight <= 3'd0;
+    else rotations_in_flight <= rotations_in_flight + 3'(rotate_start) - 3'(rotation_done);
+  end
+
+  a_cordic_spacing :
+  assert property (cordic_start |=> !cordic_start [* CORDIC_SPACING - 1]);
+  a_theta_before_slope :
+  assert property (slope_begin |-> !theta_wait);
+  a_rotations_in_flight :
+  assert property (rotations_in_flight <= 3'd2);
+  a_pair_mult_free :
+  assert property (pair_mult_valid |-> product_ages == 4'd0 && !eq_mult_valid);
+
+  // Internal pacing and FIFO bounds
   a_llr_spacing :
   assert property (llr_in_valid |=> !llr_in_valid [* 5]);
   a_llr_or_eq :
@@ -211,5 +304,11 @@ module vrx_ofdm_sva #(
   cover property (m_llr_valid && m_llr_ready && m_llr_last && job_capture);
   c_eq_stall :
   cover property (m_llr_valid && !m_llr_ready && job_capture);
+  c_recip_contention :
+  cover property (peak_recip_req && recip_pending && !recip_busy);
+  c_peak_waits :
+  cover property (peak_recip_req && !peak_recip_ack && peak_wait == 5'(RECIP_LATENCY - 1));
+  c_ofdm_waits :
+  cover property (recip_pending && ofdm_wait >= 5'(RECIP_LATENCY));
 
 endmodule

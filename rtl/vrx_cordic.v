@@ -1,0 +1,324 @@
+// Shift-add CORDIC with 16 iterations, giving the angle of x + jy in vectoring mode or
+// (x + jy) exp(j 2 pi angle) in rotation mode, angles in 2^-16 turn. We bring the input to a
+// 16-bit mantissa with one shift for x and y, take out a quarter-turn part of the angle
+// exactly, iterate once per cycle and remove the gain with a shift-add constant before the
+// shift is undone. Inputs on an axis and quarter-turn rotations skip the iterations, so they
+// are exact when no shift was needed. Done follows start by 21 cycles, starts are at least 17
+// cycles apart, and |x + jy| must stay below 2^(DATA_W-1).
+module vrx_cordic #(
+    parameter DATA_W = 38
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              start,
+    input  wire              vector,
+    input  wire [DATA_W-1:0] in_x,
+    input  wire [DATA_W-1:0] in_y,
+    input  wire [      15:0] in_angle,
+    output wire              done,
+    output wire [DATA_W-1:0] out_x,
+    output wire [DATA_W-1:0] out_y,
+    output wire [      15:0] out_angle
+);
+
+  localparam ANGLE_W = 16;
+  localparam NORM_W = 16;
+  localparam GUARD_W = 4;
+  localparam CORE_W = NORM_W + GUARD_W + 4;
+  localparam ROUND_W = CORE_W - GUARD_W;
+  localparam SHIFT_W = 5;
+  localparam LEAD_W = 6;
+  localparam Z_W = 20;
+  localparam COUNT_W = 4;
+  localparam [COUNT_W-1:0] COUNT_LAST = {COUNT_W{1'b1}};
+  localparam [Z_W-1:0] HALF_TURN = 20'h80000;
+  localparam signed [CORE_W-1:0] ROUND_HALF = 24'sd8;
+
+  // Input stage
+  reg                              input_valid_reg;
+  reg         [        DATA_W-1:0] input_x_reg;
+  reg         [        DATA_W-1:0] input_y_reg;
+  reg         [       ANGLE_W-1:0] input_angle_reg;
+  reg                              input_vector_reg;
+  reg                              input_y_zero_reg;
+  reg         [       SHIFT_W-1:0] input_shift_reg;
+
+  // Iterations
+  reg                              core_busy_reg;
+  reg                              core_done_reg;
+  reg         [       COUNT_W-1:0] count_reg;
+  reg         [        CORE_W-1:0] x_reg;
+  reg         [        CORE_W-1:0] y_reg;
+  reg         [           Z_W-1:0] z_reg;
+  reg                              core_vector_reg;
+  reg                              core_bypass_reg;
+  reg         [       SHIFT_W-1:0] core_shift_reg;
+
+  // Gain removal and output
+  reg                              scale_valid_reg;
+  reg                              sum_valid_reg;
+  reg         [        CORE_W-1:0] scale_x_reg      [0:3];
+  reg         [        CORE_W-1:0] scale_y_reg      [0:3];
+  reg         [        CORE_W-1:0] sum_x_reg        [0:1];
+  reg         [        CORE_W-1:0] sum_y_reg        [0:1];
+  reg         [           Z_W-1:0] scale_z_reg;
+  reg         [           Z_W-1:0] sum_z_reg;
+  reg         [       SHIFT_W-1:0] scale_shift_reg;
+  reg         [       SHIFT_W-1:0] sum_shift_reg;
+  reg                              done_reg;
+  reg         [        DATA_W-1:0] out_x_reg;
+  reg         [        DATA_W-1:0] out_y_reg;
+  reg         [       ANGLE_W-1:0] out_angle_reg;
+
+  reg         [        LEAD_W-1:0] lead;
+  reg         [           Z_W-1:0] arctangent;
+  reg         [        CORE_W-1:0] load_x;
+  reg         [        CORE_W-1:0] load_y;
+  reg         [           Z_W-1:0] load_z;
+  reg                              load_bypass;
+  integer                          bit_index;
+
+  wire        [        DATA_W-1:0] magnitude;
+  // The shift stays below 2^5, and only the top bits of the biased angle give the quadrant
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        [        LEAD_W-1:0] shift_wide;
+  wire        [       ANGLE_W-1:0] quadrant_bias;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Only the bits that survive the shift are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        [DATA_W+GUARD_W-1:0] shifted_x;
+  wire        [DATA_W+GUARD_W-1:0] shifted_y;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire        [        CORE_W-1:0] norm_x;
+  wire        [        CORE_W-1:0] norm_y;
+  wire        [               1:0] quadrant;
+  wire        [       ANGLE_W-1:0] residual;
+  wire                             clockwise;
+  wire signed [        CORE_W-1:0] x_signed;
+  wire signed [        CORE_W-1:0] y_signed;
+  wire        [        CORE_W-1:0] x_step;
+  wire        [        CORE_W-1:0] y_step;
+  wire        [        CORE_W-1:0] total_x;
+  wire        [        CORE_W-1:0] total_y;
+  // The rounded values are below 2^18 in magnitude, and the guard bits are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        [        CORE_W-1:0] rounded_x;
+  wire        [        CORE_W-1:0] rounded_y;
+  wire        [           Z_W-1:0] rounded_z;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign done = done_reg;
+  assign out_x = out_x_reg;
+  assign out_y = out_y_reg;
+  assign out_angle = out_angle_reg;
+
+  // Shift that leaves both magnitudes below 2^16; the ones' complement is close enough here
+  assign magnitude = (in_x ^ {DATA_W{in_x[DATA_W-1]}}) | (in_y ^ {DATA_W{in_y[DATA_W-1]}});
+
+  always @* begin
+    lead = {LEAD_W{1'b0}};
+    for (bit_index = 0; bit_index < DATA_W; bit_index = bit_index + 1) begin
+      if (magnitude[bit_index]) lead = bit_index[LEAD_W-1:0] + 1'b1;
+    end
+  end
+
+  assign shift_wide = (lead > NORM_W[LEAD_W-1:0]) ? lead - NORM_W[LEAD_W-1:0] : {LEAD_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) input_valid_reg <= 1'b0;
+    else input_valid_reg <= start;
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      input_x_reg      <= in_x;
+      input_y_reg      <= in_y;
+      input_angle_reg  <= in_angle;
+      input_vector_reg <= vector;
+      input_y_zero_reg <= (in_y == {DATA_W{1'b0}});
+      input_shift_reg  <= shift_wide[SHIFT_W-1:0];
+    end
+  end
+
+  // Mantissas with guard bits
+  assign shifted_x = $signed({input_x_reg, {GUARD_W{1'b0}}}) >>> input_shift_reg;
+  assign shifted_y = $signed({input_y_reg, {GUARD_W{1'b0}}}) >>> input_shift_reg;
+  assign norm_x = shifted_x[CORE_W-1:0];
+  assign norm_y = shifted_y[CORE_W-1:0];
+
+  // Nearest quarter turn, leaving a residual in [-1/8, 1/8) turn
+  assign quadrant_bias = input_angle_reg + 16'h2000;
+  assign quadrant = quadrant_bias[ANGLE_W-1:ANGLE_W-2];
+  assign residual = input_angle_reg - {quadrant, 14'd0};
+
+  always @* begin
+    if (input_vector_reg) begin
+      // Vectoring: a vector in the left half plane is turned by a half turn first
+      load_bypass = input_y_zero_reg;
+      if (norm_x[CORE_W-1]) begin
+        load_x = {CORE_W{1'b0}} - norm_x;
+        load_y = {CORE_W{1'b0}} - norm_y;
+        load_z = HALF_TURN;
+      end else begin
+        load_x = norm_x;
+        load_y = norm_y;
+        load_z = {Z_W{1'b0}};
+      end
+    end else begin
+      load_bypass = (residual == {ANGLE_W{1'b0}});
+      load_z = {{(Z_W - ANGLE_W) {residual[ANGLE_W-1]}}, residual} << (Z_W - ANGLE_W);
+      case (quadrant)
+        2'd1: begin
+          load_x = {CORE_W{1'b0}} - norm_y;
+          load_y = norm_x;
+        end
+        2'd2: begin
+          load_x = {CORE_W{1'b0}} - norm_x;
+          load_y = {CORE_W{1'b0}} - norm_y;
+        end
+        2'd3: begin
+          load_x = norm_y;
+          load_y = {CORE_W{1'b0}} - norm_x;
+        end
+        default: begin
+          load_x = norm_x;
+          load_y = norm_y;
+        end
+      endcase
+    end
+  end
+
+  // atan(2^-i) in 2^-20 turn
+  always @* begin
+    case (count_reg)
+      4'd0:    arctangent = 20'd131072;
+      4'd1:    arctangent = 20'd77376;
+      4'd2:    arctangent = 20'd40884;
+      4'd3:    arctangent = 20'd20753;
+      4'd4:    arctangent = 20'd10417;
+      4'd5:    arctangent = 20'd5213;
+      4'd6:    arctangent = 20'd2607;
+      4'd7:    arctangent = 20'd1304;
+      4'd8:    arctangent = 20'd652;
+      4'd9:    arctangent = 20'd326;
+      4'd10:   arctangent = 20'd163;
+      4'd11:   arctangent = 20'd81;
+      4'd12:   arctangent = 20'd41;
+      4'd13:   arctangent = 20'd20;
+      4'd14:   arctangent = 20'd10;
+      default: arctangent = 20'd5;
+    endcase
+  end
+
+  // Vectoring drives y to zero, rotation drives z to zero
+  assign clockwise = core_vector_reg ? ~y_reg[CORE_W-1] : z_reg[Z_W-1];
+  assign x_signed = x_reg;
+  assign y_signed = y_reg;
+  assign x_step = x_signed >>> count_reg;
+  assign y_step = y_signed >>> count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      core_busy_reg <= 1'b0;
+      core_done_reg <= 1'b0;
+      count_reg     <= {COUNT_W{1'b0}};
+    end else begin
+      core_done_reg <= core_busy_reg & (count_reg == COUNT_LAST);
+      if (input_valid_reg) begin
+        core_busy_reg <= 1'b1;
+        count_reg     <= {COUNT_W{1'b0}};
+      end else if (core_busy_reg) begin
+        if (count_reg == COUNT_LAST) core_busy_reg <= 1'b0;
+        count_reg <= count_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (input_valid_reg) begin
+      x_reg           <= load_x;
+      y_reg           <= load_y;
+      z_reg           <= load_z;
+      core_vector_reg <= input_vector_reg;
+      core_bypass_reg <= load_bypass;
+      core_shift_reg  <= input_shift_reg;
+    end else if (core_busy_reg & ~core_bypass_reg) begin
+      if (clockwise) begin
+        x_reg <= x_reg + y_step;
+        y_reg <= y_reg - x_step;
+        z_reg <= z_reg + arctangent;
+      end else begin
+        x_reg <= x_reg - y_step;
+        y_reg <= y_reg + x_step;
+        z_reg <= z_reg - arctangent;
+      end
+    end
+  end
+
+  // Gain 1/1.64676 = 2^-1 + 2^-3 - 2^-6 - 2^-9 - 2^-13 - 2^-14 + 2^-16, with the rounding
+  // half folded in. A bypassed value has no gain to remove.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scale_valid_reg <= 1'b0;
+      sum_valid_reg   <= 1'b0;
+      done_reg        <= 1'b0;
+    end else begin
+      scale_valid_reg <= core_done_reg;
+      sum_valid_reg   <= scale_valid_reg;
+      done_reg        <= sum_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (core_done_reg) begin
+      if (core_bypass_reg) begin
+        scale_x_reg[0] <= x_reg;
+        scale_x_reg[1] <= {CORE_W{1'b0}};
+        scale_x_reg[2] <= {CORE_W{1'b0}};
+        scale_x_reg[3] <= ROUND_HALF;
+        scale_y_reg[0] <= y_reg;
+        scale_y_reg[1] <= {CORE_W{1'b0}};
+        scale_y_reg[2] <= {CORE_W{1'b0}};
+        scale_y_reg[3] <= ROUND_HALF;
+      end else begin
+        scale_x_reg[0] <= (x_signed >>> 1) + (x_signed >>> 3);
+        scale_x_reg[1] <= (x_signed >>> 6) + (x_signed >>> 9);
+        scale_x_reg[2] <= (x_signed >>> 13) + (x_signed >>> 14);
+        scale_x_reg[3] <= (x_signed >>> 16) + ROUND_HALF;
+        scale_y_reg[0] <= (y_signed >>> 1) + (y_signed >>> 3);
+        scale_y_reg[1] <= (y_signed >>> 6) + (y_signed >>> 9);
+        scale_y_reg[2] <= (y_signed >>> 13) + (y_signed >>> 14);
+        scale_y_reg[3] <= (y_signed >>> 16) + ROUND_HALF;
+      end
+      scale_z_reg     <= z_reg;
+      scale_shift_reg <= core_shift_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (scale_valid_reg) begin
+      sum_x_reg[0]  <= scale_x_reg[0] - scale_x_reg[1];
+      sum_x_reg[1]  <= scale_x_reg[3] - scale_x_reg[2];
+      sum_y_reg[0]  <= scale_y_reg[0] - scale_y_reg[1];
+      sum_y_reg[1]  <= scale_y_reg[3] - scale_y_reg[2];
+      sum_z_reg     <= scale_z_reg;
+      sum_shift_reg <= scale_shift_reg;
+    end
+  end
+
+  // Round off the guard bits and undo the input shift
+  assign total_x   = sum_x_reg[0] + sum_x_reg[1];
+  assign total_y   = sum_y_reg[0] + sum_y_reg[1];
+  assign rounded_x = $signed(total_x) >>> GUARD_W;
+  assign rounded_y = $signed(total_y) >>> GUARD_W;
+  assign rounded_z = sum_z_reg + 20'd8;
+
+  always @(posedge clk) begin
+    if (sum_valid_reg) begin
+      out_x_reg <= {{(DATA_W - ROUND_W) {rounded_x[ROUND_W-1]}}, rounded_x[ROUND_W-1:0]} << sum_shift_reg;
+      out_y_reg <= {{(DATA_W - ROUND_W) {rounded_y[ROUND_W-1]}}, rounded_y[ROUND_W-1:0]} << sum_shift_reg;
+      out_angle_reg <= rounded_z[Z_W-1:Z_W-ANGLE_W];
+    end
+  end
+
+endmodule

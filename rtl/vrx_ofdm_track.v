@@ -1,0 +1,329 @@
+// Pilot tracking of one payload symbol. The first pilot pass sums c = Y conj(H) into C and
+// finds the shift that leaves every component of c at most 2^14 in magnitude. The second pass
+// shifts and rounds every c, multiplies it by the conjugate of the previous pilot's on the
+// unit's multiplier and sums S. The CORDIC gives theta = arg C and 8 alpha = arg S, and then rotates each data
+// product by -(theta + k alpha), stepping the angle by alpha per subcarrier.
+module vrx_ofdm_track #(
+    parameter PIPE_DEPTH = 22
+) (
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire                job_start,
+    // Transform sizes of 64 to 256 points differ in the two low bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [         3:0] job_log2n,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                pass_sum,
+    input  wire                pass_pair,
+    input  wire                pass_data,
+    input  wire [PIPE_DEPTH:1] ages,
+    input  wire [        31:0] rho_re,
+    input  wire [        31:0] rho_im,
+    input  wire [        30:0] power,
+    input  wire                last,
+    input  wire                pair_begin,
+    input  wire                slope_begin,
+    output wire                angles_ready,
+    input  wire                advance,
+    input  wire                issue,
+    output wire                pair_mult_valid,
+    output wire [        15:0] pair_mult_a,
+    output wire [        15:0] pair_mult_b,
+    input  wire [        31:0] mult_p,
+    output wire                rotated_valid,
+    output wire                rotated_imag,
+    output wire [        31:0] rotated_re,
+    output wire [        31:0] rotated_im,
+    output wire [        30:0] rotated_power,
+    output wire                rotated_last
+);
+
+  localparam SUM_W = 38;
+  localparam RHO_W = 32;
+  localparam PILOT_W = 16;
+  localparam SHIFT_W = 5;
+  localparam LEAD_W = 6;
+  localparam ANGLE_W = 16;
+  localparam PHASE_W = ANGLE_W + 3;
+  localparam [LEAD_W-1:0] PILOT_BITS = 6'd14;
+
+  // Ages of a pilot, counted from its issue like those of vrx_ofdm
+  localparam AT_PILOT_RE = 9;
+  localparam AT_PILOT_IM = 11;
+  localparam AT_ROUND_RE = 9;
+  localparam AT_SHIFT_RE = 10;
+  localparam AT_ROUND_IM = 11;
+  localparam AT_SHIFT_IM = 12;
+  localparam AT_LATCH = 16;
+  localparam AT_PAIR = 17;
+  localparam AT_PAIR_SUM = 19;
+  localparam AT_ROTATE = 11;
+
+  // Sums of the pilot passes
+  reg     [  SUM_W-1:0] common_re_reg;
+  reg     [  SUM_W-1:0] common_im_reg;
+  reg     [  RHO_W-1:0] magnitude_reg;
+  reg     [SHIFT_W-1:0] shift_reg;
+  reg     [  RHO_W-1:0] half_reg;
+  reg     [  RHO_W-1:0] biased_reg;
+  reg     [PILOT_W-1:0] pilot_re_reg;
+  reg     [PILOT_W-1:0] pilot_im_reg;
+  reg     [PILOT_W-1:0] newer_re_reg;
+  reg     [PILOT_W-1:0] newer_im_reg;
+  reg     [PILOT_W-1:0] older_re_reg;
+  reg     [PILOT_W-1:0] older_im_reg;
+  reg                   have_newer_reg;
+  reg                   have_older_reg;
+  reg     [  SUM_W-1:0] slope_re_reg;
+  reg     [  SUM_W-1:0] slope_im_reg;
+
+  // Angles
+  reg                   theta_wait_reg;
+  reg                   slope_wait_reg;
+  reg                   phase_load_reg;
+  reg                   angles_ready_reg;
+  reg     [ANGLE_W-1:0] theta_reg;
+  reg     [ANGLE_W-1:0] alpha_reg;
+  reg     [        1:0] edge_shift_reg;
+  reg     [PHASE_W-1:0] phase_reg;
+  reg     [ANGLE_W-1:0] angle_reg;
+
+  // Products waiting for their rotation
+  reg     [       31:0] queue_reg         [0:1];
+  reg                   write_select_reg;
+  reg                   read_select_reg;
+  reg                   rotated_valid_reg;
+  reg     [        2:1] imag_delay_reg;
+  reg     [       30:0] rotated_power_reg;
+  reg                   rotated_last_reg;
+
+  reg     [ LEAD_W-1:0] lead;
+  reg                   cordic_vector;
+  reg     [  SUM_W-1:0] cordic_x;
+  reg     [  SUM_W-1:0] cordic_y;
+  reg     [PHASE_W-1:0] edge_phase;
+  integer               bit_index;
+
+  wire    [  RHO_W-1:0] rho_magnitude;
+  wire    [ LEAD_W-1:0] shift_next;
+  wire    [  RHO_W-1:0] rho_select;
+  // The shifted pilot fits 16 bits by the choice of the shift
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [  RHO_W-1:0] shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [  SUM_W-1:0] product_wide;
+  wire    [PHASE_W-1:0] alpha_wide;
+  // The CORDIC takes the rounded phase in 2^-16 turn
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [PHASE_W-1:0] angle_rounded;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                  rotate_start;
+  wire                  cordic_start;
+  wire                  cordic_done;
+  wire                  rotation_done;
+  // Rotated products keep the magnitude of the input, so 32 bits hold them
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [  SUM_W-1:0] cordic_out_x;
+  wire    [  SUM_W-1:0] cordic_out_y;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [ANGLE_W-1:0] cordic_angle;
+
+  // First pass: C and the largest magnitude, ones' complement like the CORDIC's own
+  assign rho_select = ages[AT_PILOT_IM] ? rho_im : rho_re;
+  assign rho_magnitude = rho_select ^ {RHO_W{rho_select[RHO_W-1]}};
+
+  always @(posedge clk) begin
+    if (job_start) begin
+      common_re_reg <= {SUM_W{1'b0}};
+      common_im_reg <= {SUM_W{1'b0}};
+      magnitude_reg <= {RHO_W{1'b0}};
+    end else if (pass_sum) begin
+      if (ages[AT_PILOT_RE])
+        common_re_reg <= common_re_reg + {{(SUM_W - RHO_W) {rho_re[RHO_W-1]}}, rho_re};
+      if (ages[AT_PILOT_IM])
+        common_im_reg <= common_im_reg + {{(SUM_W - RHO_W) {rho_im[RHO_W-1]}}, rho_im};
+      if (ages[AT_PILOT_RE] | ages[AT_PILOT_IM]) magnitude_reg <= magnitude_reg | rho_magnitude;
+    end
+  end
+
+  always @* begin
+    lead = {LEAD_W{1'b0}};
+    for (bit_index = 0; bit_index < RHO_W; bit_index = bit_index + 1) begin
+      if (magnitude_reg[bit_index]) lead = bit_index[LEAD_W-1:0] + 1'b1;
+    end
+  end
+
+  assign shift_next = (lead > PILOT_BITS) ? lead - PILOT_BITS : {LEAD_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (pair_begin) begin
+      shift_reg <= shift_next[SHIFT_W-1:0];
+      half_reg  <= {{(RHO_W - 1) {1'b0}}, (shift_next != {LEAD_W{1'b0}})} << (shift_next - 1'b1);
+    end
+  end
+
+  // Second pass: round each c to 16 bits, keep it and the one before
+  assign shifted = $signed(biased_reg) >>> shift_reg;
+
+  always @(posedge clk) begin
+    if (ages[AT_ROUND_RE] | ages[AT_ROUND_IM]) biased_reg <= rho_select + half_reg;
+    if (ages[AT_SHIFT_RE]) pilot_re_reg <= shifted[PILOT_W-1:0];
+    if (ages[AT_SHIFT_IM]) pilot_im_reg <= shifted[PILOT_W-1:0];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      have_newer_reg <= 1'b0;
+      have_older_reg <= 1'b0;
+    end else if (pair_begin) begin
+      have_newer_reg <= 1'b0;
+      have_older_reg <= 1'b0;
+    end else if (pass_pair & ages[AT_LATCH]) begin
+      have_newer_reg <= 1'b1;
+      have_older_reg <= have_newer_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pass_pair & ages[AT_LATCH]) begin
+      newer_re_reg <= pilot_re_reg;
+      newer_im_reg <= pilot_im_reg;
+      older_re_reg <= newer_re_reg;
+      older_im_reg <= newer_im_reg;
+    end
+  end
+
+  // S = sum of newer conj(older): Re from ac + bd, Im from bc - ad
+  assign pair_mult_valid = pass_pair & have_older_reg & (|ages[AT_PAIR+3:AT_PAIR]);
+  assign pair_mult_a = (ages[AT_PAIR] | ages[AT_PAIR+3]) ? newer_re_reg : newer_im_reg;
+  assign pair_mult_b = (ages[AT_PAIR] | ages[AT_PAIR+2]) ? older_re_reg : older_im_reg;
+  assign product_wide = {{(SUM_W - 32) {mult_p[31]}}, mult_p};
+
+  always @(posedge clk) begin
+    if (pair_begin) begin
+      slope_re_reg <= {SUM_W{1'b0}};
+      slope_im_reg <= {SUM_W{1'b0}};
+    end else if (pass_pair & have_older_reg) begin
+      if (ages[AT_PAIR_SUM] | ages[AT_PAIR_SUM+1]) slope_re_reg <= slope_re_reg + product_wide;
+      if (ages[AT_PAIR_SUM+2]) slope_im_reg <= slope_im_reg + product_wide;
+      if (ages[AT_PAIR_SUM+3]) slope_im_reg <= slope_im_reg - product_wide;
+    end
+  end
+
+  // CORDIC: C when the second pass begins, S after it, then one rotation per data subcarrier
+  assign rotate_start = pass_data & ages[AT_ROTATE];
+  assign cordic_start = pair_begin | slope_begin | rotate_start;
+
+  always @* begin
+    cordic_vector = 1'b1;
+    cordic_x = common_re_reg;
+    cordic_y = common_im_reg;
+    if (slope_begin) begin
+      cordic_x = slope_re_reg;
+      cordic_y = slope_im_reg;
+    end else if (rotate_start) begin
+      cordic_vector = 1'b0;
+      cordic_x = {{(SUM_W - RHO_W) {rho_re[RHO_W-1]}}, rho_re};
+      cordic_y = {{(SUM_W - RHO_W) {rho_im[RHO_W-1]}}, rho_im};
+    end
+  end
+
+  vrx_cordic #(
+      .DATA_W(SUM_W)
+  ) u_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (cordic_start),
+      .vector   (cordic_vector),
+      .in_x     (cordic_x),
+      .in_y     (cordic_y),
+      .in_angle (angle_reg),
+      .done     (cordic_done),
+      .out_x    (cordic_out_x),
+      .out_y    (cordic_out_y),
+      .out_angle(cordic_angle)
+  );
+
+  // Angles: alpha in 2^-19 turn is arg S in 2^-16 turn, and the data pass starts at
+  // k = -3M/8 with the phase -theta + (3M/8) alpha
+  assign alpha_wide = {{(PHASE_W - ANGLE_W) {alpha_reg[ANGLE_W-1]}}, alpha_reg};
+  assign rotation_done = cordic_done & ~theta_wait_reg & ~slope_wait_reg;
+
+  always @* begin
+    case (edge_shift_reg)
+      2'd0:    edge_phase = (alpha_wide << 3) + (alpha_wide << 4);
+      2'd1:    edge_phase = (alpha_wide << 4) + (alpha_wide << 5);
+      default: edge_phase = (alpha_wide << 5) + (alpha_wide << 6);
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      theta_wait_reg   <= 1'b0;
+      slope_wait_reg   <= 1'b0;
+      phase_load_reg   <= 1'b0;
+      angles_ready_reg <= 1'b0;
+    end else begin
+      phase_load_reg <= cordic_done & slope_wait_reg & ~theta_wait_reg;
+      if (pair_begin) theta_wait_reg <= 1'b1;
+      else if (cordic_done) theta_wait_reg <= 1'b0;
+      if (slope_begin) slope_wait_reg <= 1'b1;
+      else if (cordic_done & ~theta_wait_reg) slope_wait_reg <= 1'b0;
+      if (job_start) angles_ready_reg <= 1'b0;
+      else if (phase_load_reg) angles_ready_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (job_start) edge_shift_reg <= job_log2n[1:0] - 2'd2;
+    if (cordic_done & theta_wait_reg) theta_reg <= cordic_angle;
+    if (cordic_done & slope_wait_reg & ~theta_wait_reg) alpha_reg <= cordic_angle;
+  end
+
+  // The phase runs through every k, so it steps on every advance and not only on issue
+  assign angle_rounded = phase_reg + 19'd4;
+
+  always @(posedge clk) begin
+    if (phase_load_reg) phase_reg <= edge_phase - {theta_reg, 3'b000};
+    else if (pass_data & advance) phase_reg <= phase_reg - alpha_wide;
+    if (pass_data & issue) angle_reg <= angle_rounded[PHASE_W-1:3];
+  end
+
+  // |H|^2 and the last flag wait beside the rotation, at most two deep
+  always @(posedge clk) begin
+    if (!rst_n || job_start) begin
+      write_select_reg <= 1'b0;
+      read_select_reg  <= 1'b0;
+    end else begin
+      if (rotate_start) write_select_reg <= ~write_select_reg;
+      if (rotation_done) read_select_reg <= ~read_select_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rotate_start) queue_reg[write_select_reg] <= {last, power};
+    if (rotation_done) begin
+      rotated_power_reg <= queue_reg[read_select_reg][30:0];
+      rotated_last_reg  <= queue_reg[read_select_reg][31];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rotated_valid_reg <= 1'b0;
+      imag_delay_reg    <= 2'b00;
+    end else begin
+      rotated_valid_reg <= rotation_done;
+      imag_delay_reg    <= {imag_delay_reg[1], rotated_valid_reg};
+    end
+  end
+
+  assign angles_ready = angles_ready_reg;
+  assign rotated_valid = rotated_valid_reg;
+  assign rotated_imag = imag_delay_reg[2];
+  assign rotated_re = cordic_out_x[RHO_W-1:0];
+  assign rotated_im = cordic_out_y[RHO_W-1:0];
+  assign rotated_power = rotated_power_reg;
+  assign rotated_last = rotated_last_reg;
+
+endmodule
