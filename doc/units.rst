@@ -107,8 +107,29 @@ Symbol record
 -------------
 
 vrx_ofdm sends one ``VRX_OF_W``-bit record per OFDM job after its output burst
-has been written completely: CH, GEN, TYPE, AUX, ZERO_H (some subcarrier had a
-zero channel estimate) and BEATS (beats written).
+has been written completely. The fields are as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Contents
+   * - CH, GEN, TYPE, AUX
+     - 2:0, 3, 6:4, 22:7
+     - as in the job descriptor
+   * - ZERO_H
+     - 23
+     - some subcarrier had a zero channel estimate
+   * - BEATS
+     - 31:24
+     - beats written
+   * - FINE
+     - 47:32
+     - psi of the TRAIN_INDEX 1 job (signed, 2^-16 turn), zero in other records
+   * - DRIFT
+     - 63:48
+     - tau of a payload symbol (signed, 2^-8 sample), zero in other records
 
 Unit ports
 ----------
@@ -413,11 +434,13 @@ and H with 1/|H|^2 after the second. The unit is split as follows.
    * - vrx_ofdm
      - sequencer, pipeline ages, job fields and exponents, context RAM, record
    * - vrx_ofdm_products
-     - the unit's multiplier and the products the ages take from it (rho = Y conj(H), |H|^2)
+     - the unit's multiplier and the products the ages take from it (rho = Y conj(H), |H|^2,
+       Y2 conj(Y1))
    * - vrx_ofdm_estimate
      - ``H = X (Y1 + Y2) / 2`` at the larger exponent, rounded half away from zero
    * - vrx_ofdm_track
-     - both pilot passes, C and S, the CORDIC and the phase ramp of the data pass
+     - both pilot passes, C and S, the CORDIC and the phase ramp of the data pass, Z with psi,
+       and tau
    * - vrx_ofdm_recip
      - vrx_recip behind the two-way arbiter shared with vrx_peak
    * - vrx_ofdm_llr
@@ -426,6 +449,45 @@ and H with 1/|H|^2 after the second. The unit is split as follows.
 The first training job (TRAIN_INDEX 0) only copies Y1 into the context RAM,
 one subcarrier per cycle. The second one forms H and asks the reciprocal for
 1/|H|^2, one subcarrier at a time, so its pace is the reciprocal's latency.
+In the same pass it forms ``Y2 conj(Y1)`` on the multiplier at ages 3 to 6, ahead
+of the squares of H, with Y1 from the context word in the place that H takes
+in a payload job. vrx_ofdm_track adds each component, halved, into the
+registers that hold S in a payload job, and starts the CORDIC on Z at age 10
+of the last subcarrier. psi is ready 21 cycles later, which in every case of
+the unit test came before the reciprocal of that subcarrier had returned, so
+FINE adds no cycle to the job. The record still waits for psi, in case either
+latency changes.
+In the case cycles of ``make test-ofdm`` the record follows the hand-off by 29
+cycles at every M, as it did before FINE was formed.
+
+A payload job rounds ``-M alpha`` into DRIFT once alpha is known, before its
+data pass, and sends it with the record.
+
+The unit test checks every FINE and DRIFT field. Z must equal, bit for bit,
+the sum that the testbench forms from the buffer words, and DRIFT must be the
+unit's own alpha rounded as specified, which 15 ties (4 with tau negative)
+exercise. The case fine applies residual offsets of 0.05, 0.2, 0.35 and 0.44
+subcarrier of both signs, and the case drift applies timing shifts growing to
+1.8 samples at M = 64 and 2.25 samples at M = 256 in both directions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (``make test-ofdm``)
+     - Measured
+     - Bound
+   * - FINE against ``arg Z``, worst over 81 estimate jobs
+     - 0.82 LSB
+     - 2 LSB
+   * - DRIFT against ``-M alpha`` with H as stored, worst over 231 payload symbols
+     - 0.58 LSB
+     - 1 LSB
+   * - psi against 9/8 of the applied offset (case fine)
+     - 5.6e-4 turn
+     - 2^-9 turn, the testbench's own limit
+   * - tau against the applied shift (case drift)
+     - 0.0059 sample
+     - 0.05 sample, the testbench's own limit
 
 A payload job makes three passes over the buffer. The first pass reads the
 pilots six cycles apart and sums ``C = sum c_k`` while it finds the shift that

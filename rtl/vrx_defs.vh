@@ -113,12 +113,14 @@
 `define VRX_RECIP_EXP_W 5
 
 // OFDM symbol record
-`define VRX_OF_W 32
+`define VRX_OF_W 64
 `define VRX_OF_CH 2:0
 `define VRX_OF_GEN 3
 `define VRX_OF_TYPE 6:4
 `define VRX_OF_AUX 22:7
 `define VRX_OF_ZERO_H 23
 `define VRX_OF_BEATS 31:24
+`define VRX_OF_FINE 47:32
+`define VRX_OF_DRIFT 63:48
 
 `endif

@@ -2,7 +2,8 @@
 // A sequencer walks the used subcarriers in increasing k and issues one at a
 // fixed pace, and each issued subcarrier runs down a fixed-latency pipeline
 // keyed by its age. The first training job stores Y1 and the second forms H and
-// 1/|H|^2 into the context RAM, while a payload job walks its pilots twice for the
+// 1/|H|^2 into the context RAM and sums Y2 conj(Y1) for the residual frequency
+// offset of its record, while a payload job walks its pilots twice for the
 // tracking angles and then rotates rho = Y conj(H) of each data subcarrier before
 // handing it with |H|^2 to vrx_ofdm_llr. In capture mode the payload job skips |H|^2
 // and lends the multiplier to the equalized-symbol path instead.
@@ -85,6 +86,7 @@ module vrx_ofdm #(
   localparam AT_ROTATE = 11;
   localparam AT_RECIP = 12;
   localparam AT_EQ_SETUP = 3;
+  localparam AT_FINE_START = 10;
 
   // Window shift of the equalized symbols: 7 plus the training exponent less the symbol's
   localparam EQ_BASE_W = 4;
@@ -205,6 +207,9 @@ module vrx_ofdm #(
   wire    [                  31:0] rotated_im;
   wire    [                  30:0] rotated_power;
   wire                             rotated_last;
+  wire                             fine_busy;
+  wire    [                  15:0] fine;
+  wire    [                  15:0] drift;
   wire                             store_write;
   wire                             estimate_write;
   wire                             ctx_write;
@@ -311,7 +316,7 @@ module vrx_ofdm #(
       ST_RUN:    if (issue & k_at_end) state_next = pilot_pass ? ST_SETTLE : ST_DRAIN;
       ST_SETTLE: if (pair_begin | data_begin) state_next = ST_RUN;
       ST_DRAIN:  if (job_end) state_next = ST_RECORD;
-      ST_RECORD: if (of_ready) state_next = ST_IDLE;
+      ST_RECORD: if (of_valid & of_ready) state_next = ST_IDLE;
       default:   state_next = ST_IDLE;
     endcase
   end
@@ -525,11 +530,13 @@ module vrx_ofdm #(
       .pass_sum       (mode_payload & (pass_reg == PASS_SUM)),
       .pass_pair      (mode_payload & (pass_reg == PASS_PAIR)),
       .pass_data      (data_pass),
+      .pass_fine      (mode_estimate),
       .ages           (pipe_reg),
       .rho_re         (rho_re),
       .rho_im         (rho_im),
       .power          (power),
       .last           (tag_reg[AT_ROTATE][TAG_LAST]),
+      .fine_last      (tag_reg[AT_FINE_START][TAG_LAST]),
       .pair_begin     (pair_begin),
       .slope_begin    (slope_begin),
       .angles_ready   (angles_ready),
@@ -544,7 +551,10 @@ module vrx_ofdm #(
       .rotated_re     (rotated_re),
       .rotated_im     (rotated_im),
       .rotated_power  (rotated_power),
-      .rotated_last   (rotated_last)
+      .rotated_last   (rotated_last),
+      .fine_busy      (fine_busy),
+      .fine           (fine),
+      .drift          (drift)
   );
 
   // Context RAM: one word per channel and bin
@@ -611,8 +621,19 @@ module vrx_ofdm #(
   assign m_llr_ch = job_ch_reg;
   assign m_llr_type = job_capture_reg ? `VRX_BURST_EQ : `VRX_BURST_LLR;
 
-  // Symbol record, sent after the burst has left
-  assign of_valid = (state_reg == ST_RECORD);
-  assign of_record = {llr_beats, zero_seen_reg, job_aux_reg, job_type_reg, job_gen_reg, job_ch_reg};
+  // Symbol record, sent after the burst has left and, in an estimate job, after psi. The
+  // reciprocal of the last subcarrier ends one cycle after psi at the earliest, so the gate
+  // only holds the order should either latency change.
+  assign of_valid = (state_reg == ST_RECORD) & ~fine_busy;
+  assign of_record = {
+    mode_payload ? drift : 16'd0,
+    mode_estimate ? fine : 16'd0,
+    llr_beats,
+    zero_seen_reg,
+    job_aux_reg,
+    job_type_reg,
+    job_gen_reg,
+    job_ch_reg
+  };
 
 endmodule

@@ -1,7 +1,8 @@
 // The unit's multiplier and the products that the subcarrier pipeline takes from it.
 // A data subcarrier needs |H|^2 and rho = Y conj(H), a pilot only rho, and an estimate
-// subcarrier |H|^2 of its new H. The equalized-symbol path and the pilot pairs borrow the
-// multiplier in cycles that no subcarrier age uses.
+// subcarrier Y2 conj(Y1) for the frequency estimate and |H|^2 of its new H. The
+// equalized-symbol path and the pilot pairs borrow the multiplier in cycles that no
+// subcarrier age uses.
 module vrx_ofdm_products #(
     parameter PIPE_DEPTH = 22
 ) (
@@ -42,6 +43,13 @@ module vrx_ofdm_products #(
   localparam AT_HOLD_SQUARE = 10;
   localparam AT_SUM_SQUARE = 11;
 
+  // Y2 conj(Y1) of an estimate subcarrier, ahead of the squares of its H
+  localparam AT_FINE = 3;
+  localparam AT_FINE_HOLD_RE = 5;
+  localparam AT_FINE_SUM_RE = 6;
+  localparam AT_FINE_HOLD_IM = 7;
+  localparam AT_FINE_SUM_IM = 8;
+
   reg  [31:0] hold_reg;
   reg  [30:0] power_reg;
   reg  [31:0] rho_re_reg;
@@ -60,7 +68,8 @@ module vrx_ofdm_products #(
   assign h_i = channel[15:0];
   assign h_q = channel[31:16];
 
-  // Operands: |H|^2 from ages 3 and 4, then Y conj(H) from ages 5 to 8
+  // Operands: |H|^2 from ages 3 and 4, then Y conj(H) from ages 5 to 8. An estimate subcarrier
+  // has Y2 in the sample and Y1 in place of H.
   always @* begin
     mult_a = 16'd0;
     mult_b = 16'd0;
@@ -91,7 +100,19 @@ module vrx_ofdm_products #(
         mult_b = h_q;
       end
     end else if (mode_estimate) begin
-      if (ages[AT_SQUARE_I]) begin
+      if (ages[AT_FINE]) begin
+        mult_a = y_i;
+        mult_b = h_i;
+      end else if (ages[AT_FINE+1]) begin
+        mult_a = y_q;
+        mult_b = h_q;
+      end else if (ages[AT_FINE+2]) begin
+        mult_a = y_q;
+        mult_b = h_i;
+      end else if (ages[AT_FINE+3]) begin
+        mult_a = y_i;
+        mult_b = h_q;
+      end else if (ages[AT_SQUARE_I]) begin
         mult_a = estimate_i;
         mult_b = estimate_i;
       end else if (ages[AT_SQUARE_Q]) begin
@@ -121,7 +142,9 @@ module vrx_ofdm_products #(
       if (ages[AT_SUM_RE]) rho_re_reg <= hold_reg + mult_p;
       if (ages[AT_SUM_IM]) rho_im_reg <= hold_reg - mult_p;
     end else if (mode_estimate) begin
-      if (ages[AT_HOLD_SQUARE]) hold_reg <= mult_p;
+      if (ages[AT_FINE_HOLD_RE] | ages[AT_FINE_HOLD_IM] | ages[AT_HOLD_SQUARE]) hold_reg <= mult_p;
+      if (ages[AT_FINE_SUM_RE]) rho_re_reg <= hold_reg + mult_p;
+      if (ages[AT_FINE_SUM_IM]) rho_im_reg <= hold_reg - mult_p;
       if (ages[AT_SUM_SQUARE]) power_reg <= power_sum;
     end
   end

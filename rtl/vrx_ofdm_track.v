@@ -2,7 +2,9 @@
 // finds the shift that leaves every component of c at most 2^14 in magnitude. The second pass
 // shifts and rounds every c, multiplies it by the conjugate of the previous pilot's on the
 // unit's multiplier and sums S. The CORDIC gives theta = arg C and 8 alpha = arg S, and then rotates each data
-// product by -(theta + k alpha), stepping the angle by alpha per subcarrier.
+// product by -(theta + k alpha), stepping the angle by alpha per subcarrier. The second training
+// job sums Z = Y2 conj(Y1) in the registers of S, and the CORDIC gives psi = arg Z after its
+// last subcarrier.
 module vrx_ofdm_track #(
     parameter PIPE_DEPTH = 22
 ) (
@@ -16,11 +18,13 @@ module vrx_ofdm_track #(
     input  wire                pass_sum,
     input  wire                pass_pair,
     input  wire                pass_data,
+    input  wire                pass_fine,
     input  wire [PIPE_DEPTH:1] ages,
     input  wire [        31:0] rho_re,
     input  wire [        31:0] rho_im,
     input  wire [        30:0] power,
     input  wire                last,
+    input  wire                fine_last,
     input  wire                pair_begin,
     input  wire                slope_begin,
     output wire                angles_ready,
@@ -35,7 +39,10 @@ module vrx_ofdm_track #(
     output wire [        31:0] rotated_re,
     output wire [        31:0] rotated_im,
     output wire [        30:0] rotated_power,
-    output wire                rotated_last
+    output wire                rotated_last,
+    output wire                fine_busy,
+    output wire [        15:0] fine,
+    output wire [        15:0] drift
 );
 
   localparam SUM_W = 38;
@@ -59,6 +66,11 @@ module vrx_ofdm_track #(
   localparam AT_PAIR_SUM = 19;
   localparam AT_ROTATE = 11;
 
+  // Ages of an estimate subcarrier: Re and Im of Y2 conj(Y1), and the CORDIC start after the last
+  localparam AT_FINE_RE = 7;
+  localparam AT_FINE_IM = 9;
+  localparam AT_FINE_START = 10;
+
   // Sums of the pilot passes
   reg     [  SUM_W-1:0] common_re_reg;
   reg     [  SUM_W-1:0] common_im_reg;
@@ -76,6 +88,11 @@ module vrx_ofdm_track #(
   reg                   have_older_reg;
   reg     [  SUM_W-1:0] slope_re_reg;
   reg     [  SUM_W-1:0] slope_im_reg;
+
+  // Frequency and timing estimates for the record
+  reg                   fine_wait_reg;
+  reg     [ANGLE_W-1:0] fine_reg;
+  reg     [ANGLE_W-1:0] drift_reg;
 
   // Angles
   reg                   theta_wait_reg;
@@ -112,6 +129,15 @@ module vrx_ofdm_track #(
   wire    [  RHO_W-1:0] shifted;
   /* verilator lint_on UNUSEDSIGNAL */
   wire    [  SUM_W-1:0] product_wide;
+  wire    [  SUM_W-1:0] fine_term;
+  wire                  fine_start;
+  wire    [        2:0] drift_shift;
+  wire    [  ANGLE_W:0] drift_half;
+  wire    [  ANGLE_W:0] drift_biased;
+  // tau is within M/16 samples, so the bit above the field is a sign copy
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [  ANGLE_W:0] drift_rounded;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire    [PHASE_W-1:0] alpha_wide;
   // The CORDIC takes the rounded phase in 2^-16 turn
   /* verilator lint_off UNUSEDSIGNAL */
@@ -199,26 +225,36 @@ module vrx_ofdm_track #(
   assign pair_mult_b = (ages[AT_PAIR] | ages[AT_PAIR+2]) ? older_re_reg : older_im_reg;
   assign product_wide = {{(SUM_W - 32) {mult_p[31]}}, mult_p};
 
+  // Z takes every component halved and rounded down, which keeps 192 terms within the CORDIC's
+  // range at any exponent without a pass to find a shift
+  assign fine_term = ages[AT_FINE_IM] ? {{(SUM_W - RHO_W + 1) {rho_im[RHO_W-1]}}, rho_im[RHO_W-1:1]} :
+      {{(SUM_W - RHO_W + 1) {rho_re[RHO_W-1]}}, rho_re[RHO_W-1:1]};
+
   always @(posedge clk) begin
-    if (pair_begin) begin
+    if (job_start | pair_begin) begin
       slope_re_reg <= {SUM_W{1'b0}};
       slope_im_reg <= {SUM_W{1'b0}};
     end else if (pass_pair & have_older_reg) begin
       if (ages[AT_PAIR_SUM] | ages[AT_PAIR_SUM+1]) slope_re_reg <= slope_re_reg + product_wide;
       if (ages[AT_PAIR_SUM+2]) slope_im_reg <= slope_im_reg + product_wide;
       if (ages[AT_PAIR_SUM+3]) slope_im_reg <= slope_im_reg - product_wide;
+    end else if (pass_fine) begin
+      if (ages[AT_FINE_RE]) slope_re_reg <= slope_re_reg + fine_term;
+      if (ages[AT_FINE_IM]) slope_im_reg <= slope_im_reg + fine_term;
     end
   end
 
-  // CORDIC: C when the second pass begins, S after it, then one rotation per data subcarrier
+  // CORDIC: C when the second pass begins, S after it, then one rotation per data subcarrier.
+  // An estimate job uses it once, for Z.
   assign rotate_start = pass_data & ages[AT_ROTATE];
-  assign cordic_start = pair_begin | slope_begin | rotate_start;
+  assign fine_start   = pass_fine & ages[AT_FINE_START] & fine_last;
+  assign cordic_start = pair_begin | slope_begin | rotate_start | fine_start;
 
   always @* begin
     cordic_vector = 1'b1;
     cordic_x = common_re_reg;
     cordic_y = common_im_reg;
-    if (slope_begin) begin
+    if (slope_begin | fine_start) begin
       cordic_x = slope_re_reg;
       cordic_y = slope_im_reg;
     end else if (rotate_start) begin
@@ -247,7 +283,7 @@ module vrx_ofdm_track #(
   // Angles: alpha in 2^-19 turn is arg S in 2^-16 turn, and the data pass starts at
   // k = -3M/8 with the phase -theta + (3M/8) alpha
   assign alpha_wide = {{(PHASE_W - ANGLE_W) {alpha_reg[ANGLE_W-1]}}, alpha_reg};
-  assign rotation_done = cordic_done & ~theta_wait_reg & ~slope_wait_reg;
+  assign rotation_done = cordic_done & ~theta_wait_reg & ~slope_wait_reg & ~fine_wait_reg;
 
   always @* begin
     case (edge_shift_reg)
@@ -261,9 +297,12 @@ module vrx_ofdm_track #(
     if (!rst_n) begin
       theta_wait_reg   <= 1'b0;
       slope_wait_reg   <= 1'b0;
+      fine_wait_reg    <= 1'b0;
       phase_load_reg   <= 1'b0;
       angles_ready_reg <= 1'b0;
     end else begin
+      if (fine_start) fine_wait_reg <= 1'b1;
+      else if (cordic_done) fine_wait_reg <= 1'b0;
       phase_load_reg <= cordic_done & slope_wait_reg & ~theta_wait_reg;
       if (pair_begin) theta_wait_reg <= 1'b1;
       else if (cordic_done) theta_wait_reg <= 1'b0;
@@ -278,6 +317,19 @@ module vrx_ofdm_track #(
     if (job_start) edge_shift_reg <= job_log2n[1:0] - 2'd2;
     if (cordic_done & theta_wait_reg) theta_reg <= cordic_angle;
     if (cordic_done & slope_wait_reg & ~theta_wait_reg) alpha_reg <= cordic_angle;
+    if (cordic_done & fine_wait_reg) fine_reg <= cordic_angle;
+  end
+
+  // tau = -M alpha in 2^-8 sample is alpha in 2^-19 turn times -M 2^-11, rounded half away
+  // from zero. The bias is half less one for a positive alpha, whose tau is negative.
+  assign drift_shift = 3'd5 - {1'b0, edge_shift_reg};
+  assign drift_half = {{ANGLE_W{1'b0}}, 1'b1} << (drift_shift - 1'b1);
+  assign drift_biased = drift_half - {{ANGLE_W{1'b0}}, ~alpha_reg[ANGLE_W-1] & (|alpha_reg)} -
+      {alpha_reg[ANGLE_W-1], alpha_reg};
+  assign drift_rounded = $signed(drift_biased) >>> drift_shift;
+
+  always @(posedge clk) begin
+    if (phase_load_reg) drift_reg <= drift_rounded[ANGLE_W-1:0];
   end
 
   // The phase runs through every k, so it steps on every advance and not only on issue
@@ -325,5 +377,8 @@ module vrx_ofdm_track #(
   assign rotated_im = cordic_out_y[RHO_W-1:0];
   assign rotated_power = rotated_power_reg;
   assign rotated_last = rotated_last_reg;
+  assign fine_busy = fine_wait_reg;
+  assign fine = fine_reg;
+  assign drift = drift_reg;
 
 endmodule

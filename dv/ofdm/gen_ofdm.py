@@ -12,6 +12,12 @@ expected LLRs follow the specification's tracking and LLR formulas in float64
 from those mantissas. A payload symbol in capture mode expects the equalized
 values z = p / |H|^2 in Q3.12 instead, p being the tracked product.
 
+The record of the second training job carries psi = arg Z, with Z summed from
+the mantissas as the specification defines it, and every payload record
+carries tau = -M alpha from the tracked slope. Both come with the value that
+the channel applied (9/8 of the offset in subcarriers as a phase, and the
+timing shift in samples) and the distance from it that the case allows.
+
 Usage: gen_ofdm.py OUTDIR
 """
 
@@ -71,6 +77,18 @@ def time_symbol(m, values):
     for k in used:
         s += values.get(k, 0) * np.exp(2j * np.pi * k * n / m)
     return s / math.sqrt(len(used))
+
+
+def fine_sum(m, first, second):
+    """Z = sum Y2 conj(Y1) over the used subcarriers, each component halved and rounded down."""
+    z_re = 0
+    z_im = 0
+    for k in used_subcarriers(m):
+        a1, b1 = int(first[0][k % m]), int(first[1][k % m])
+        a2, b2 = int(second[0][k % m]), int(second[1][k % m])
+        z_re += (a2 * a1 + b2 * b1) >> 1
+        z_im += (b2 * a1 - a2 * b1) >> 1
+    return z_re, z_im
 
 
 def round_away(x):
@@ -228,11 +246,18 @@ def build_packet(rng, cfg):
     # Tracked products p_k = Y_k conj(H_k) exp(-j 2 pi (theta + k alpha)), pilots taken in
     # mantissa units like the unit's own products
     pilot_bins = [k for k in used if is_pilot(k)]
+    stored_h = {k: complex(round_away(h[k].real / 2.0 ** (train_exp - 4)), round_away(h[k].imag / 2.0 ** (train_exp - 4)))
+                for k in pilot_bins}
     tracked = {}
+    slopes = {}
     for j in range(2, len(symbols)):
         mantissa = [complex(mants[j][0][k % m], mants[j][1][k % m]) * np.conj(h[k] / 2.0 ** (train_exp - 4))
                     for k in pilot_bins]
         theta, alpha = tracking_angles(mantissa)
+        # tau follows the slope from H as stored, rounded to its mantissas, because with a
+        # large offset between the training symbols the pilot pairs nearly cancel
+        stored = [complex(mants[j][0][k % m], mants[j][1][k % m]) * np.conj(stored_h[k]) for k in pilot_bins]
+        slopes[j] = tracking_angles(stored)[1]
         tracked[j] = {k: true_value(j, k) * np.conj(h[k]) * cmath.exp(-2j * math.pi * (theta + k * alpha))
                       for k in data}
 
@@ -271,6 +296,8 @@ def build_packet(rng, cfg):
             if j == 1:
                 job["h"] = [(k % m, h[k].real / 2.0 ** (train_exp - 4), h[k].imag / 2.0 ** (train_exp - 4))
                             for k in used]
+                z_re, z_im = fine_sum(m, mants[0], mants[1])
+                job["fine"] = (z_re, z_im, 9.0 * cfg["cfo"] / 8.0, cfg.get("fine_tolerance", 0.0))
         else:
             capture = int(j - 2 in cfg.get("capture_symbols", []))
             llrs = []
@@ -297,6 +324,7 @@ def build_packet(rng, cfg):
             job["beats"] = len(data) // 2 if capture else (len(llrs) + 7) // 8
             job["llrs"] = llrs
             job["exact"] = exact
+            job["drift"] = (-m * slopes[j] * 256.0, cfg["drift"] * (j - 1), cfg.get("drift_tolerance", 0.0))
         jobs.append(job)
     return jobs
 
@@ -328,6 +356,10 @@ def write_case(outdir, name, ready_pct, record_pct, stall_max, jobs, peak_pct):
                 f.write(" ".join(str(v) for v in job["llrs"]) + "\n")
             if job["exact"]:
                 f.write("X %d " % len(job["exact"]) + " ".join(str(v) for v in job["exact"]) + "\n")
+            if "fine" in job:
+                f.write("F %d %d %.9f %.6f\n" % job["fine"])
+            if "drift" in job:
+                f.write("D %.6f %.6f %.6f\n" % job["drift"])
             if "h" in job:
                 f.write("H %d" % len(job["h"]))
                 for b, re, im in job["h"]:
@@ -519,6 +551,31 @@ def timing_cases():
     ]
 
 
+def estimate_cases():
+    # Residual offsets of both signs up to near 4/9 subcarrier, where psi approaches a half turn,
+    # and training exponents apart in both directions
+    fine = {"nsym": 1, "noise": 0.01, "drift": 0.0, "fine_tolerance": 2.0 ** -9}
+    yield "fine", 80, 80, 0, [
+        config(0, 64, 1, exps=[4, 4, 4], cfo=0.05, **fine),
+        config(1, 64, 0, exps=[4, 6, 4], cfo=-0.05, **fine),
+        config(2, 128, 2, exps=[5, 5, 5], cfo=0.2, **fine),
+        config(3, 128, 1, exps=[6, 4, 5], cfo=-0.2, **fine),
+        config(4, 256, 0, exps=[6, 6, 6], cfo=0.35, **fine),
+        config(5, 256, 1, exps=[6, 6, 6], cfo=-0.35, **fine),
+        config(6, 64, 1, exps=[4, 4, 4], cfo=0.44, **fine),
+        config(7, 256, 0, exps=[6, 7, 6], cfo=-0.44, **fine),
+    ]
+    # Timing drift at M = 64 and 256 past half a sample in both directions, with no offset
+    drift = {"noise": 0.01, "cfo": 0.0, "drift_tolerance": 0.05}
+    yield "drift", 80, 80, 0, [
+        config(0, 64, 1, exps=[4, 4, 4], nsym=6, drift=0.3, **drift),
+        config(1, 64, 0, exps=[4, 4, 4], nsym=6, drift=-0.27, **drift),
+        config(2, 256, 1, exps=[6, 6, 6], nsym=5, drift=0.41, **drift),
+        config(3, 256, 2, exps=[6, 6, 6], nsym=5, drift=-0.45, capture_symbols=[2], **drift),
+        config(4, 128, 0, exps=[5, 5, 5], nsym=3, drift=0.17, **drift),
+    ]
+
+
 # Peak-side reciprocal requests, in percent per idle cycle
 PEAK_PCT = {"retrain": 100, "exponents": 50, "contention": 100, "track_drift": 30, "cycles": 0}
 PEAK_PCT_DEFAULT = 5
@@ -560,6 +617,11 @@ def main():
     for name, ready_pct, record_pct, stall_max, configs in timing_cases():
         packets = [build_packet(rng, cfg) for cfg in configs]
         built.append((name, ready_pct, record_pct, stall_max, [job for packet in packets for job in packet]))
+
+    rng = np.random.default_rng(20261220)
+    for name, ready_pct, record_pct, stall_max, configs in estimate_cases():
+        packets = [build_packet(rng, cfg) for cfg in configs]
+        built.append((name, ready_pct, record_pct, stall_max, interleave(rng, packets)))
 
     for name, ready_pct, record_pct, stall_max, jobs in built:
         write_case(outdir, name, ready_pct, record_pct, stall_max, jobs, PEAK_PCT.get(name, PEAK_PCT_DEFAULT))

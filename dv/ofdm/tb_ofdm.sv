@@ -1,5 +1,6 @@
 // Unit testbench of vrx_ofdm: plays the FFT hand-off and the peak side of the shared reciprocal,
-// and checks LLRs, equalized symbols, records, context words and the peak's reciprocals
+// and checks LLRs, equalized symbols, records with their FINE and DRIFT, context words and the
+// peak's reciprocals
 `include "vrx_defs.vh"
 
 // Testbench signals start from their declared values, and job numbers are wider than needed
@@ -100,6 +101,15 @@ module tb_ofdm;
   int job_h_bin[MAX_JOBS][MAX_WORDS];
   real job_h_re[MAX_JOBS][MAX_WORDS];
   real job_h_im[MAX_JOBS][MAX_WORDS];
+  bit job_has_fine[MAX_JOBS];
+  longint job_z_re[MAX_JOBS];
+  longint job_z_im[MAX_JOBS];
+  real job_psi_applied[MAX_JOBS];
+  real job_psi_tolerance[MAX_JOBS];
+  bit job_has_drift[MAX_JOBS];
+  real job_tau_formula[MAX_JOBS];
+  real job_tau_applied[MAX_JOBS];
+  real job_tau_tolerance[MAX_JOBS];
 
   // Run state
   string case_name;
@@ -174,6 +184,8 @@ module tb_ofdm;
           $fatal(1);
         end
         job_h_count[job] = 0;
+        job_has_fine[job] = 1'b0;
+        job_has_drift[job] = 1'b0;
         for (int i = 0; i < MAX_LLRS; i++) job_exact[job][i] = 1'b0;
       end else if (tag == "B") begin
         for (int w = 0; w < (1 << job_log2n[job]); w++) begin
@@ -206,6 +218,22 @@ module tb_ofdm;
           end
           job_exact[job][index] = 1'b1;
         end
+      end else if (tag == "F") begin
+        // Z of the unit's own definition, and psi as the channel applied it with its tolerance
+        n = $fscanf(fd, "%d %d %f %f", job_z_re[job], job_z_im[job], job_psi_applied[job], job_psi_tolerance[job]);
+        if (n != 4) begin
+          $display("TEST FAILED %s: bad F line in job %0d", case_name, job);
+          $fatal(1);
+        end
+        job_has_fine[job] = 1'b1;
+      end else if (tag == "D") begin
+        // tau from the tracked slope in 2^-8 sample, and the applied shift in samples
+        n = $fscanf(fd, "%f %f %f", job_tau_formula[job], job_tau_applied[job], job_tau_tolerance[job]);
+        if (n != 3) begin
+          $display("TEST FAILED %s: bad D line in job %0d", case_name, job);
+          $fatal(1);
+        end
+        job_has_drift[job] = 1'b1;
       end else if (tag == "H") begin
         n = $fscanf(fd, "%d", job_h_count[job]);
         for (int i = 0; i < job_h_count[job]; i++) begin
@@ -628,6 +656,120 @@ module tb_ofdm;
     if (job_type[job] == int'(`VRX_TYPE_PAYLOAD) && rotation_count[job] != data_subcarriers(job))
       fail($sformatf("job %0d: %0d rotations, expected %0d", job, rotation_count[job], data_subcarriers(job)));
     if (job_h_count[job] != 0) check_context(job);
+    check_fine(job);
+    check_drift(job);
+  endtask
+
+  // Z as the unit summed it, taken when its CORDIC starts. The buffer has gone back by then,
+  // and the job is the one whose record comes next.
+  longint fine_z_re[MAX_JOBS];
+  longint fine_z_im[MAX_JOBS];
+  int fine_starts[MAX_JOBS];
+  int fines_checked = 0;
+  int drifts_checked = 0;
+  int drift_ties[2] = '{0, 0};
+  int drift_slips = 0;
+  int fines_applied = 0;
+  int drifts_applied = 0;
+  real fine_worst = 0.0;
+  real fine_applied_worst = 0.0;
+  real drift_worst = 0.0;
+  real drift_applied_worst = 0.0;
+
+  task automatic take_fine_start();
+    int job;
+    if (record_job_queue.size() == 0) begin
+      fail("CORDIC start for psi without a job");
+      return;
+    end
+    job = record_job_queue[0];
+    if (!(job_type[job] == int'(`VRX_TYPE_TRAINING) && job_train_index[job] == 1)) begin
+      fail("CORDIC start for psi outside an estimate job");
+      return;
+    end
+    fine_z_re[job] = longint'($signed(dut.u_track.slope_re_reg));
+    fine_z_im[job] = longint'($signed(dut.u_track.slope_im_reg));
+    fine_starts[job]++;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_track.fine_start) take_fine_start();
+  end
+
+  // Distance of two angles in turns, folded into [-1/2, 1/2)
+  function automatic real turn_distance(input real a, input real b);
+    real d;
+    d = a - b;
+    return d - $floor(d + 0.5);
+  endfunction
+
+  // FINE: Z exactly as the specification sums it, psi within the CORDIC's 2 LSB of arg Z, and
+  // close to the offset that the channel applied where the case gives a tolerance
+  task automatic check_fine(input int job);
+    real got;
+    real expect_value;
+    real error;
+    if (!(job_type[job] == int'(`VRX_TYPE_TRAINING) && job_train_index[job] == 1)) begin
+      if (of_record[`VRX_OF_FINE] != 16'd0) fail($sformatf("job %0d: FINE %04x outside an estimate job", job, of_record[`VRX_OF_FINE]));
+      return;
+    end
+    if (!job_has_fine[job]) begin
+      fail($sformatf("job %0d: estimate job without an expected psi", job));
+      return;
+    end
+    if (fine_starts[job] != 1) fail($sformatf("job %0d: %0d CORDIC starts for psi", job, fine_starts[job]));
+    if (fine_z_re[job] != job_z_re[job] || fine_z_im[job] != job_z_im[job])
+      fail($sformatf("job %0d: Z (%0d, %0d), expected (%0d, %0d)", job, fine_z_re[job], fine_z_im[job], job_z_re[job], job_z_im[job]));
+    if (real'(job_z_re[job]) ** 2 + real'(job_z_im[job]) ** 2 < 4096.0 ** 2)
+      fail($sformatf("job %0d: |Z| below 4096, where the CORDIC bound does not hold", job));
+    got = real'($signed(of_record[`VRX_OF_FINE])) / 65536.0;
+    expect_value = $atan2(real'(job_z_im[job]), real'(job_z_re[job])) / (2.0 * 3.14159265358979323846);
+    error = magnitude(turn_distance(got, expect_value)) * 65536.0;
+    fines_checked++;
+    if (error > fine_worst) fine_worst = error;
+    if (error > 2.0) fail($sformatf("job %0d: FINE %0d, expected %.2f in 2^-16 turn", job, $signed(of_record[`VRX_OF_FINE]), expect_value * 65536.0));
+    if (job_psi_tolerance[job] > 0.0) begin
+      error = magnitude(turn_distance(got, job_psi_applied[job]));
+      fines_applied++;
+      if (error > fine_applied_worst) fine_applied_worst = error;
+      if (error > job_psi_tolerance[job])
+        fail($sformatf("job %0d: psi %f turn, applied %f", job, got, job_psi_applied[job]));
+    end
+  endtask
+
+  // DRIFT: -M alpha of the unit's own slope rounded half away from zero, that slope within
+  // a 2^-8 sample of the one the specification's tracking gives, and the applied timing shift
+  // where the case gives a tolerance
+  task automatic check_drift(input int job);
+    real exact;
+    real rounded;
+    real got;
+    real error;
+    if (job_type[job] != int'(`VRX_TYPE_PAYLOAD)) begin
+      if (of_record[`VRX_OF_DRIFT] != 16'd0) fail($sformatf("job %0d: DRIFT %04x outside a payload job", job, of_record[`VRX_OF_DRIFT]));
+      return;
+    end
+    if (!job_has_drift[job]) begin
+      fail($sformatf("job %0d: payload job without an expected tau", job));
+      return;
+    end
+    got = real'($signed(of_record[`VRX_OF_DRIFT]));
+    exact = -real'($signed(dut.u_track.alpha_reg)) * real'(1 << job_log2n[job]) / 2048.0;
+    rounded = (exact < 0.0) ? -$floor(-exact + 0.5) : $floor(exact + 0.5);
+    if (exact - $floor(exact) == 0.5) drift_ties[exact > 0.0]++;
+    if (got != rounded) fail($sformatf("job %0d: DRIFT %0d, expected %0d from alpha %0d", job, int'(got), int'(rounded), $signed(dut.u_track.alpha_reg)));
+    error = magnitude(got - job_tau_formula[job]);
+    drifts_checked++;
+    if (magnitude(got) > 128.0) drift_slips++;
+    if (error > drift_worst) drift_worst = error;
+    if (error > 1.0) fail($sformatf("job %0d: DRIFT %0d, expected %.2f in 2^-8 sample", job, int'(got), job_tau_formula[job]));
+    if (job_tau_tolerance[job] > 0.0) begin
+      error = magnitude(got / 256.0 - job_tau_applied[job]);
+      drifts_applied++;
+      if (error > drift_applied_worst) drift_applied_worst = error;
+      if (error > job_tau_tolerance[job])
+        fail($sformatf("job %0d: tau %f sample, applied %f", job, got / 256.0, job_tau_applied[job]));
+    end
   endtask
 
   // After the second training job: stored H within half an LSB, 1/|H|^2 within one fraction LSB
@@ -750,6 +892,7 @@ module tb_ofdm;
     for (int j = 0; j < MAX_JOBS; j++) begin
       burst_complete[j] = 1'b0;
       rotation_count[j] = 0;
+      fine_starts[j] = 0;
     end
     for (int j = 0; j < job_count; j++) if (job_type[j] == int'(`VRX_TYPE_PAYLOAD)) payload_jobs++;
     for (int j = 0; j < job_count; j++) if (is_capture(j)) eq_capture_jobs++;
@@ -770,6 +913,7 @@ module tb_ofdm;
     if (rotation_queue.size() != 0) fail($sformatf("%0d rotations without a result", rotation_queue.size()));
     if (payload_jobs != 0 && rotations_checked == 0) fail("payload symbols but no rotation checked");
     if (eq_capture_jobs != 0 && eq_checked == 0) fail("capture jobs but no z component checked");
+    if (payload_jobs != 0 && drifts_checked != payload_jobs) fail($sformatf("%0d of %0d DRIFT values checked", drifts_checked, payload_jobs));
     if (peak_recip_req) fail("peak request still waiting at the end");
     if (peak_queue.size() != 0) fail($sformatf("%0d peak reciprocals without a result", peak_queue.size()));
     if (peak_pct >= 100 && (ties[0] == 0 || ties[1] == 0))
@@ -780,6 +924,11 @@ module tb_ofdm;
     $display("%s: %0d jobs, %0d LLRs checked, largest error %0d, %0d off by more than one, %0d context words, %0d cycles",
              case_name, job_count, llrs_checked, llr_max_error, llr_off_by_more_than_one, words_checked, cycle);
     $display("%s: %0d rotations checked, worst error %.3f of 2^-12 |p| + 2", case_name, rotations_checked, rotation_worst);
+    $display("%s: %0d FINE checked, worst %.2f LSB from arg Z, %0d against the applied offset, worst %.5f turn",
+             case_name, fines_checked, fine_worst, fines_applied, fine_applied_worst);
+    $display("%s: %0d DRIFT checked, worst %.2f LSB from the tracked slope, %0d against the applied shift, worst %.4f sample, %0d over half a sample, %0d + %0d ties",
+             case_name, drifts_checked, drift_worst, drifts_applied, drift_applied_worst, drift_slips, drift_ties[0],
+             drift_ties[1]);
     if (eq_checked != 0)
       $display("%s: %0d z components checked in %0d capture jobs, largest error %0d", case_name, eq_checked,
                eq_capture_jobs, eq_max_error);

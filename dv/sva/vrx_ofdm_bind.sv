@@ -1,5 +1,5 @@
 // Checker of vrx_ofdm, with the back end's inputs, FIFO level, the rho product ages, the
-// reciprocal arbiter and the CORDIC
+// reciprocal arbiter and the CORDIC with its start for psi
 bind vrx_ofdm vrx_ofdm_sva #(
     .NUM_CHANNELS(NUM_CHANNELS)
 ) u_vrx_ofdm_sva (
@@ -16,5 +16,6 @@ bind vrx_ofdm vrx_ofdm_sva #(
     .cordic_start (u_track.cordic_start),
     .theta_wait   (u_track.theta_wait_reg),
     .rotate_start (u_track.rotate_start),
-    .rotation_done(u_track.rotation_done)
+    .rotation_done(u_track.rotation_done),
+    .fine_start   (u_track.fine_start)
 );

@@ -45,6 +45,7 @@ module vrx_ofdm_sva #(
     input logic                                slope_begin,
     input logic                                rotate_start,
     input logic                                rotation_done,
+    input logic                                fine_start,
     input logic                                llr_in_valid,
     input logic                                eq_in_valid,
     input logic                                eq_in_imag,
@@ -78,11 +79,18 @@ module vrx_ofdm_sva #(
   logic [10:0] data_count;
   logic [2:0] bits;
   logic capture_select;
+  logic estimate_job;
+  logic [1:0] fine_starts;
+  logic [15:0] record_fine;
+  logic [15:0] record_drift;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [15:0] res_aux;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign res_aux = res_desc[`VRX_JOB_AUX];
+  assign estimate_job = job_type == `VRX_TYPE_TRAINING && job_aux[`VRX_AUX_TRAIN_INDEX];
+  assign record_fine = of_record[`VRX_OF_FINE];
+  assign record_drift = of_record[`VRX_OF_DRIFT];
 
   always_comb begin
     case (res_desc[`VRX_JOB_LOG2N])
@@ -110,6 +118,7 @@ module vrx_ofdm_sva #(
       beat_count <= 8'd0;
       burst_finished <= 1'b0;
       done_seen <= 1'b0;
+      fine_starts <= 2'd0;
     end else begin
       if (accept) begin
         job_type <= res_desc[`VRX_JOB_TYPE];
@@ -120,6 +129,9 @@ module vrx_ofdm_sva #(
         beat_count <= 8'd0;
         burst_finished <= 1'b0;
         done_seen <= 1'b0;
+        fine_starts <= 2'd0;
+      end else if (fine_start && fine_starts != 2'd3) begin
+        fine_starts <= fine_starts + 2'd1;
       end
       if (m_llr_valid && m_llr_ready) begin
         beat_count <= beat_count + 8'd1;
@@ -193,6 +205,21 @@ module vrx_ofdm_sva #(
   assert property (of_valid && !of_ready |=> of_valid && $stable(of_record));
   a_record_after_done :
   assert property (of_valid |-> done_seen);
+  a_record_fine_zero :
+  assert property (of_valid && !estimate_job |-> of_record[`VRX_OF_FINE] == 16'd0);
+  a_record_drift_zero :
+  assert property (of_valid && job_type != `VRX_TYPE_PAYLOAD |-> of_record[`VRX_OF_DRIFT] == 16'd0);
+  // tau = -M alpha with 8 alpha within half a turn stays within M/16 samples
+  a_record_drift_range :
+  assert property (of_valid |-> $signed(record_drift) >= -16'sd4096 && $signed(record_drift) <= 16'sd4096);
+
+  // psi: one CORDIC start per estimate job, after the accept and before the record
+  a_fine_in_estimate :
+  assert property (fine_start |-> estimate_job);
+  a_fine_once :
+  assert property (of_valid && estimate_job |-> fine_starts == 2'd1);
+  a_no_rotation_in_estimate :
+  assert property (rotation_done |-> job_type == `VRX_TYPE_PAYLOAD);
 
   // Shared reciprocal. Either side waits for at most one reciprocal of the other. A peak
   // request is acknowledged within 18 cycles of rising, because the peak side asks again only
@@ -296,6 +323,14 @@ module vrx_ofdm_sva #(
 
   c_zero_h :
   cover property (of_valid && of_ready && of_record[`VRX_OF_ZERO_H]);
+  c_fine_negative :
+  cover property (of_valid && of_ready && estimate_job && $signed(record_fine) < -16'sd8192);
+  c_fine_positive :
+  cover property (of_valid && of_ready && estimate_job && $signed(record_fine) > 16'sd8192);
+  c_drift_slip :
+  cover property (of_valid && of_ready && $signed(record_drift) > 16'sd128);
+  c_drift_repeat :
+  cover property (of_valid && of_ready && $signed(record_drift) < -16'sd128);
   c_partial_last :
   cover property (m_llr_valid && m_llr_ready && m_llr_last && m_llr_keep != 8'hFF);
   c_llr_stall :
