@@ -602,16 +602,22 @@ largest i up to M/8 whose bit is set, or 0. In the example the bit of i = 6 is
 set (0.49 against 1/16), so e = 6. In the mirrored channel (1.0 at delay 0,
 0.7 at delay 6) the weaker path lies above the peak, and e = 0.
 
+In this release vrx_peak forms EARLY, but vrx_sync does not use it yet and
+places every OFDM window with e = 0.
+
 Training and channel estimate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each training window is transformed twice. The first pair of jobs
 (TRAIN_INDEX 0 and 1) uses the generator frequency ``nu_c`` of the offset
 solution. vrx_ofdm keeps Y1 of the first and, in the second, forms
-``Z = sum Y2_k conj(Y1_k)`` over the used subcarriers, after a normalizing shift
-common to the symbol as for S below. Its angle psi (CORDIC vectoring,
-2^-16 turn) is the phase that the residual frequency offset adds over 9M/8
-samples, and the record of the second job carries it (FINE, signed). vrx_sync
+``Z = sum Y2_k conj(Y1_k)`` over the used subcarriers from the mantissas as
+stored, whatever the two exponents. Each component of every product is halved
+and rounded toward minus infinity before the sum, which keeps Z below 2^37 in
+magnitude for any mantissas without a pass to find a shift. Its angle psi
+(CORDIC vectoring, 2^-16 turn) is the phase that the residual frequency offset
+adds over 9M/8 samples, and the record of the second job carries it (FINE,
+signed). For verification psi matches when it is within 2 LSB of ``arg Z``. vrx_sync
 then sets the channel's OFDM frequency to ``nu = nu_c - psi 2^19 / (9M)``, with
 the division by 9 written as ``x/8 - x/64 + x/512 - x/4096 + x/32768``, and
 queues the second pair (TRAIN_INDEX 2 and 3) over the same two windows, still
@@ -620,6 +626,9 @@ second. The estimate is unambiguous while the residual stays within 4/9 of a
 subcarrier, which is ``4N / (9M)`` CSS bins (0.22 bin at SF7 with M = 256).
 Without the second pair, a residual of 0.02 bin at SF7 with M = 256 leaves
 about -20 dB of intercarrier interference in H.
+
+In this release only the first pair is transformed and H is formed from it.
+vrx_ofdm forms FINE, but vrx_sync does not use it yet, so nu stays ``nu_c``.
 
 The second pair gives ``Y1`` and ``Y2``. The estimate on every used
 subcarrier is ``H_k = X_k (Y1_k + Y2_k) / 2``, in ring units at the training
@@ -666,7 +675,11 @@ Sample slip
 The slope also measures the timing drift since the training windows. A delay
 of tau samples turns every subcarrier by ``-k tau / M`` turns, so
 ``tau = -M alpha`` with alpha in turns. The record of every payload symbol
-carries tau in 2^-8 sample (DRIFT, signed). vrx_sync keeps the channel's slip
+carries tau in 2^-8 sample (DRIFT, signed), formed from alpha as the CORDIC
+gave it and rounded half away from zero. Because 8 alpha stays within half a
+turn, tau never exceeds M/16 samples and the field needs no saturation. For
+verification DRIFT matches when it is within one LSB of ``-M alpha`` from the
+tracking above with H as stored. vrx_sync keeps the channel's slip
 count sigma, which is 0 for the first payload symbol. When the record of
 symbol j has ``tau > 1/2``, the window of symbol j + 1 starts one sample later
 (a slip, sigma + 1), and when ``tau < -1/2`` one sample earlier (a repeat,
@@ -674,6 +687,9 @@ sigma - 1). The next symbol's slope then shows a sample less drift, because
 its window has moved, so no other correction is kept. The generator phase
 follows the moved window as given under OFDM windows. The capture mode takes
 the same path.
+
+In this release vrx_ofdm forms DRIFT, but vrx_sync does not use it yet, so
+sigma stays 0 and no window slips.
 
 Per symbol the tracking adds the pilot pass (about 10 cycles per pilot and 30
 per pair product) and one CORDIC rotation per data subcarrier (about 20
