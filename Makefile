@@ -51,16 +51,23 @@ synth:
 	@python3 syn/synth.py
 
 # Each test target runs on its own, so one failure does not hide the others.
-# The top-level cases take longest, so they run beside the unit tests.
+# The top-level testbench is built once, for test-top, test-frac and test-evm,
+# and the top-level cases take longest, so they run beside the unit tests.
+TOP_SHARED := VRX_TB_BUILD=$(CURDIR)/build/tb
+
 test:
 	@[ -n "$(TEST_TARGETS)" ] || { echo "test: no test targets found"; echo "0 passed, 1 failed"; exit 1; }
 	@mkdir -p build
+	@echo "=== top-level build"; \
+	$(TOP_SHARED) python3 dv/tb/run_top.py --build-only > build/top-build.log 2>&1 || cat build/top-build.log
 	@passed=0; failed=0; names=""; \
 	top=$(filter test-top,$(TEST_TARGETS)); \
-	if [ -n "$$top" ]; then $(MAKE) --no-print-directory test-top > build/test-top.log 2>&1 & top_pid=$$!; fi; \
+	if [ -n "$$top" ]; then $(MAKE) --no-print-directory test-top TOP_BUILD=$(CURDIR)/build/tb \
+	  TOP_FLAGS=--no-build > build/test-top.log 2>&1 & top_pid=$$!; fi; \
 	for target in $(filter-out test-top,$(TEST_TARGETS)); do \
 	  echo "=== $$target"; \
-	  if $(MAKE) --no-print-directory $$target; then passed=$$((passed + 1)); \
+	  if $(TOP_SHARED) $(MAKE) --no-print-directory $$target FRAC_FLAGS=--no-build \
+	       EVM_FLAGS="--no-build --jobs 2"; then passed=$$((passed + 1)); \
 	  else failed=$$((failed + 1)); names="$$names $$target"; fi; \
 	done; \
 	if [ -n "$$top" ]; then \

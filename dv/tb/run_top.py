@@ -44,6 +44,7 @@ HELPER_MODES = {
 }
 
 SIM_TIMEOUT_S = 3600
+LARGE_SOURCE_BYTES = 4000000
 VERDICT = re.compile(r"^TEST (PASSED|FAILED) (\S+?)(?:: (.*))?$")
 
 
@@ -68,13 +69,13 @@ def build(variant, jobs, rtl_list):
         log.write_text(f"{rtl_list} not found\n")
         return f"{rtl_list.name} not found"
     # Verilator's precompiled headers go stale across RTL edits, so every build starts clean.
-    shutil.rmtree(out / "obj", ignore_errors=True)
+    obj = out / "obj"
+    shutil.rmtree(obj, ignore_errors=True)
     cmd = [
-        "verilator", "--binary", "--timing", "--assert",
+        "verilator", "--cc", "--exe", "--main", "--timing", "--assert",
         "--x-assign", "unique", "--x-initial", "unique",
         "--timescale", "1ps/1ps", "-Wno-fatal",
-        "--top-module", "vrx_tb", "-Mdir", str(out / "obj"), "-o", "vrx_tb",
-        "--build-jobs", str(jobs), "-MAKEFLAGS", "OPT_FAST=-O2",
+        "--top-module", "vrx_tb", "-Mdir", str(obj), "-o", "vrx_tb",
     ]
     cmd += [f"+define+{name}={value}" for name, value in BUILDS[variant].items()]
     cmd += ["-f", str(rtl_list)]
@@ -82,8 +83,28 @@ def build(variant, jobs, rtl_list):
         cmd += ["-f", str(SVA_LIST.relative_to(ROOT))]
     cmd += TB_SOURCES
     result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
-    log.write_text(" ".join(cmd) + "\n" + result.stdout + result.stderr)
-    if result.returncode != 0 or not (out / "obj" / "vrx_tb").exists():
+    text = " ".join(cmd) + "\n" + result.stdout + result.stderr
+    if result.returncode != 0 or not (obj / "Vvrx_tb.mk").exists():
+        log.write_text(text)
+        return "build failed: " + last_error(result.stdout + result.stderr, f"exit status {result.returncode}")
+
+    # The testbench's stimulus loop becomes one coroutine of some 80,000 lines, and gcc
+    # spends about five minutes on it at -O2, longer than on the rest of the model. We
+    # compile such files at -O1, which halves that. The coroutine runs once per stimulus
+    # line, not per clock cycle, so the simulation does not slow down. The precompiled
+    # header is built at -O2 and gcc refuses it at -O1, so these files go without it.
+    wrapper = ["include Vvrx_tb.mk", "OPT_FAST := -O2"]
+    for source in sorted(obj.glob("Vvrx_tb_*.cpp")):
+        if source.stat().st_size > LARGE_SOURCE_BYTES and "__Slow" not in source.name:
+            target = source.with_suffix(".o").name
+            wrapper += [f"{target}: private OPT_FAST := -O1",
+                        f"{target}: private VK_PCH_I_FAST :="]
+    (obj / "vrx_tb_build.mk").write_text("\n".join(wrapper) + "\n")
+    make = ["make", "-C", str(obj), "-f", "vrx_tb_build.mk", "-j", str(jobs)]
+    result = subprocess.run(make, capture_output=True, text=True)
+    text += "\n".join(wrapper) + "\n" + " ".join(make) + "\n" + result.stdout + result.stderr
+    log.write_text(text)
+    if result.returncode != 0 or not (obj / "vrx_tb").exists():
         return "build failed: " + last_error(result.stdout + result.stderr, f"exit status {result.returncode}")
     return None
 
@@ -168,7 +189,11 @@ def generate_helpers(case, out):
 
 
 def run_case(path, build_errors):
-    """Generate and simulate one case, returning (passed, reason, seconds)."""
+    """Generate and simulate one case, returning (passed, reason, seconds, judged).
+
+    judged is true when the testbench itself reached a verdict, which is the only
+    kind of failure that a known-failure line may excuse.
+    """
     start = time.monotonic()
     name = path.stem
     out = BUILD_DIR / "cases" / name
@@ -177,10 +202,10 @@ def run_case(path, build_errors):
         case = load_case(path)
         mode, source, max_cycles, ready_pct = case_plan(case)
     except (OSError, ValueError, KeyError, TypeError) as error:
-        return False, f"bad case description: {error}", time.monotonic() - start
+        return False, f"bad case description: {error}", time.monotonic() - start, False
 
     if build_errors.get(case["build"]):
-        return False, build_errors[case["build"]], time.monotonic() - start
+        return False, build_errors[case["build"]], time.monotonic() - start, False
 
     error = None
     if source is not None:
@@ -188,7 +213,7 @@ def run_case(path, build_errors):
     elif mode in HELPER_MODES:
         error = generate_helpers(case, out)
     if error:
-        return False, error, time.monotonic() - start
+        return False, error, time.monotonic() - start, False
 
     seed = zlib.crc32(name.encode()) % 1000000 + 1
     cmd = [
@@ -205,7 +230,7 @@ def run_case(path, build_errors):
     try:
         sim = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=SIM_TIMEOUT_S)
     except subprocess.TimeoutExpired:
-        return False, f"wall-clock time-out after {SIM_TIMEOUT_S} s", time.monotonic() - start
+        return False, f"wall-clock time-out after {SIM_TIMEOUT_S} s", time.monotonic() - start, False
     text = sim.stdout + sim.stderr
     (out / "sim.log").write_text(" ".join(cmd) + "\n" + text)
 
@@ -213,22 +238,22 @@ def run_case(path, build_errors):
     verdicts = [match for match in verdicts if match]
     seconds = time.monotonic() - start
     if not verdicts:
-        return False, "no verdict line: " + last_error(text, f"exit status {sim.returncode}"), seconds
+        return False, "no verdict line: " + last_error(text, f"exit status {sim.returncode}"), seconds, False
     verdict = verdicts[0]
     if verdict.group(1) == "FAILED":
-        return False, verdict.group(3) or "no reason given", seconds
+        return False, verdict.group(3) or "no reason given", seconds, verdict.group(2) == name
     if verdict.group(2) != name:
-        return False, f"verdict names {verdict.group(2)}", seconds
+        return False, f"verdict names {verdict.group(2)}", seconds, False
     if sim.returncode != 0:
         return False, "exit status {} after TEST PASSED: {}".format(
-            sim.returncode, last_error(text, "no error text")), seconds
+            sim.returncode, last_error(text, "no error text")), seconds, False
 
     # Every expect_log pattern must match some line of the simulation output
     lines = text.splitlines()
     for pattern in case.get("expect_log", []):
         if not any(re.search(pattern, line) for line in lines):
-            return False, f"no output line matches expect_log {pattern!r}", seconds
-    return True, "", seconds
+            return False, f"no output line matches expect_log {pattern!r}", seconds, False
+    return True, "", seconds, True
 
 
 def read_known_failures():
@@ -249,7 +274,12 @@ def main():
     parser.add_argument("--jobs", type=int, default=cpu_count())
     parser.add_argument("--rtl-list", type=pathlib.Path, default=RTL_LIST,
                         help="RTL file list, paths relative to the repository root")
+    parser.add_argument("--build-only", action="store_true",
+                        help="build every variant that a case names, and run nothing")
+    parser.add_argument("--no-build", action="store_true",
+                        help="run on the builds already in the build folder")
     args = parser.parse_args()
+    start = time.monotonic()
 
     if args.case:
         paths = [CASE_DIR / (args.case + ".json")]
@@ -264,6 +294,19 @@ def main():
         print("0 passed, 1 failed, 0 skipped")
         return 1
 
+    # Cases with an evm section are run and measured at the port by dv/evm/run_evm.py.
+    measured = []
+    if not args.case:
+        for path in paths:
+            try:
+                if "evm" in load_case(path):
+                    measured.append(path)
+            except (OSError, ValueError, KeyError, TypeError):
+                pass
+        paths = [path for path in paths if path not in measured]
+    for path in measured:
+        print(f"SKIP {path.stem}: EVM case, runs in test-evm and evm-full", flush=True)
+
     # Long cases marked full run only with --full or when named.
     skipped = []
     if not args.full and not args.case:
@@ -276,6 +319,11 @@ def main():
         paths = [path for path in paths if path not in skipped]
     for path in skipped:
         print(f"SKIP {path.stem}: full case, runs in test-top-full", flush=True)
+    skipped += measured
+
+    # A build for test-top, test-frac and test-evm together takes every case
+    if args.build_only:
+        paths = sorted(CASE_DIR.glob("*.json"))
 
     variants = set()
     for path in paths:
@@ -284,13 +332,25 @@ def main():
         except (OSError, ValueError, KeyError, TypeError):
             pass
     build_errors = {}
+    build_start = time.monotonic()
     jobs = max(1, args.jobs // max(1, len(variants)))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(variants))) as pool:
-        futures = {pool.submit(build, variant, jobs, args.rtl_list.resolve()): variant for variant in sorted(variants)}
-        for future in concurrent.futures.as_completed(futures):
-            build_errors[futures[future]] = future.result()
-            status = "built" if build_errors[futures[future]] is None else build_errors[futures[future]]
-            print(f"build {futures[future]}: {status}", flush=True)
+    if args.no_build:
+        for variant in sorted(variants):
+            binary = BUILD_DIR / variant / "obj" / "vrx_tb"
+            build_errors[variant] = None if binary.exists() else f"{variant} not built"
+    else:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(variants))) as pool:
+            futures = {pool.submit(build, variant, jobs, args.rtl_list.resolve()): variant
+                       for variant in sorted(variants)}
+            for future in concurrent.futures.as_completed(futures):
+                build_errors[futures[future]] = future.result()
+                status = "built" if build_errors[futures[future]] is None else build_errors[futures[future]]
+                print(f"build {futures[future]}: {status}", flush=True)
+    build_seconds = time.monotonic() - build_start
+    if args.build_only:
+        failed = sum(error is not None for error in build_errors.values())
+        print(f"{len(build_errors) - failed} passed, {failed} failed")
+        return 1 if failed else 0
 
     known = read_known_failures()
     passed = failed = known_failed = 0
@@ -306,12 +366,12 @@ def main():
         futures = {pool.submit(run_case, path, build_errors): path.stem for path in paths}
         for future in concurrent.futures.as_completed(futures):
             name = futures[future]
-            ok, reason, seconds = future.result()
+            ok, reason, seconds, judged = future.result()
             if ok:
                 passed += 1
                 note = " (listed as a known failure)" if name in known else ""
                 print(f"PASS {name} ({seconds:.0f} s){note}", flush=True)
-            elif name in known:
+            elif name in known and judged:
                 failed += 1
                 known_failed += 1
                 print(f"FAIL {name} ({seconds:.0f} s): {reason} [known failure: {known[name]}]", flush=True)
@@ -319,6 +379,9 @@ def main():
                 failed += 1
                 print(f"FAIL {name} ({seconds:.0f} s): {reason}", flush=True)
 
+    # Wall time of the whole run, for the CI time in the README
+    print(f"wall time {time.monotonic() - start:.0f} s: build {build_seconds:.0f} s, "
+          f"{len(paths)} cases on {args.jobs} jobs")
     summary = f"{passed} passed, {failed} failed, {len(skipped)} skipped"
     if known_failed:
         summary += f" ({known_failed} known)"
