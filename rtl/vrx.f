@@ -12,6 +12,11 @@ rtl/vrx_fft_trig.v
 rtl/vrx_fft_gen.v
 rtl/vrx_fft_path.v
 rtl/vrx_recip.v
+rtl/vrx_cordic.v
+rtl/vrx_ofdm_recip.v
+rtl/vrx_ofdm_track.v
+rtl/vrx_ofdm_estimate.v
+rtl/vrx_ofdm_products.v
 rtl/vrx_ofdm_llr.v
 rtl/vrx_sched_slot.v
 rtl/vrx_sched_edf.v
@@ -21,13 +26,19 @@ rtl/vrx_sync_burst.v
 rtl/vrx_sync_store.v
 rtl/vrx_sync_detect.v
 rtl/vrx_sync_solve.v
+rtl/vrx_sync_offset.v
 rtl/vrx_sync_ofdm.v
 rtl/vrx_sync_status.v
+rtl/vrx_sync_steps.v
+rtl/vrx_sync_select.v
+rtl/vrx_sync_job.v
 rtl/vrx_out_merge.v
 rtl/vrx_regs_channel.v
 rtl/vrx_ingest.v
 rtl/vrx_sched.v
 rtl/vrx_fft.v
+rtl/vrx_peak_frac.v
+rtl/vrx_peak_early.v
 rtl/vrx_peak.v
 rtl/vrx_ofdm.v
 rtl/vrx_sync.v

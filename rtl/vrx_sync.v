@@ -81,23 +81,16 @@ module vrx_sync #(
   localparam EXP_W = `VRX_FFT_EXP_W;
   localparam POWER_W = `VRX_POWER_W;
   localparam TOTAL_W = `VRX_TOTAL_W;
+  localparam FRAC_W = `VRX_PK_FRAC_W;
   localparam DIST_W = 15;
-  localparam OFF_W = 13;
+  localparam OFF_W = `VRX_CTX_OFF_W;
   localparam SENT_W = 11;
 
   localparam RING_LOG2 = (MAX_SF > 9) ? MAX_SF : 9;
   localparam [31:0] RING_LEN_FULL = 32'd3 << (RING_LOG2 - 1);
-  localparam [31:0] START_SLOT_FULL = INDEX_START % RING_LEN_FULL;
-  localparam [SLOT_W-1:0] START_SLOT = START_SLOT_FULL[SLOT_W-1:0];
   localparam [SLOT_W+2:0] RING_LEN = RING_LEN_FULL[SLOT_W+2:0];
-  localparam [3:0] SF_MIN = 4'd7;
-  localparam [31:0] MAX_SF_FULL = MAX_SF;
-  localparam [3:0] SF_MAX = MAX_SF_FULL[3:0];
   localparam [31:0] NC_FULL = NUM_CHANNELS;
   localparam [3:0] NC_LIMIT = NC_FULL[3:0];
-  localparam [1:0] RATE_MAX = 2'd2;
-  localparam [1:0] LOG2K_MIN = 2'd1;
-  localparam [1:0] LOG2K_MAX = 2'd2;
 
   // Shared machine steps
   localparam [3:0] P_IDLE = 4'd0;
@@ -108,11 +101,10 @@ module vrx_sync #(
   localparam [3:0] P_CLOSE = 4'd5;
   localparam [3:0] P_ADV_SUM = 4'd6;
   localparam [3:0] P_ADV_WRAP = 4'd7;
-  localparam [3:0] P_OFF_DIFF = 4'd8;
-  localparam [3:0] P_BURST = 4'd9;
-  localparam [3:0] P_JOB_PREP = 4'd10;
-  localparam [3:0] P_JOB = 4'd11;
-  localparam [3:0] P_STORE = 4'd12;
+  localparam [3:0] P_BURST = 4'd8;
+  localparam [3:0] P_JOB_PREP = 4'd9;
+  localparam [3:0] P_JOB = 4'd10;
+  localparam [3:0] P_STORE = 4'd11;
 
   // Event kinds
   localparam [2:0] EV_ON = 3'd0;
@@ -121,31 +113,17 @@ module vrx_sync #(
   localparam [2:0] EV_PEAK = 3'd3;
   localparam [2:0] EV_SYMBOL = 3'd4;
 
-  // Step units
-  localparam [1:0] U_DETECT = 2'd0;
-  localparam [1:0] U_SOLVE = 2'd1;
-  localparam [1:0] U_OFDM = 2'd2;
-
   reg [3:0] proc_reg;
   reg [3:0] proc_next;
   reg [2:0] event_reg;
   reg [2:0] event_next;
   reg [2:0] sel_reg;
   reg [2:0] sel_next;
-  reg [1:0] unit_reg;
-  reg [1:0] unit_next;
 
-  // Record being processed
-  reg [BIN_W-1:0] rec_bin_reg;
-  reg [BIN_W-1:0] rec_bin_next;
-  reg rec_par_reg;
-  reg rec_par_next;
-  reg [EXP_W-1:0] rec_exp_reg;
-  reg [EXP_W-1:0] rec_exp_next;
-  reg [POWER_W-1:0] rec_peak_reg;
-  reg [POWER_W-1:0] rec_peak_next;
-  reg [TOTAL_W-1:0] rec_total_reg;
-  reg [TOTAL_W-1:0] rec_total_next;
+  // Peak record being processed: FRAC, BIN, PAR, EXP, P_PEAK and TOTAL
+  localparam REC_W = FRAC_W + BIN_W + 1 + EXP_W + POWER_W + TOTAL_W;
+  reg [REC_W-1:0] rec_reg;
+  reg [REC_W-1:0] rec_next;
   reg rec_gen_reg;
   reg rec_gen_next;
   reg [1:0] rec_cause_reg;
@@ -176,17 +154,9 @@ module vrx_sync #(
   reg [`VRX_JOB_W-1:0] job_desc_next;
 
   reg activate;
-  reg start_detect;
-  reg start_solve;
-  reg start_ofdm;
+  reg start_step;
   reg burst_valid;
   wire burst_ready;
-
-  reg [NC-1:0] sel_mask;
-  integer c;
-  always @(*) begin
-    for (c = 0; c < NC; c = c + 1) sel_mask[c] = (sel_reg == c[2:0]);
-  end
 
   function [2:0] lowest;
     input [NC-1:0] bits;
@@ -199,15 +169,60 @@ module vrx_sync #(
     end
   endfunction
 
-  // Record fields. The neighbour powers wait for the fractional estimate, and the
+  // Record fields. The neighbour powers are used by vrx_peak alone, and the
   // record type, mode and size repeat what the channel context already holds.
   wire [2:0] pk_ch = pk_record[`VRX_PK_CH];
+  wire [REC_W-1:0] pk_fields = {
+    pk_record[`VRX_PK_FRAC],
+    pk_record[`VRX_PK_BIN],
+    pk_record[`VRX_PK_PAR],
+    pk_record[`VRX_PK_EXP],
+    pk_record[`VRX_PK_P_PEAK],
+    pk_record[`VRX_PK_TOTAL]
+  };
+  wire [FRAC_W-1:0] rec_frac;
+  wire [BIN_W-1:0] rec_bin;
+  wire rec_par;
+  wire [EXP_W-1:0] rec_exp;
+  wire [POWER_W-1:0] rec_peak;
+  wire [TOTAL_W-1:0] rec_total;
+  assign {rec_frac, rec_bin, rec_par, rec_exp, rec_peak, rec_total} = rec_reg;
   wire [2:0] of_ch = of_record[`VRX_OF_CH];
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`VRX_PK_W-1:0] pk_unused = pk_record;
   wire [`VRX_OF_W-1:0] of_unused = of_record;
-  wire [31:0] cap_index_unused = cap_index[sel_reg*32+:32];
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Settings and capture of the selected channel
+  wire [CTX_W-1:0] fresh_work;
+  wire [2:0] sel_cap_k;
+  wire [11:0] sel_cap_thr;
+  wire [63:0] sel_cap_timestamp;
+  wire [23:0] sel_cap_index;
+
+  vrx_sync_select #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .MAX_SF      (MAX_SF),
+      .INDEX_START (INDEX_START)
+  ) u_select (
+      .sel              (sel_reg),
+      .cfg_eq_capture   (cfg_eq_capture),
+      .cfg_sf           (cfg_sf),
+      .cfg_bw           (cfg_bw),
+      .cfg_det_log2k    (cfg_det_log2k),
+      .cfg_cap_k        (cfg_cap_k),
+      .cfg_cap_thr      (cfg_cap_thr),
+      .cfg_s1           (cfg_s1),
+      .cfg_s2           (cfg_s2),
+      .cfg_llr_shift    (cfg_llr_shift),
+      .cap_timestamp    (cap_timestamp),
+      .cap_index        (cap_index),
+      .fresh_work       (fresh_work),
+      .sel_cap_k        (sel_cap_k),
+      .sel_cap_thr      (sel_cap_thr),
+      .sel_cap_timestamp(sel_cap_timestamp),
+      .sel_cap_index    (sel_cap_index)
+  );
 
   // Context store
   wire [CTX_W-1:0] load_work;
@@ -252,9 +267,6 @@ module vrx_sync #(
   // Working fields
   wire [3:0] cur_sf = work_reg[`VRX_CTX_SF];
   wire [1:0] cur_rate = work_reg[`VRX_CTX_RATE];
-  wire [1:0] cur_log2k = work_reg[`VRX_CTX_LOG2K];
-  wire cur_eq = work_reg[`VRX_CTX_EQ];
-  wire [4:0] cur_llr_shift = work_reg[`VRX_CTX_LLR_SHIFT];
   wire [IDX_W-1:0] cur_start = work_reg[`VRX_CTX_START];
   wire [SLOT_W-1:0] cur_slot = work_reg[`VRX_CTX_SLOT];
   wire [OFF_W-1:0] cur_f = work_reg[`VRX_CTX_F];
@@ -265,14 +277,12 @@ module vrx_sync #(
   wire [31:0] cur_offset = work_reg[`VRX_CTX_OFFSET];
   wire [25:0] cur_hdr = work_reg[`VRX_CTX_HDR];
   wire [SENT_W-1:0] cur_sent = work_reg[`VRX_CTX_SENT];
-  wire [31:0] cur_phase = work_reg[`VRX_CTX_PHASE];
   wire [31:0] cur_sequence = work_reg[`VRX_CTX_SEQUENCE];
   wire cur_reserved = work_reg[`VRX_CTX_RESERVED];
   wire cur_open = work_reg[`VRX_CTX_OPEN];
   wire [2:0] cur_state = work_reg[`VRX_CTX_STATE];
 
   wire [DIST_W-1:0] plan_dist = plan_reg[`VRX_PLAN_DIST];
-  wire [2:0] job_type = plan_reg[`VRX_PLAN_TYPE];
   wire [1:0] burst_type = plan_reg[`VRX_PLAN_BURST_TYPE];
   wire [7:0] end_status = plan_reg[`VRX_PLAN_END_STATUS];
 
@@ -283,143 +293,56 @@ module vrx_sync #(
   wire [8:0] m_value = 9'd64 << m_code;
   wire [DIST_W-1:0] m_dist = {{(DIST_W - 9) {1'b0}}, m_value};
 
-  // Frequency word of the offset, nu = -f 2^32 / N
-  wire [OFF_W-1:0] f_negated = {OFF_W{1'b0}} - cur_f;
-  wire [31:0] nu = {{(32 - OFF_W) {f_negated[OFF_W-1]}}, f_negated} << (6'd32 - {2'b00, cur_sf});
+  // Next job and the frequency word of the offset
+  wire [`VRX_JOB_W-1:0] job_word;
+  wire [31:0] nu;
+
+  vrx_sync_job u_job (
+      .ch  (sel_reg),
+      .gen (cur_gen_reg),
+      .work(work_reg),
+      .plan(plan_reg),
+      .desc(job_word),
+      .nu  (nu)
+  );
 
   // Window advance, index modulo INDEX_MOD and slot modulo RING_LEN
   wire [SLOT_W+2:0] slot_less_one = sum_slot_reg - RING_LEN;
   wire [SLOT_W+2:0] slot_less_two = sum_slot_reg - {RING_LEN[SLOT_W+1:0], 1'b0};
   wire index_wraps = sum_index_reg[IDX_W-1] & sum_index_reg[IDX_W-2];
-  wire [25:0] off_diff = cur_start[25:0] - plan_reg[`VRX_PLAN_CAP_WORK];
-
-  // Mode fields of the channel being enabled
-  wire [3:0] cfg_sf_selected = cfg_sf[sel_reg*4+:4];
-  wire [1:0] cfg_bw_selected = cfg_bw[sel_reg*2+:2];
-  wire [1:0] cfg_log2k_selected = cfg_det_log2k[sel_reg*2+:2];
-
-  // Preamble levels
-  wire detect_acc_start;
-  wire detect_acc_first;
-  wire detect_conv_start;
-  wire solve_acc_start;
-  wire solve_conv_start;
-  wire db_done;
-  wire [47:0] db_sum_total;
-  wire [35:0] db_sum_peak;
-  wire [EXP_W-1:0] db_sum_exp;
-  wire [15:0] db_rssi;
-  wire [15:0] db_snr;
-
-  // A capture takes its levels from one window, so it converts with K = 1
-  wire [1:0] db_log2k = (cur_state == `VRX_STATE_HEADER) ? 2'd0 : cur_log2k;
-
-  vrx_sync_db #(
-      .SUM_TOTAL_W(48),
-      .SUM_PEAK_W (36)
-  ) u_db (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .acc_start    (detect_acc_start | solve_acc_start),
-      .acc_first    (detect_acc_first | solve_acc_start),
-      .acc_total    (rec_total_reg),
-      .acc_peak     (rec_peak_reg),
-      .acc_exp      (rec_exp_reg),
-      .conv_start   (detect_conv_start | solve_conv_start),
-      .conv_log2k   (db_log2k),
-      .conv_sf      (cur_sf),
-      .sum_total_in (work_reg[`VRX_CTX_SUM_TOTAL]),
-      .sum_peak_in  (work_reg[`VRX_CTX_SUM_PEAK]),
-      .sum_exp_in   (work_reg[`VRX_CTX_SUM_EXP]),
-      .done         (db_done),
-      .sum_total_out(db_sum_total),
-      .sum_peak_out (db_sum_peak),
-      .sum_exp_out  (db_sum_exp),
-      .rssi         (db_rssi),
-      .snr          (db_snr)
-  );
 
   // Step units
-  wire detect_write;
-  wire detect_done;
-  wire [CTX_W-1:0] detect_work;
-  wire [PLAN_W-1:0] detect_plan;
-  wire solve_write;
-  wire solve_done;
-  wire [CTX_W-1:0] solve_work;
-  wire [PLAN_W-1:0] solve_plan;
-  wire ofdm_write;
-  wire ofdm_done;
-  wire [CTX_W-1:0] ofdm_work;
-  wire [PLAN_W-1:0] ofdm_plan;
+  wire step_write;
+  wire step_done;
+  wire [CTX_W-1:0] step_work;
+  wire [PLAN_W-1:0] step_plan;
 
-  vrx_sync_detect u_detect (
+  vrx_sync_steps u_steps (
       .clk          (clk),
       .rst_n        (rst_n),
-      .start        (start_detect),
+      .start        (start_step),
+      .symbol       (event_reg == EV_SYMBOL),
       .work_in      (work_reg),
-      .rec_bin      (rec_bin_reg),
-      .rec_par      (rec_par_reg),
-      .rec_exp      (rec_exp_reg),
-      .rec_peak     (rec_peak_reg),
-      .db_acc_start (detect_acc_start),
-      .db_acc_first (detect_acc_first),
-      .db_conv_start(detect_conv_start),
-      .db_done      (db_done),
-      .db_sum_total (db_sum_total),
-      .db_sum_peak  (db_sum_peak),
-      .db_sum_exp   (db_sum_exp),
-      .db_rssi      (db_rssi),
-      .db_snr       (db_snr),
-      .work_write   (detect_write),
-      .work_out     (detect_work),
-      .done         (detect_done),
-      .plan_out     (detect_plan)
-  );
-
-  vrx_sync_solve u_solve (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start        (start_solve),
-      .work_in      (work_reg),
-      .rec_bin      (rec_bin_reg),
-      .rec_exp      (rec_exp_reg),
-      .rec_peak     (rec_peak_reg),
-      .cap_timestamp(cap_timestamp[sel_reg*64+:64]),
-      .cap_index    (cap_index[sel_reg*32+:26]),
-      .cfg_cap_k    (cfg_cap_k[sel_reg*3+:3]),
-      .cfg_cap_thr  (cfg_cap_thr[sel_reg*12+:12]),
-      .db_acc_start (solve_acc_start),
-      .db_conv_start(solve_conv_start),
-      .db_done      (db_done),
-      .db_sum_total (db_sum_total),
-      .db_sum_peak  (db_sum_peak),
-      .db_sum_exp   (db_sum_exp),
-      .db_rssi      (db_rssi),
-      .db_snr       (db_snr),
-      .work_write   (solve_write),
-      .work_out     (solve_work),
-      .done         (solve_done),
-      .plan_out     (solve_plan)
-  );
-
-  vrx_sync_ofdm u_ofdm (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (start_ofdm),
-      .work_in   (work_reg),
-      .nu        (nu),
-      .work_write(ofdm_write),
-      .work_out  (ofdm_work),
-      .done      (ofdm_done),
-      .plan_out  (ofdm_plan)
+      .rec_bin      (rec_bin),
+      .rec_frac     (rec_frac),
+      .rec_par      (rec_par),
+      .rec_exp      (rec_exp),
+      .rec_peak     (rec_peak),
+      .rec_total    (rec_total),
+      .cap_timestamp(sel_cap_timestamp),
+      .cap_index    (sel_cap_index),
+      .cfg_cap_k    (sel_cap_k),
+      .cfg_cap_thr  (sel_cap_thr),
+      .nu           (nu),
+      .work_write   (step_write),
+      .work_out     (step_work),
+      .done         (step_done),
+      .plan_out     (step_plan)
   );
 
   // Control bursts
-  wire [19:0] f_q6 = {cur_f[OFF_W-1], cur_f, 6'd0};
-  wire [19:0] t_q6 = {cur_t[OFF_W-1], cur_t, 6'd0};
   wire [63:0] meta_word1 = {cur_sequence, cur_offset};
-  wire [63:0] meta_word2 = {24'd0, t_q6, f_q6};
+  wire [63:0] meta_word2 = {24'd0, cur_t, cur_f};
   wire [63:0] meta_word3 = {cur_rate, cur_sf, cur_hdr, cur_snr, cur_rssi};
   wire [63:0] end_word = {cur_sequence, {(24 - SENT_W) {1'b0}}, cur_sent, end_status};
   wire [255:0] burst_data = (burst_type == `VRX_BURST_META) ?
@@ -441,29 +364,11 @@ module vrx_sync #(
       .m_ctl_type (m_ctl_type)
   );
 
-  // Job descriptor
-  wire job_ofdm = (job_type == `VRX_TYPE_TRAINING) | (job_type == `VRX_TYPE_PAYLOAD);
-  wire job_corrected = job_ofdm | (job_type == `VRX_TYPE_HEADER);
-  reg [15:0] job_aux;
-  always @(*) begin
-    job_aux = 16'd0;
-    job_aux[`VRX_AUX_MOD] = cur_hdr[1:0];
-    job_aux[`VRX_AUX_LAST] = plan_reg[`VRX_PLAN_LAST];
-    job_aux[`VRX_AUX_EQ_CAPTURE] = cur_eq;
-    job_aux[`VRX_AUX_TRAIN_INDEX] = plan_reg[`VRX_PLAN_TRAIN];
-    job_aux[`VRX_AUX_LLR_SHIFT] = cur_llr_shift;
-  end
-
   always @(*) begin
     proc_next = proc_reg;
     event_next = event_reg;
     sel_next = sel_reg;
-    unit_next = unit_reg;
-    rec_bin_next = rec_bin_reg;
-    rec_par_next = rec_par_reg;
-    rec_exp_next = rec_exp_reg;
-    rec_peak_next = rec_peak_reg;
-    rec_total_next = rec_total_reg;
+    rec_next = rec_reg;
     rec_gen_next = rec_gen_reg;
     rec_cause_next = rec_cause_reg;
     work_next = work_reg;
@@ -477,9 +382,7 @@ module vrx_sync #(
     sum_slot_next = sum_slot_reg;
     job_desc_next = job_desc_reg;
     activate = 1'b0;
-    start_detect = 1'b0;
-    start_solve = 1'b0;
-    start_ofdm = 1'b0;
+    start_step = 1'b0;
     burst_valid = 1'b0;
 
     case (proc_reg)
@@ -505,11 +408,7 @@ module vrx_sync #(
           sel_next = pk_ch;
           event_next = EV_PEAK;
           rec_gen_next = pk_record[`VRX_PK_GEN];
-          rec_bin_next = pk_record[`VRX_PK_BIN];
-          rec_par_next = pk_record[`VRX_PK_PAR];
-          rec_exp_next = pk_record[`VRX_PK_EXP];
-          rec_peak_next = pk_record[`VRX_PK_P_PEAK];
-          rec_total_next = pk_record[`VRX_PK_TOTAL];
+          rec_next = pk_fields;
           if ({1'b0, pk_ch} < NC_LIMIT) proc_next = P_LOAD;
         end else if (of_valid) begin
           sel_next = of_ch;
@@ -536,19 +435,7 @@ module vrx_sync #(
           // Enable: the channel starts afresh on a new generation. Out-of-range
           // mode fields act as the nearest legal value.
           EV_ON: begin
-            work_next = {CTX_W{1'b0}};
-            work_next[`VRX_CTX_SF] = (cfg_sf_selected < SF_MIN) ? SF_MIN :
-                (cfg_sf_selected > SF_MAX) ? SF_MAX : cfg_sf_selected;
-            work_next[`VRX_CTX_RATE] = (cfg_bw_selected > RATE_MAX) ? RATE_MAX : cfg_bw_selected;
-            work_next[`VRX_CTX_LOG2K] = (cfg_log2k_selected < LOG2K_MIN) ? LOG2K_MIN :
-                (cfg_log2k_selected > LOG2K_MAX) ? LOG2K_MAX : cfg_log2k_selected;
-            work_next[`VRX_CTX_S1] = cfg_s1[sel_reg*12+:12];
-            work_next[`VRX_CTX_S2] = cfg_s2[sel_reg*12+:12];
-            work_next[`VRX_CTX_EQ] = |(cfg_eq_capture & sel_mask);
-            work_next[`VRX_CTX_LLR_SHIFT] = cfg_llr_shift[sel_reg*5+:5];
-            work_next[`VRX_CTX_START] = INDEX_START;
-            work_next[`VRX_CTX_SLOT] = START_SLOT;
-            work_next[`VRX_CTX_STATE] = `VRX_STATE_SEARCH;
+            work_next = fresh_work;
             cur_active_next = 1'b1;
             cur_cancel_next = 1'b0;
             cur_gen_next = ~cur_gen_reg;
@@ -587,17 +474,8 @@ module vrx_sync #(
               end else if (event_reg == EV_ABORT) begin
                 proc_next = P_ABORT;
               end else begin
-                if (event_reg == EV_SYMBOL) begin
-                  unit_next  = U_OFDM;
-                  start_ofdm = 1'b1;
-                end else if (cur_state == `VRX_STATE_DOWN || cur_state == `VRX_STATE_HEADER) begin
-                  unit_next   = U_SOLVE;
-                  start_solve = 1'b1;
-                end else begin
-                  unit_next = U_DETECT;
-                  start_detect = 1'b1;
-                end
-                proc_next = P_UNIT;
+                start_step = 1'b1;
+                proc_next  = P_UNIT;
               end
             end
           end
@@ -605,29 +483,11 @@ module vrx_sync #(
       end
 
       P_UNIT: begin
-        case (unit_reg)
-          U_DETECT: begin
-            if (detect_write) work_next = detect_work;
-            if (detect_done) begin
-              plan_next = detect_plan;
-              proc_next = P_ADV_SUM;
-            end
-          end
-          U_SOLVE: begin
-            if (solve_write) work_next = solve_work;
-            if (solve_done) begin
-              plan_next = solve_plan;
-              proc_next = P_ADV_SUM;
-            end
-          end
-          default: begin
-            if (ofdm_write) work_next = ofdm_work;
-            if (ofdm_done) begin
-              plan_next = ofdm_plan;
-              proc_next = P_ADV_SUM;
-            end
-          end
-        endcase
+        if (step_write) work_next = step_work;
+        if (step_done) begin
+          plan_next = step_plan;
+          proc_next = P_ADV_SUM;
+        end
       end
 
       // A job ended without a result, search restarts after the lost window
@@ -689,13 +549,6 @@ module vrx_sync #(
         if (!slot_less_two[SLOT_W+2]) work_next[`VRX_CTX_SLOT] = slot_less_two[SLOT_W-1:0];
         else if (!slot_less_one[SLOT_W+2]) work_next[`VRX_CTX_SLOT] = slot_less_one[SLOT_W-1:0];
         else work_next[`VRX_CTX_SLOT] = sum_slot_reg[SLOT_W-1:0];
-        proc_next = plan_reg[`VRX_PLAN_NEED_OFFSET] ? P_OFF_DIFF : P_BURST;
-      end
-
-      // OFFSET = header start minus captured index in Q25.6. The INDEX_MOD wrap drops
-      // out of the low 26 bits because 3 x 2^30 is a multiple of 2^26.
-      P_OFF_DIFF: begin
-        work_next[`VRX_CTX_OFFSET] = {off_diff, 6'd0};
         proc_next = P_BURST;
       end
 
@@ -713,19 +566,7 @@ module vrx_sync #(
       end
 
       P_JOB_PREP: begin
-        job_desc_next = {`VRX_JOB_W{1'b0}};
-        job_desc_next[`VRX_JOB_CH] = sel_reg;
-        job_desc_next[`VRX_JOB_GEN] = cur_gen_reg;
-        job_desc_next[`VRX_JOB_TYPE] = job_type;
-        job_desc_next[`VRX_JOB_MODE] = plan_reg[`VRX_PLAN_MODE];
-        job_desc_next[`VRX_JOB_LOG2N] = job_ofdm ? 4'd6 + {2'b00, m_code} : cur_sf;
-        job_desc_next[`VRX_JOB_RATE] = cur_rate;
-        job_desc_next[`VRX_JOB_START] = cur_start;
-        job_desc_next[`VRX_JOB_SLOT] = cur_slot;
-        job_desc_next[`VRX_JOB_FREQ] = job_corrected ? nu : 32'd0;
-        job_desc_next[`VRX_JOB_PHASE] = job_ofdm ? cur_phase : 32'd0;
-        job_desc_next[`VRX_JOB_AUX] = job_ofdm ? job_aux : 16'd0;
-        job_desc_next[`VRX_JOB_RESERVE] = plan_reg[`VRX_PLAN_RESERVE];
+        job_desc_next = job_word;
         proc_next = P_JOB;
       end
 
@@ -747,12 +588,7 @@ module vrx_sync #(
       proc_reg <= P_IDLE;
       event_reg <= EV_ON;
       sel_reg <= 3'd0;
-      unit_reg <= U_DETECT;
-      rec_bin_reg <= {BIN_W{1'b0}};
-      rec_par_reg <= 1'b0;
-      rec_exp_reg <= {EXP_W{1'b0}};
-      rec_peak_reg <= {POWER_W{1'b0}};
-      rec_total_reg <= {TOTAL_W{1'b0}};
+      rec_reg <= {REC_W{1'b0}};
       rec_gen_reg <= 1'b0;
       rec_cause_reg <= 2'd0;
       work_reg <= {CTX_W{1'b0}};
@@ -769,12 +605,7 @@ module vrx_sync #(
       proc_reg <= proc_next;
       event_reg <= event_next;
       sel_reg <= sel_next;
-      unit_reg <= unit_next;
-      rec_bin_reg <= rec_bin_next;
-      rec_par_reg <= rec_par_next;
-      rec_exp_reg <= rec_exp_next;
-      rec_peak_reg <= rec_peak_next;
-      rec_total_reg <= rec_total_next;
+      rec_reg <= rec_next;
       rec_gen_reg <= rec_gen_next;
       rec_cause_reg <= rec_cause_next;
       work_reg <= work_next;
@@ -801,8 +632,8 @@ module vrx_sync #(
       .note                (plan_reg[`VRX_PLAN_NOTE]),
       .release_credits     (plan_reg[`VRX_PLAN_RELEASE]),
       .header              (cur_hdr),
-      .freq                (f_q6),
-      .time_offset         (t_q6),
+      .freq                (cur_f),
+      .time_offset         (cur_t),
       .rssi                (cur_rssi),
       .snr                 (cur_snr),
       .end_status          (end_status),

@@ -2,7 +2,9 @@
 `ifndef VRX_SYNC_CTX_VH
 `define VRX_SYNC_CTX_VH
 
-// Channel context, one word per channel
+// Channel context, one word per channel. Peaks and U' are kept in 2^-10 bin,
+// f_c and the down sum F_D + f_c + c in 2^-11, F and T in 2^-8. After a
+// detection B0 holds R, and REF the sync-word reference bin r.
 `define VRX_CTX_OPEN 0
 `define VRX_CTX_RESERVED 1
 `define VRX_CTX_SEQUENCE 33:2
@@ -16,34 +18,51 @@
 `define VRX_CTX_CAP_TS 206:143
 `define VRX_CTX_SNR 222:207
 `define VRX_CTX_RSSI 238:223
-`define VRX_CTX_T 251:239
-`define VRX_CTX_F 264:252
-`define VRX_CTX_D1_EXP 268:265
-`define VRX_CTX_D1_POWER 300:269
-`define VRX_CTX_D1_BIN 312:301
-`define VRX_CTX_SUM_EXP 316:313
-`define VRX_CTX_SUM_PEAK 352:317
-`define VRX_CTX_SUM_TOTAL 400:353
-`define VRX_CTX_RUN_SUM 405:401
-`define VRX_CTX_B0 417:406
-`define VRX_CTX_COUNT 421:418
-`define VRX_CTX_SLOT 434:422
-`define VRX_CTX_START 466:435
-`define VRX_CTX_LLR_SHIFT 471:467
-`define VRX_CTX_EQ 472
-`define VRX_CTX_LOG2K 474:473
-`define VRX_CTX_S2 486:475
-`define VRX_CTX_S1 498:487
-`define VRX_CTX_RATE 500:499
-`define VRX_CTX_SF 504:501
-`define VRX_CTX_PRE_POWER 536:505
-`define VRX_CTX_PRE_EXP 540:537
-`define VRX_CTX_PRE_LIMIT 544:541
-`define VRX_CTX_CAP_RUN 547:545
-`define VRX_CTX_CAP_BIN 559:548
-`define VRX_CTX_STATE 562:560
-`define VRX_CTX_STATE_LSB 560
-`define VRX_CTX_W 563
+`define VRX_CTX_T 258:239
+`define VRX_CTX_F 278:259
+`define VRX_CTX_T_ROUND 291:279
+`define VRX_CTX_E1_EXP 295:292
+`define VRX_CTX_E1_POWER 327:296
+`define VRX_CTX_E1_PEAK 349:328
+`define VRX_CTX_FC 373:350
+`define VRX_CTX_T_C 386:374
+`define VRX_CTX_EDGE 387
+`define VRX_CTX_DOWN_SUM 413:388
+`define VRX_CTX_SUM_EXP 417:414
+`define VRX_CTX_SUM_PEAK 453:418
+`define VRX_CTX_SUM_TOTAL 501:454
+`define VRX_CTX_RUN_SUM 515:502
+`define VRX_CTX_B0 527:516
+`define VRX_CTX_UPRIME 549:528
+`define VRX_CTX_REF 561:550
+`define VRX_CTX_COUNT 565:562
+`define VRX_CTX_SLOT 578:566
+`define VRX_CTX_START 610:579
+`define VRX_CTX_START_LSB 579
+`define VRX_CTX_LLR_SHIFT 615:611
+`define VRX_CTX_EQ 616
+`define VRX_CTX_LOG2K 618:617
+`define VRX_CTX_S2 630:619
+`define VRX_CTX_S1 642:631
+`define VRX_CTX_RATE 644:643
+`define VRX_CTX_SF 648:645
+`define VRX_CTX_PRE_POWER 680:649
+`define VRX_CTX_PRE_EXP 684:681
+`define VRX_CTX_PRE_LIMIT 688:685
+`define VRX_CTX_CAP_RUN 691:689
+`define VRX_CTX_CAP_BIN 703:692
+`define VRX_CTX_STATE 706:704
+`define VRX_CTX_STATE_LSB 704
+`define VRX_CTX_W 707
+
+// Widths of the fixed-point fields
+`define VRX_CTX_FRAC_BITS 10
+`define VRX_CTX_PEAK_W 22
+`define VRX_CTX_RUN_SUM_W 14
+`define VRX_CTX_OFF_W 20
+`define VRX_CTX_T_ROUND_W 13
+`define VRX_CTX_FC_W 24
+`define VRX_CTX_DOWN_SUM_W 26
 
 // Next job and side effects decided by a step unit
 `define VRX_PLAN_DIST 14:0
@@ -58,9 +77,7 @@
 `define VRX_PLAN_RELEASE 41
 `define VRX_PLAN_NOTE 49:42
 `define VRX_PLAN_NOTE_LSB 42
-`define VRX_PLAN_NEED_OFFSET 50
-`define VRX_PLAN_CAP_WORK 76:51
-`define VRX_PLAN_W 77
+`define VRX_PLAN_W 50
 
 // Notes, one bit each, turned into event pulses at the store step
 `define VRX_NOTE_DETECT 0

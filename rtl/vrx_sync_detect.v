@@ -1,8 +1,9 @@
 // Search run, detection and sync-word steps of the shared receive machine. A
 // search record extends or restarts the channel's run, and the K-th window of
-// a run gives the rounded up-chirp peak U, the preamble levels and the aligned
-// grid. Aligned records then count the remaining preamble windows and check
-// the two sync-word shifts.
+// a run gives the fractional up-chirp peak U, the preamble levels and the
+// aligned grid at R = round(U). Aligned records are then tested against the
+// reference bin r, and each preamble window moves r to its own peak bin and
+// replaces U' with its fractional peak.
 `include "vrx_defs.vh"
 `include "vrx_sync_ctx.vh"
 
@@ -12,6 +13,7 @@ module vrx_sync_detect (
     input  wire                      start,
     input  wire [    `VRX_CTX_W-1:0] work_in,
     input  wire [   `VRX_FFT_AW-1:0] rec_bin,
+    input  wire [`VRX_PK_FRAC_W-1:0] rec_frac,
     input  wire                      rec_par,
     input  wire [`VRX_FFT_EXP_W-1:0] rec_exp,
     input  wire [  `VRX_POWER_W-1:0] rec_peak,
@@ -32,22 +34,31 @@ module vrx_sync_detect (
 
   localparam BIN_W = `VRX_FFT_AW;
   localparam DIST_W = 15;
+  localparam FRAC_BITS = `VRX_CTX_FRAC_BITS;
+  localparam PEAK_W = `VRX_CTX_PEAK_W;
+  localparam SUM_W = `VRX_CTX_RUN_SUM_W;
+  localparam FRAC_W = `VRX_PK_FRAC_W;
 
-  localparam [2:0] D_IDLE = 3'd0;
-  localparam [2:0] D_SEARCH_DIFF = 3'd1;
-  localparam [2:0] D_SEARCH_RUN = 3'd2;
-  localparam [2:0] D_SEARCH_ACC = 3'd3;
-  localparam [2:0] D_DETECT_ROUND = 3'd4;
-  localparam [2:0] D_DETECT_CONV = 3'd5;
-  localparam [2:0] D_SYNC_DIFF = 3'd6;
-  localparam [2:0] D_SYNC_CHECK = 3'd7;
+  localparam [3:0] D_IDLE = 4'd0;
+  localparam [3:0] D_SEARCH_DIFF = 4'd1;
+  localparam [3:0] D_SEARCH_RUN = 4'd2;
+  localparam [3:0] D_SEARCH_ACC = 4'd3;
+  localparam [3:0] D_DETECT_MEAN = 4'd4;
+  localparam [3:0] D_DETECT_ROUND = 4'd5;
+  localparam [3:0] D_DETECT_CONV = 4'd6;
+  localparam [3:0] D_SYNC_DIFF = 4'd7;
+  localparam [3:0] D_SYNC_CHECK = 4'd8;
 
-  reg [2:0] step_reg;
-  reg [2:0] step_next;
+  reg [3:0] step_reg;
+  reg [3:0] step_next;
   reg [BIN_W-1:0] diff_a_reg;
   reg [BIN_W-1:0] diff_a_next;
   reg [BIN_W-1:0] diff_b_reg;
   reg [BIN_W-1:0] diff_b_next;
+  reg [BIN_W-1:0] diff_r_reg;
+  reg [BIN_W-1:0] diff_r_next;
+  reg [PEAK_W-1:0] up_reg;
+  reg [PEAK_W-1:0] up_next;
   reg done_flag;
   reg acc_start;
   reg acc_first;
@@ -60,7 +71,8 @@ module vrx_sync_detect (
   wire [11:0] s2 = work_in[`VRX_CTX_S2];
   wire [3:0] count = work_in[`VRX_CTX_COUNT];
   wire [BIN_W-1:0] b0 = work_in[`VRX_CTX_B0];
-  wire [4:0] run_sum = work_in[`VRX_CTX_RUN_SUM];
+  wire [SUM_W-1:0] run_sum = work_in[`VRX_CTX_RUN_SUM];
+  wire [BIN_W-1:0] ref_bin = work_in[`VRX_CTX_REF];
   wire [3:0] pre_limit = work_in[`VRX_CTX_PRE_LIMIT];
   wire [2:0] state = work_in[`VRX_CTX_STATE];
 
@@ -69,10 +81,34 @@ module vrx_sync_detect (
   wire [DIST_W-1:0] n_dist = {{(DIST_W - 13) {1'b0}}, n_value};
   wire [3:0] k_value = 4'd1 << log2k;
   wire [BIN_W-1:0] bin_masked = rec_bin & n_mask;
+  wire [PEAK_W-1:0] peak_mask = {n_mask, {FRAC_BITS{1'b1}}};
 
-  // Rounded mean offset, (sum + K/2) >>> log2 K
-  wire [4:0] run_sum_biased = run_sum + {1'b0, k_value[3:1]};
-  wire [4:0] run_sum_rounded = $signed(run_sum_biased) >>> log2k;
+  // Signed bin offset of a peak within one bin, -1, 0 or +1, and its fractional offset
+  wire [SUM_W-1:0] frac_wide = {{(SUM_W - FRAC_W) {rec_frac[FRAC_W-1]}}, rec_frac};
+  wire run_below = (diff_a_reg == n_mask);
+  wire run_beside = (diff_a_reg != {BIN_W{1'b0}});
+  wire [SUM_W-1:0] run_offset = {{(SUM_W - FRAC_BITS - 1) {run_below}}, run_beside,
+                                 {FRAC_BITS{1'b0}}} + frac_wide;
+
+  // Fractional peak as a signed offset from bin 0, reduced modulo N into [-N/2, N/2)
+  wire [PEAK_W-1:0] rec_fine = ({bin_masked, {FRAC_BITS{1'b0}}} +
+                                {{(PEAK_W - FRAC_W) {rec_frac[FRAC_W-1]}}, rec_frac}) & peak_mask;
+  wire rec_fine_negative = |(rec_fine & ~{1'b0, peak_mask[PEAK_W-1:1]});
+  wire [PEAK_W-1:0] rec_signed = rec_fine_negative ? (rec_fine | ~peak_mask) : rec_fine;
+
+  // U = b0 + (sum d) / K, the mean rounded half up to 2^-10 bin
+  wire [SUM_W-1:0] k_half = {{(SUM_W - 2) {1'b0}}, k_value[2:1]};
+  wire [SUM_W-1:0] run_mean = $signed(run_sum + k_half) >>> log2k;
+  wire [PEAK_W-1:0] up_mean = ({b0, {FRAC_BITS{1'b0}}} +
+                               {{(PEAK_W - SUM_W) {run_mean[SUM_W-1]}}, run_mean}) & peak_mask;
+
+  // R = round(U) half up and U' = U - R in [-1/2, 1/2)
+  wire [PEAK_W-1:0] up_biased = up_reg + {{(PEAK_W - FRAC_BITS) {1'b0}}, 1'b1,
+                                          {(FRAC_BITS - 1) {1'b0}}};
+  wire [BIN_W-1:0] up_round = up_biased[PEAK_W-1:FRAC_BITS] & n_mask;
+  wire [PEAK_W-1:0] up_prime = {
+    {(PEAK_W - FRAC_BITS + 1) {~up_biased[FRAC_BITS-1]}}, up_biased[FRAC_BITS-2:0]
+  };
 
   function near;
     input [BIN_W-1:0] diff;
@@ -86,6 +122,8 @@ module vrx_sync_detect (
     step_next = step_reg;
     diff_a_next = diff_a_reg;
     diff_b_next = diff_b_reg;
+    diff_r_next = diff_r_reg;
+    up_next = up_reg;
     work_out = work_in;
     plan_out = {`VRX_PLAN_W{1'b0}};
     plan_out[`VRX_PLAN_TYPE] = `VRX_TYPE_SEARCH;
@@ -115,14 +153,13 @@ module vrx_sync_detect (
         end else begin
           acc_start = 1'b1;
           if (count != 4'd0 && near(diff_a_reg, n_mask)) begin
-            work_out[`VRX_CTX_COUNT] = count + 4'd1;
-            work_out[`VRX_CTX_RUN_SUM] = run_sum +
-                ((diff_a_reg == n_mask) ? 5'h1F : {4'd0, diff_a_reg[0]});
+            work_out[`VRX_CTX_COUNT]   = count + 4'd1;
+            work_out[`VRX_CTX_RUN_SUM] = run_sum + run_offset;
           end else begin
             acc_first = 1'b1;
             work_out[`VRX_CTX_COUNT] = 4'd1;
             work_out[`VRX_CTX_B0] = bin_masked;
-            work_out[`VRX_CTX_RUN_SUM] = 5'd0;
+            work_out[`VRX_CTX_RUN_SUM] = frac_wide;
           end
           step_next = D_SEARCH_ACC;
         end
@@ -134,7 +171,7 @@ module vrx_sync_detect (
           work_out[`VRX_CTX_SUM_PEAK]  = db_sum_peak;
           work_out[`VRX_CTX_SUM_EXP]   = db_sum_exp;
           if (count == k_value) begin
-            step_next = D_DETECT_ROUND;
+            step_next = D_DETECT_MEAN;
           end else begin
             done_flag = 1'b1;
             step_next = D_IDLE;
@@ -142,18 +179,25 @@ module vrx_sync_detect (
         end
       end
 
-      // U = b0 + round(sum d / K), and the detecting window is the capture reference
-      D_DETECT_ROUND: begin
-        work_out[`VRX_CTX_B0] = (b0 + {{(BIN_W - 5) {run_sum_rounded[4]}}, run_sum_rounded}) &
-            n_mask;
+      // The detecting window is the capture reference
+      D_DETECT_MEAN: begin
+        up_next = up_mean;
         work_out[`VRX_CTX_PRE_POWER] = rec_peak;
         work_out[`VRX_CTX_PRE_EXP] = rec_exp;
         work_out[`VRX_CTX_PRE_LIMIT] = 4'd9 - k_value;
+        step_next = D_DETECT_ROUND;
+      end
+
+      // B0 now holds R for the grid
+      D_DETECT_ROUND: begin
+        work_out[`VRX_CTX_B0] = up_round;
+        work_out[`VRX_CTX_UPRIME] = up_prime;
+        work_out[`VRX_CTX_REF] = {BIN_W{1'b0}};
         conv_start = 1'b1;
         step_next = D_DETECT_CONV;
       end
 
-      // The aligned grid starts (N - U) mod N after the next window
+      // The aligned grid starts (N - R) mod N after the next window
       D_DETECT_CONV: begin
         plan_out[`VRX_PLAN_DIST] = n_dist + {{(DIST_W - BIN_W) {1'b0}}, (n_value[BIN_W-1:0] - b0) &
             n_mask};
@@ -169,23 +213,28 @@ module vrx_sync_detect (
         end
       end
 
-      // Remaining preamble and the sync word, with U' = 0 in this release
+      // Remaining preamble and the sync word, by integer bins against r
       D_SYNC_DIFF: begin
-        diff_a_next = (rec_bin - s1) & n_mask;
-        diff_b_next = (rec_bin - s2) & n_mask;
+        diff_a_next = (rec_bin - s1 - ref_bin) & n_mask;
+        diff_b_next = (rec_bin - s2 - ref_bin) & n_mask;
+        diff_r_next = (rec_bin - ref_bin) & n_mask;
         step_next   = D_SYNC_CHECK;
       end
 
+      // After the sync word, E1 starts a quarter symbol before the next aligned window
       D_SYNC_CHECK: begin
         plan_out[`VRX_PLAN_TYPE] = `VRX_TYPE_SYNC;
-        if (state == `VRX_STATE_ALIGN && count < pre_limit && near(bin_masked, n_mask)) begin
-          work_out[`VRX_CTX_COUNT] = count + 4'd1;
+        if (state == `VRX_STATE_ALIGN && count < pre_limit && near(diff_r_reg, n_mask)) begin
+          work_out[`VRX_CTX_COUNT]  = count + 4'd1;
+          work_out[`VRX_CTX_REF]    = bin_masked;
+          work_out[`VRX_CTX_UPRIME] = rec_signed;
         end else if (state == `VRX_STATE_ALIGN && near(diff_a_reg, n_mask)) begin
           work_out[`VRX_CTX_STATE] = `VRX_STATE_SYNC;
         end else if (state == `VRX_STATE_SYNC && near(diff_b_reg, n_mask)) begin
           work_out[`VRX_CTX_STATE] = `VRX_STATE_DOWN;
           work_out[`VRX_CTX_COUNT] = 4'd0;
           plan_out[`VRX_PLAN_MODE] = `VRX_MODE_DOWN;
+          plan_out[`VRX_PLAN_DIST] = {1'b0, n_dist[DIST_W-1:1]} + {2'b00, n_dist[DIST_W-1:2]};
         end else begin
           work_out[`VRX_CTX_STATE] = `VRX_STATE_SEARCH;
           work_out[`VRX_CTX_COUNT] = 4'd0;
@@ -205,10 +254,14 @@ module vrx_sync_detect (
       step_reg   <= D_IDLE;
       diff_a_reg <= {BIN_W{1'b0}};
       diff_b_reg <= {BIN_W{1'b0}};
+      diff_r_reg <= {BIN_W{1'b0}};
+      up_reg <= {PEAK_W{1'b0}};
     end else begin
       step_reg   <= step_next;
       diff_a_reg <= diff_a_next;
       diff_b_reg <= diff_b_next;
+      diff_r_reg <= diff_r_next;
+      up_reg <= up_next;
     end
   end
 

@@ -1,9 +1,10 @@
-// Offset solution, header decode and capture steps of the shared receive
-// machine. The two down windows give f and t and place the header grid. Each
-// header record adds its word to the header, and after the eighth the header
-// is checked. Every header record is also compared with the preamble peak,
-// and CAP_K stronger windows at one bin drop the packet and realign the
-// channel on the new preamble.
+// Header decode, fine offset solution and capture steps of the shared receive
+// machine. Each header record adds its word to the header, and after the
+// eighth the header is checked. Symbol h_p, made of padding bits, gives F_U and
+// ends the offset solution with f, t', t, the header start and the capture.
+// Every header record is also compared with the preamble peak, and CAP_K
+// stronger windows at one bin drop the packet and realign the channel on the
+// new preamble, whose fractional peak is taken back to the aligned grid.
 `include "vrx_defs.vh"
 `include "vrx_sync_ctx.vh"
 
@@ -13,10 +14,11 @@ module vrx_sync_solve (
     input  wire                      start,
     input  wire [    `VRX_CTX_W-1:0] work_in,
     input  wire [   `VRX_FFT_AW-1:0] rec_bin,
+    input  wire [`VRX_PK_FRAC_W-1:0] rec_frac,
     input  wire [`VRX_FFT_EXP_W-1:0] rec_exp,
     input  wire [  `VRX_POWER_W-1:0] rec_peak,
     input  wire [              63:0] cap_timestamp,
-    input  wire [              25:0] cap_index,
+    input  wire [              23:0] cap_index,
     input  wire [               2:0] cfg_cap_k,
     input  wire [              11:0] cfg_cap_thr,
     output wire                      db_acc_start,
@@ -37,38 +39,41 @@ module vrx_sync_solve (
   localparam EXP_W = `VRX_FFT_EXP_W;
   localparam POWER_W = `VRX_POWER_W;
   localparam DIST_W = 15;
-  localparam OFF_W = 13;
   localparam THR_W = 12;
   localparam PRODUCT_W = POWER_W + THR_W;
   localparam CMP_W = 48;
+  localparam FRAC_W = `VRX_PK_FRAC_W;
+  localparam FRAC_BITS = `VRX_CTX_FRAC_BITS;
+  localparam PEAK_W = `VRX_CTX_PEAK_W;
+  localparam OFF_W = `VRX_CTX_OFF_W;
+  localparam ROUND_W = `VRX_CTX_T_ROUND_W;
+  localparam FC_W = `VRX_CTX_FC_W;
+  localparam DOWN_W = `VRX_CTX_DOWN_SUM_W;
+  localparam VAL_W = 27;
+  localparam GRID_W = 24;
+  localparam HEAD_W = GRID_W + 11;
 
-  localparam [3:0] S_IDLE = 4'd0;
-  localparam [3:0] S_DOWN_ALIGN = 4'd1;
-  localparam [3:0] S_DOWN_SOLVE = 4'd2;
-  localparam [3:0] S_DOWN_FREQ = 4'd3;
-  localparam [3:0] S_DOWN_ROUND = 4'd4;
-  localparam [3:0] S_DOWN_HEAD = 4'd5;
-  localparam [3:0] S_HDR_WORD = 4'd6;
-  localparam [3:0] S_CAP_MULT = 4'd7;
-  localparam [3:0] S_CAP_SHIFT = 4'd8;
-  localparam [3:0] S_CAP_CMP = 4'd9;
-  localparam [3:0] S_CAP_RUN = 4'd10;
-  localparam [3:0] S_CAP_ACC = 4'd11;
-  localparam [3:0] S_CAP_CONV = 4'd12;
-  localparam [3:0] S_CAP_LEVEL = 4'd13;
-  localparam [3:0] S_HDR_INSERT = 4'd14;
-  localparam [3:0] S_HDR_CHECK = 4'd15;
+  localparam [4:0] S_IDLE = 5'd0;
+  localparam [4:0] S_HDR_WORD = 5'd1;
+  localparam [4:0] S_CAP_MULT = 5'd2;
+  localparam [4:0] S_CAP_SHIFT = 5'd3;
+  localparam [4:0] S_CAP_CMP = 5'd4;
+  localparam [4:0] S_CAP_RUN = 5'd5;
+  localparam [4:0] S_CAP_ACC = 5'd6;
+  localparam [4:0] S_CAP_LEVEL = 5'd7;
+  localparam [4:0] S_CAP_CONV = 5'd8;
+  localparam [4:0] S_HDR_INSERT = 5'd9;
+  localparam [4:0] S_HDR_CHECK = 5'd10;
+  localparam [4:0] S_FINE_SUM = 5'd11;
+  localparam [4:0] S_FINE_FREQ = 5'd12;
+  localparam [4:0] S_FINE_TIME = 5'd13;
+  localparam [4:0] S_FINE_ROUND = 5'd14;
+  localparam [4:0] S_FINE_REPORT = 5'd15;
+  localparam [4:0] S_FINE_BOUNDARY = 5'd16;
+  localparam [4:0] S_FINE_START = 5'd17;
 
-  reg [3:0] step_reg;
-  reg [3:0] step_next;
-  reg [POWER_W:0] cmp_a_reg;
-  reg [POWER_W:0] cmp_a_next;
-  reg [POWER_W:0] cmp_b_reg;
-  reg [POWER_W:0] cmp_b_next;
-  reg stronger_reg;
-  reg stronger_next;
-  reg [OFF_W:0] f2_reg;
-  reg [OFF_W:0] f2_next;
+  reg [4:0] step_reg;
+  reg [4:0] step_next;
   reg [9:0] word_reg;
   reg [9:0] word_next;
   reg [POWER_W-1:0] mult_high_reg;
@@ -83,6 +88,36 @@ module vrx_sync_solve (
   reg [CMP_W:0] preamble_level_next;
   reg [BIN_W-1:0] cap_diff_reg;
   reg [BIN_W-1:0] cap_diff_next;
+  reg [PEAK_W-1:0] cap_up_reg;
+  reg [PEAK_W-1:0] cap_up_next;
+  reg [BIN_W-1:0] cap_round_reg;
+  reg [BIN_W-1:0] cap_round_next;
+  reg [PEAK_W-1:0] cap_frac_reg;
+  reg [PEAK_W-1:0] cap_frac_next;
+  reg [PEAK_W-1:0] cap_peak_reg;
+  reg [PEAK_W-1:0] cap_peak_next;
+  reg [PEAK_W:0] cap_shift_reg;
+  reg [PEAK_W:0] cap_shift_next;
+  reg [VAL_W-1:0] fine_up_reg;
+  reg [VAL_W-1:0] fine_up_next;
+  reg [VAL_W-1:0] fine_sum_reg;
+  reg [VAL_W-1:0] fine_sum_next;
+  reg [VAL_W-1:0] freq_reg;
+  reg [VAL_W-1:0] freq_next;
+  reg [VAL_W-1:0] time_aligned_reg;
+  reg [VAL_W-1:0] time_aligned_next;
+  reg [VAL_W-1:0] time_grid_reg;
+  reg [VAL_W-1:0] time_grid_next;
+  reg [VAL_W-1:0] part_reg;
+  reg [VAL_W-1:0] part_next;
+  reg [VAL_W-1:0] fraction_reg;
+  reg [VAL_W-1:0] fraction_next;
+  reg [GRID_W-1:0] grid_start_reg;
+  reg [GRID_W-1:0] grid_start_next;
+  reg [HEAD_W-1:0] boundary_reg;
+  reg [HEAD_W-1:0] boundary_next;
+  reg [31:0] header_start_reg;
+  reg [31:0] header_start_next;
   reg done_flag;
   reg acc_start;
   reg conv_start;
@@ -90,11 +125,12 @@ module vrx_sync_solve (
   // Context fields
   wire [3:0] sf = work_in[`VRX_CTX_SF];
   wire [3:0] count = work_in[`VRX_CTX_COUNT];
-  wire [BIN_W-1:0] b0 = work_in[`VRX_CTX_B0];
-  wire [BIN_W-1:0] d1_bin = work_in[`VRX_CTX_D1_BIN];
-  wire [POWER_W-1:0] d1_power = work_in[`VRX_CTX_D1_POWER];
-  wire [EXP_W-1:0] d1_exp = work_in[`VRX_CTX_D1_EXP];
-  wire [OFF_W-1:0] f = work_in[`VRX_CTX_F];
+  wire [ROUND_W-1:0] t_round = work_in[`VRX_CTX_T_ROUND];
+  wire [ROUND_W-1:0] t_coarse = work_in[`VRX_CTX_T_C];
+  wire [FC_W-1:0] fc = work_in[`VRX_CTX_FC];
+  wire [DOWN_W-1:0] down_sum = work_in[`VRX_CTX_DOWN_SUM];
+  wire [BIN_W-1:0] grid_round = work_in[`VRX_CTX_B0];
+  wire [GRID_W-1:0] window_start = work_in[`VRX_CTX_START_LSB+:GRID_W];
   wire [25:0] hdr = work_in[`VRX_CTX_HDR];
   wire pad = work_in[`VRX_CTX_PAD];
   wire [6:0] pos = work_in[`VRX_CTX_POS];
@@ -103,14 +139,15 @@ module vrx_sync_solve (
   wire [EXP_W-1:0] pre_exp = work_in[`VRX_CTX_PRE_EXP];
   wire [2:0] cap_run = work_in[`VRX_CTX_CAP_RUN];
   wire [BIN_W-1:0] cap_bin = work_in[`VRX_CTX_CAP_BIN];
-  wire [2:0] state = work_in[`VRX_CTX_STATE];
 
   wire [12:0] n_value = 13'd1 << sf;
   wire [BIN_W-1:0] n_mask = n_value[BIN_W-1:0] - 12'd1;
-  wire [BIN_W-1:0] n_half = n_value[BIN_W:1];
+  wire [PEAK_W-1:0] peak_mask = {n_mask, {FRAC_BITS{1'b1}}};
   wire [DIST_W-1:0] n_dist = {{(DIST_W - 13) {1'b0}}, n_value};
   wire [BIN_W-1:0] bin_masked = rec_bin & n_mask;
   wire [5:0] prefix = 6'd8 << hdr[3:2];
+  wire [DIST_W-1:0] tc_dist = {{(DIST_W - ROUND_W) {t_coarse[ROUND_W-1]}}, t_coarse};
+  wire [DIST_W-1:0] round_dist = {{(DIST_W - ROUND_W) {t_round[ROUND_W-1]}}, t_round};
 
   function near;
     input [BIN_W-1:0] diff;
@@ -139,20 +176,57 @@ module vrx_sync_solve (
       .header_good(header_good)
   );
 
-  // Down-window powers. The power of the larger exponent is shifted up, and
-  // anything past 32 bits collapses into one bit that still orders correctly.
-  wire [EXP_W-1:0] exp_gap = (rec_exp >= d1_exp) ? rec_exp - d1_exp : d1_exp - rec_exp;
-  wire [POWER_W-1:0] power_larger = (rec_exp >= d1_exp) ? rec_peak : d1_power;
-  wire [POWER_W+29:0] power_shifted = {30'd0, power_larger} << {exp_gap, 1'b0};
-  wire [POWER_W:0] power_scaled = {|power_shifted[POWER_W+29:POWER_W], power_shifted[POWER_W-1:0]};
+  // U_c = (b + f_c + T_c) mod N, formed in 2^-11 and rounded half up to the
+  // 2^-10 of U', then R_c and U' as after a detection
+  wire [PEAK_W-1:0] cap_peak = {bin_masked, {FRAC_BITS{1'b0}}} +
+      {{(PEAK_W - FRAC_W) {rec_frac[FRAC_W-1]}}, rec_frac};
+  wire [PEAK_W:0] cap_shift = fc[PEAK_W:0] +
+      {t_coarse[PEAK_W-FRAC_BITS-1:0], {FRAC_BITS{1'b0}}, 1'b1};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PEAK_W:0] cap_fine = {cap_peak_reg, 1'b0} + cap_shift_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [PEAK_W-1:0] cap_up_biased = cap_up_reg +
+      {{(PEAK_W - FRAC_BITS) {1'b0}}, 1'b1, {(FRAC_BITS - 1) {1'b0}}};
 
-  // s = U' + D', f = s/2 or s/2 - N/2, the sign from the stronger window near N/2
-  wire [BIN_W-1:0] down_sum = (stronger_reg ? rec_bin : d1_bin) & n_mask;
-  wire down_edge = (down_sum >= n_half - 12'd1) & (down_sum <= n_half + 12'd1);
-  wire down_positive = down_edge ? stronger_reg : (down_sum <= n_half);
-  wire [BIN_W-1:0] time_mod = (b0 - f[BIN_W-1:0]) & n_mask;
-  wire [OFF_W-1:0] time_signed = (time_mod >= n_half) ? {1'b0, time_mod} - n_value :
-      {1'b0, time_mod};
+  // Fine solution in 2^-11: F_U from symbol h_p as a signed peak nearest 0,
+  // f = (F_U + F_D + f_c + c) / 2, t' = T_c + F_U - (f - f_c) and t = t' + R
+  reg [2:0] pad_symbol;
+  always @(*) begin
+    case (sf)
+      4'd7: pad_symbol = 3'd6;
+      4'd8: pad_symbol = 3'd5;
+      4'd9, 4'd10: pad_symbol = 3'd4;
+      default: pad_symbol = 3'd3;
+    endcase
+  end
+  wire fine_due = (count == {1'b0, pad_symbol});
+  wire [VAL_W-1:0] fine_mask = {{(VAL_W - FRAC_BITS - 14) {1'b0}}, n_value, {(FRAC_BITS + 1) {1'b0}}} -
+      {{(VAL_W - 1) {1'b0}}, 1'b1};
+  wire [VAL_W-1:0] peak_double = {{(VAL_W - PEAK_W - 1) {1'b0}}, cap_peak_reg & peak_mask, 1'b0};
+  wire peak_negative = |(peak_double & ~{1'b0, fine_mask[VAL_W-1:1]});
+  wire [VAL_W-1:0] fc_wide = {{(VAL_W - FC_W) {fc[FC_W-1]}}, fc};
+  wire [VAL_W-1:0] tc_wide = {{(VAL_W - ROUND_W - 11) {t_coarse[ROUND_W-1]}}, t_coarse, 11'd0};
+  wire [VAL_W-1:0] grid_wide = {{(VAL_W - BIN_W - 11) {1'b0}}, grid_round, 11'd0};
+  wire [VAL_W-1:0] down_wide = {{(VAL_W - DOWN_W) {down_sum[DOWN_W-1]}}, down_sum};
+
+  // Reports rounded half up to 2^-8, T reduced into [-N/2, N/2) after rounding.
+  // The roundings keep the upper bits of their sums.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [VAL_W-1:0] freq_biased = freq_reg + {{(VAL_W - 3) {1'b0}}, 3'd4};
+  wire [VAL_W-1:0] time_biased = time_grid_reg + {{(VAL_W - 3) {1'b0}}, 3'd4};
+  wire [VAL_W-1:0] time_round_sum = time_aligned_reg + {{(VAL_W - 11) {1'b0}}, 1'b1, 10'd0};
+  wire [HEAD_W-1:0] boundary_biased = boundary_reg + {{(HEAD_W - 3) {1'b0}}, 3'd4};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [15:0] pad_dist = {13'd0, pad_symbol} << sf;
+  wire [OFF_W-1:0] time_report = time_biased[OFF_W+2:3];
+  // At SF 12, N 2^8 wraps to zero and the 20-bit field itself is the modulus
+  wire [OFF_W-1:0] report_n = {n_value[OFF_W-9:0], 8'd0};
+  wire [OFF_W-1:0] report_mask = report_n - {{(OFF_W - 1) {1'b0}}, 1'b1};
+  wire [OFF_W-1:0] report_half = {1'b0, report_n[OFF_W-1:1]};
+  wire time_negative = |(time_report & report_half);
+  wire [OFF_W-1:0] time_reduced = time_negative ? (time_report | ~report_mask) :
+      (time_report & report_mask);
+  wire [31:0] offset = header_start_reg - {cap_index, 8'd0};
 
   // Capture levels, 16 P_window 4^e_window against CAP_THR P_preamble 4^e_preamble.
   // A level shifted past 48 bits saturates, which still orders correctly
@@ -173,10 +247,6 @@ module vrx_sync_solve (
 
   always @(*) begin
     step_next = step_reg;
-    cmp_a_next = cmp_a_reg;
-    cmp_b_next = cmp_b_reg;
-    stronger_next = stronger_reg;
-    f2_next = f2_reg;
     word_next = word_reg;
     mult_high_next = mult_high_reg;
     mult_low_next = mult_low_reg;
@@ -184,6 +254,21 @@ module vrx_sync_solve (
     window_level_next = window_level_reg;
     preamble_level_next = preamble_level_reg;
     cap_diff_next = cap_diff_reg;
+    cap_up_next = cap_up_reg;
+    cap_round_next = cap_round_reg;
+    cap_frac_next = cap_frac_reg;
+    cap_peak_next = cap_peak_reg;
+    cap_shift_next = cap_shift_reg;
+    fine_up_next = fine_up_reg;
+    fine_sum_next = fine_sum_reg;
+    freq_next = freq_reg;
+    time_aligned_next = time_aligned_reg;
+    time_grid_next = time_grid_reg;
+    header_start_next = header_start_reg;
+    part_next = part_reg;
+    fraction_next = fraction_reg;
+    grid_start_next = grid_start_reg;
+    boundary_next = boundary_reg;
     work_out = work_in;
     plan_out = {`VRX_PLAN_W{1'b0}};
     plan_out[`VRX_PLAN_TYPE] = `VRX_TYPE_HEADER;
@@ -195,65 +280,7 @@ module vrx_sync_solve (
 
     case (step_reg)
       S_IDLE: begin
-        if (start) step_next = (state == `VRX_STATE_DOWN) ? S_DOWN_ALIGN : S_HDR_WORD;
-      end
-
-      // Down windows
-      S_DOWN_ALIGN: begin
-        if (count == 4'd0) begin
-          work_out[`VRX_CTX_D1_BIN] = bin_masked;
-          work_out[`VRX_CTX_D1_POWER] = rec_peak;
-          work_out[`VRX_CTX_D1_EXP] = rec_exp;
-          work_out[`VRX_CTX_COUNT] = 4'd1;
-          plan_out[`VRX_PLAN_TYPE] = `VRX_TYPE_SYNC;
-          plan_out[`VRX_PLAN_MODE] = `VRX_MODE_DOWN;
-          done_flag = 1'b1;
-          step_next = S_IDLE;
-        end else begin
-          if (rec_exp >= d1_exp) begin
-            cmp_a_next = power_scaled;
-            cmp_b_next = {1'b0, d1_power};
-          end else begin
-            cmp_a_next = {1'b0, rec_peak};
-            cmp_b_next = power_scaled;
-          end
-          step_next = S_DOWN_SOLVE;
-        end
-      end
-
-      S_DOWN_SOLVE: begin
-        stronger_next = (cmp_a_reg > cmp_b_reg);
-        step_next = S_DOWN_FREQ;
-      end
-
-      S_DOWN_FREQ: begin
-        if (down_positive) f2_next = {{(OFF_W + 1 - BIN_W) {1'b0}}, down_sum};
-        else f2_next = {{(OFF_W + 1 - BIN_W) {1'b0}}, down_sum} - {1'b0, n_value};
-        step_next = S_DOWN_ROUND;
-      end
-
-      S_DOWN_ROUND: begin
-        work_out[`VRX_CTX_F] = f2_reg[OFF_W:1] + {{(OFF_W - 1) {1'b0}}, f2_reg[0]};
-        step_next = S_DOWN_HEAD;
-      end
-
-      // Header grid, capture copy and the output reservation of the packet
-      S_DOWN_HEAD: begin
-        work_out[`VRX_CTX_T] = time_signed;
-        work_out[`VRX_CTX_CAP_TS] = cap_timestamp;
-        work_out[`VRX_CTX_STATE] = `VRX_STATE_HEADER;
-        work_out[`VRX_CTX_COUNT] = 4'd0;
-        work_out[`VRX_CTX_HDR] = 26'd0;
-        work_out[`VRX_CTX_PAD] = 1'b0;
-        work_out[`VRX_CTX_POS] = 7'd0;
-        work_out[`VRX_CTX_RESERVED] = 1'b0;
-        work_out[`VRX_CTX_CAP_RUN] = 3'd0;
-        plan_out[`VRX_PLAN_DIST] = n_dist + {{(DIST_W - OFF_W) {f[OFF_W-1]}}, f};
-        plan_out[`VRX_PLAN_RESERVE] = `VRX_PACKET_RESERVE;
-        plan_out[`VRX_PLAN_NEED_OFFSET] = 1'b1;
-        plan_out[`VRX_PLAN_CAP_WORK] = cap_index;
-        done_flag = 1'b1;
-        step_next = S_IDLE;
+        if (start) step_next = S_HDR_WORD;
       end
 
       // Header symbols, each checked for a stronger preamble first
@@ -264,6 +291,8 @@ module vrx_sync_solve (
         mult_low_next = cfg_cap_thr;
         mult_count_next = 4'd0;
         cap_diff_next = (rec_bin - cap_bin) & n_mask;
+        cap_peak_next = cap_peak;
+        cap_shift_next = cap_shift;
         step_next = (cfg_cap_k == 3'd0) ? S_HDR_INSERT : S_CAP_MULT;
       end
 
@@ -294,8 +323,9 @@ module vrx_sync_solve (
 
       // Capture: levels from the last window alone, then alignment as after a detection
       S_CAP_RUN: begin
-        acc_start = 1'b1;
-        step_next = S_CAP_ACC;
+        acc_start   = 1'b1;
+        cap_up_next = cap_fine[PEAK_W:1] & peak_mask;
+        step_next   = S_CAP_ACC;
       end
 
       S_CAP_ACC: begin
@@ -310,19 +340,25 @@ module vrx_sync_solve (
       // The conversion reads the sums from the context, one cycle after they are written
       S_CAP_LEVEL: begin
         conv_start = 1'b1;
-        step_next  = S_CAP_CONV;
+        cap_round_next = cap_up_biased[PEAK_W-1:FRAC_BITS] & n_mask;
+        cap_frac_next = {
+          {(PEAK_W - FRAC_BITS + 1) {~cap_up_biased[FRAC_BITS-1]}}, cap_up_biased[FRAC_BITS-2:0]
+        };
+        step_next = S_CAP_CONV;
       end
 
       S_CAP_CONV: begin
         plan_out[`VRX_PLAN_TYPE] = `VRX_TYPE_SYNC;
-        plan_out[`VRX_PLAN_DIST] = n_dist - {{(DIST_W - OFF_W) {f[OFF_W-1]}}, f} +
-            {{(DIST_W - BIN_W) {1'b0}}, (n_value[BIN_W-1:0] - bin_masked) & n_mask};
+        plan_out[`VRX_PLAN_DIST] = n_dist + tc_dist +
+            {{(DIST_W - BIN_W) {1'b0}}, (n_value[BIN_W-1:0] - cap_round_reg) & n_mask};
         plan_out[`VRX_PLAN_RELEASE] = reserved;
         plan_out[`VRX_PLAN_NOTE_LSB+`VRX_NOTE_CAPTURE] = 1'b1;
         if (db_done) begin
           work_out[`VRX_CTX_RSSI] = db_rssi;
           work_out[`VRX_CTX_SNR] = db_snr;
-          work_out[`VRX_CTX_B0] = bin_masked;
+          work_out[`VRX_CTX_B0] = cap_round_reg;
+          work_out[`VRX_CTX_UPRIME] = cap_frac_reg;
+          work_out[`VRX_CTX_REF] = {BIN_W{1'b0}};
           work_out[`VRX_CTX_PRE_POWER] = rec_peak;
           work_out[`VRX_CTX_PRE_EXP] = rec_exp;
           work_out[`VRX_CTX_PRE_LIMIT] = 4'd9 - {1'b0, cfg_cap_k};
@@ -340,14 +376,19 @@ module vrx_sync_solve (
         work_out[`VRX_CTX_PAD]   = pad_inserted;
         work_out[`VRX_CTX_POS]   = pos + {3'd0, sf} - 7'd2;
         work_out[`VRX_CTX_COUNT] = count + 4'd1;
+        fine_up_next = peak_negative ? (peak_double | ~fine_mask) : peak_double;
         if (count == 4'd7) begin
           step_next = S_HDR_CHECK;
+        end else if (fine_due) begin
+          step_next = S_FINE_SUM;
         end else begin
           done_flag = 1'b1;
           step_next = S_IDLE;
         end
       end
 
+      // The earliest-path advance e is not built, so the first training window
+      // starts at P_0 + 8N + M/8 - 2
       S_HDR_CHECK: begin
         work_out[`VRX_CTX_COUNT] = 4'd0;
         work_out[`VRX_CTX_RESERVED] = 1'b0;
@@ -357,7 +398,7 @@ module vrx_sync_solve (
           work_out[`VRX_CTX_PHASE] = 32'd0;
           work_out[`VRX_CTX_STATE] = `VRX_STATE_TRAINING;
           plan_out[`VRX_PLAN_DIST] = n_dist + {{(DIST_W - 6) {1'b0}}, prefix} -
-              {{(DIST_W - 2) {1'b0}}, 2'd2};
+              {{(DIST_W - 2) {1'b0}}, 2'd2} + tc_dist - round_dist;
           plan_out[`VRX_PLAN_TYPE] = `VRX_TYPE_TRAINING;
           plan_out[`VRX_PLAN_MODE] = `VRX_MODE_ROTATE;
           plan_out[`VRX_PLAN_BURST] = 1'b1;
@@ -373,6 +414,53 @@ module vrx_sync_solve (
         step_next = S_IDLE;
       end
 
+      S_FINE_SUM: begin
+        fine_sum_next = fine_up_reg + down_wide;
+        part_next = tc_wide + fine_up_reg;
+        step_next = S_FINE_FREQ;
+      end
+
+      S_FINE_FREQ: begin
+        freq_next = {fine_sum_reg[VAL_W-1], fine_sum_reg[VAL_W-1:1]};
+        part_next = part_reg + fc_wide;
+        step_next = S_FINE_TIME;
+      end
+
+      S_FINE_TIME: begin
+        time_aligned_next = part_reg - freq_reg;
+        step_next = S_FINE_ROUND;
+      end
+
+      // The header start A_{j+2} - t' is H_{h_p} - h_p N - (t' - T_c)
+      S_FINE_ROUND: begin
+        time_grid_next = time_aligned_reg + grid_wide;
+        fraction_next = time_aligned_reg - tc_wide;
+        grid_start_next = window_start - {{(GRID_W - 16) {1'b0}}, pad_dist};
+        step_next = S_FINE_BOUNDARY;
+      end
+
+      S_FINE_BOUNDARY: begin
+        boundary_next = {grid_start_reg, 11'd0} -
+            {{(HEAD_W - VAL_W) {fraction_reg[VAL_W-1]}}, fraction_reg};
+        step_next = S_FINE_START;
+      end
+
+      S_FINE_START: begin
+        header_start_next = boundary_biased[HEAD_W-1:3];
+        step_next = S_FINE_REPORT;
+      end
+
+      // The capture is copied with the offset from it to the header start
+      S_FINE_REPORT: begin
+        work_out[`VRX_CTX_F] = freq_biased[OFF_W+2:3];
+        work_out[`VRX_CTX_T] = time_reduced;
+        work_out[`VRX_CTX_T_ROUND] = time_round_sum[ROUND_W+10:11];
+        work_out[`VRX_CTX_OFFSET] = offset;
+        work_out[`VRX_CTX_CAP_TS] = cap_timestamp;
+        done_flag = 1'b1;
+        step_next = S_IDLE;
+      end
+
       default: step_next = S_IDLE;
     endcase
   end
@@ -380,10 +468,6 @@ module vrx_sync_solve (
   always @(posedge clk) begin
     if (!rst_n) begin
       step_reg <= S_IDLE;
-      cmp_a_reg <= {(POWER_W + 1) {1'b0}};
-      cmp_b_reg <= {(POWER_W + 1) {1'b0}};
-      stronger_reg <= 1'b0;
-      f2_reg <= {(OFF_W + 1) {1'b0}};
       word_reg <= 10'd0;
       mult_high_reg <= {POWER_W{1'b0}};
       mult_low_reg <= {THR_W{1'b0}};
@@ -391,12 +475,23 @@ module vrx_sync_solve (
       window_level_reg <= {(CMP_W + 1) {1'b0}};
       preamble_level_reg <= {(CMP_W + 1) {1'b0}};
       cap_diff_reg <= {BIN_W{1'b0}};
+      cap_up_reg <= {PEAK_W{1'b0}};
+      cap_round_reg <= {BIN_W{1'b0}};
+      cap_frac_reg <= {PEAK_W{1'b0}};
+      cap_peak_reg <= {PEAK_W{1'b0}};
+      cap_shift_reg <= {(PEAK_W + 1) {1'b0}};
+      fine_up_reg <= {VAL_W{1'b0}};
+      fine_sum_reg <= {VAL_W{1'b0}};
+      freq_reg <= {VAL_W{1'b0}};
+      time_aligned_reg <= {VAL_W{1'b0}};
+      time_grid_reg <= {VAL_W{1'b0}};
+      header_start_reg <= 32'd0;
+      part_reg <= {VAL_W{1'b0}};
+      fraction_reg <= {VAL_W{1'b0}};
+      grid_start_reg <= {GRID_W{1'b0}};
+      boundary_reg <= {HEAD_W{1'b0}};
     end else begin
       step_reg <= step_next;
-      cmp_a_reg <= cmp_a_next;
-      cmp_b_reg <= cmp_b_next;
-      stronger_reg <= stronger_next;
-      f2_reg <= f2_next;
       word_reg <= word_next;
       mult_high_reg <= mult_high_next;
       mult_low_reg <= mult_low_next;
@@ -404,6 +499,21 @@ module vrx_sync_solve (
       window_level_reg <= window_level_next;
       preamble_level_reg <= preamble_level_next;
       cap_diff_reg <= cap_diff_next;
+      cap_up_reg <= cap_up_next;
+      cap_round_reg <= cap_round_next;
+      cap_frac_reg <= cap_frac_next;
+      cap_peak_reg <= cap_peak_next;
+      cap_shift_reg <= cap_shift_next;
+      fine_up_reg <= fine_up_next;
+      fine_sum_reg <= fine_sum_next;
+      freq_reg <= freq_next;
+      time_aligned_reg <= time_aligned_next;
+      time_grid_reg <= time_grid_next;
+      header_start_reg <= header_start_next;
+      part_reg <= part_next;
+      fraction_reg <= fraction_next;
+      grid_start_reg <= grid_start_next;
+      boundary_reg <= boundary_next;
     end
   end
 

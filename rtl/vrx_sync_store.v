@@ -1,4 +1,8 @@
-// Per-channel context store of vrx_sync
+// Per-channel context store of vrx_sync. Every channel keeps its own context
+// word, written through a one-hot enable decoded from sel and read back through
+// an AND-OR select. Only the channel flags and the STATE field have a reset,
+// because enabling a channel rewrites its whole word before any other field is
+// read.
 `include "vrx_defs.vh"
 `include "vrx_sync_ctx.vh"
 
@@ -32,6 +36,7 @@ module vrx_sync_store #(
 
   localparam NC = NUM_CHANNELS;
   localparam CTX_W = `VRX_CTX_W;
+  localparam STATE_W = 3;
 
   reg [NC-1:0] active_reg;
   reg [NC-1:0] active_next;
@@ -43,37 +48,33 @@ module vrx_sync_store #(
   reg [NC-1:0] gen_next;
   reg [NC-1:0] off_request_reg;
   reg [NC-1:0] off_request_next;
-  reg [NC*CTX_W-1:0] ctx_reg;
-  reg [NC*CTX_W-1:0] ctx_next;
 
   reg [NC-1:0] sel_mask;
-  reg [3*NC-1:0] state_all;
+  wire [NC-1:0] write_mask = sel_mask & {NC{store}};
+  wire [NC-1:0] activate_mask = sel_mask & {NC{activate}};
+  wire [NC*CTX_W-1:0] context_all;
+  wire [NC*STATE_W-1:0] state_all;
+  reg [CTX_W-1:0] load_word;
+
   integer c;
   always @(*) begin
-    for (c = 0; c < NC; c = c + 1) begin
-      sel_mask[c] = (sel == c[2:0]);
-      state_all[c*3+:3] = ctx_reg[c*CTX_W+`VRX_CTX_STATE_LSB+:3];
-    end
+    for (c = 0; c < NC; c = c + 1) sel_mask[c] = (sel == c[2:0]);
   end
 
+  // Channel flags
   always @(*) begin
     active_next = active_reg;
     cancel_next = cancel_reg;
     outstanding_next = outstanding_reg;
     gen_next = gen_reg;
-    ctx_next = ctx_reg;
     off_request_next = (off_request_reg | (~cfg_enable & active_reg & ~cancel_reg)) &
         ~(sel_mask & {NC{store_off}});
 
     // vrx_sched takes no job for an inactive channel, so the channel goes
     // active before its first job is offered
-    if (activate) begin
-      active_next = active_reg | sel_mask;
-      ctx_next[sel*CTX_W+`VRX_CTX_STATE_LSB+:3] = `VRX_STATE_SEARCH;
-    end
+    if (activate) active_next = active_reg | sel_mask;
 
     if (store) begin
-      ctx_next[sel*CTX_W+:CTX_W] = store_work;
       active_next = (active_reg & ~sel_mask) | (sel_mask & {NC{store_active}});
       cancel_next = (cancel_reg & ~sel_mask) | (sel_mask & {NC{store_cancel}});
       outstanding_next = (outstanding_reg & ~sel_mask) | (sel_mask & {NC{store_outstanding}});
@@ -88,18 +89,59 @@ module vrx_sync_store #(
       outstanding_reg <= {NC{1'b0}};
       gen_reg <= {NC{1'b0}};
       off_request_reg <= {NC{1'b0}};
-      ctx_reg <= {NC * CTX_W{1'b0}};
     end else begin
       active_reg <= active_next;
       cancel_reg <= cancel_next;
       outstanding_reg <= outstanding_next;
       gen_reg <= gen_next;
       off_request_reg <= off_request_next;
-      ctx_reg <= ctx_next;
     end
   end
 
-  assign load_work = ctx_reg[sel*CTX_W+:CTX_W];
+  // Context words
+  genvar g;
+  generate
+    for (g = 0; g < NC; g = g + 1) begin : g_channel
+      reg [  CTX_W-1:0] data_reg;
+      reg [STATE_W-1:0] state_reg;
+      reg [STATE_W-1:0] state_next;
+      reg [  CTX_W-1:0] context_word;
+
+      always @(*) begin
+        state_next = state_reg;
+        if (activate_mask[g]) state_next = `VRX_STATE_SEARCH;
+        if (write_mask[g]) state_next = store_work[`VRX_CTX_STATE];
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) state_reg <= `VRX_STATE_IDLE;
+        else state_reg <= state_next;
+      end
+
+      always @(posedge clk) begin
+        if (write_mask[g]) data_reg <= store_work;
+      end
+
+      // The STATE bits of data_reg are never read, so synthesis drops them
+      always @(*) begin
+        context_word = data_reg;
+        context_word[`VRX_CTX_STATE] = state_reg;
+      end
+
+      assign context_all[g*CTX_W+:CTX_W]   = context_word;
+      assign state_all[g*STATE_W+:STATE_W] = state_reg;
+    end
+  endgenerate
+
+  // Read select
+  always @(*) begin
+    load_word = {CTX_W{1'b0}};
+    for (c = 0; c < NC; c = c + 1) begin
+      load_word = load_word | (context_all[c*CTX_W+:CTX_W] & {CTX_W{sel_mask[c]}});
+    end
+  end
+
+  assign load_work = load_word;
   assign load_active = |(active_reg & sel_mask);
   assign load_cancel = |(cancel_reg & sel_mask);
   assign load_outstanding = |(outstanding_reg & sel_mask);

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Synthesize vrx_top with the asap7 flow, time it at the slow corner and summarize."""
 
+import argparse
 import json
 import os
 import pathlib
@@ -10,10 +11,18 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[1]
 BUILD = ROOT / "build" / "synth"
-FLOW_WORK = BUILD / "flow"
-RESULTS = FLOW_WORK / "results" / "asap7" / "vrx" / "base"
-REPORTS = FLOW_WORK / "reports" / "asap7" / "vrx" / "base"
-STA_OUT = BUILD / "sta"
+
+
+def set_build(folder):
+    global BUILD, FLOW_WORK, RESULTS, REPORTS, STA_OUT
+    BUILD = folder if folder.is_absolute() else ROOT / folder
+    FLOW_WORK = BUILD / "flow"
+    RESULTS = FLOW_WORK / "results" / "asap7" / "vrx" / "base"
+    REPORTS = FLOW_WORK / "reports" / "asap7" / "vrx" / "base"
+    STA_OUT = BUILD / "sta"
+
+
+set_build(BUILD)
 
 MULT_INSTANCES = 4
 SRAM_LIMIT_BITS = 1_250_000
@@ -22,6 +31,7 @@ MACRO_PREFIXES = ("fakeram", "fakeregfile")
 SLANG_ARGS = "-D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions"
 PARAMETERS = "-G NUM_CHANNELS=8 -G MAX_SF=12"
 WORST_COUNT = 10
+UNITS = ("vrx_ingest", "vrx_sched", "vrx_fft", "vrx_peak", "vrx_sync", "vrx_ofdm", "vrx_regs")
 
 problems = []
 lines = []
@@ -35,6 +45,10 @@ def say(text=""):
 def fail(text):
     problems.append(text)
     say(f"FAIL: {text}")
+
+
+def shown(path):
+    return os.path.relpath(path, ROOT)
 
 
 def run(command, log, **kwargs):
@@ -77,7 +91,7 @@ def yosys_json(commands, target, log):
     target.unlink(missing_ok=True)
     status = run(["yosys", "-q", "-p", f"{commands}; write_json {target}"], log)
     if status != 0 or not target.exists():
-        fail(f"yosys inventory step failed, see {log.relative_to(ROOT)}")
+        fail(f"yosys inventory step failed, see {shown(log)}")
         return None
     return json.loads(target.read_text())["modules"]
 
@@ -89,7 +103,7 @@ def synthesize():
     log = BUILD / "flow.log"
     status = run(flow_make("synth"), log)
     if status != 0:
-        fail(f"flow synthesis stopped (exit {status}), see {log.relative_to(ROOT)}")
+        fail(f"flow synthesis stopped (exit {status}), see {shown(log)}")
         text = log.read_text(errors="replace")
         for line in text.splitlines():
             if re.search(r"ERROR|Error:|SYNTH_MEMORY_MAX_BITS|exceeds", line):
@@ -278,6 +292,104 @@ def report_roms(modules):
     say()
 
 
+# Cells by unit, from a generic synthesis that keeps the hierarchy
+
+def start_units(libraries):
+    macros = [lib for lib in libraries if pathlib.Path(lib).name.startswith(MACRO_PREFIXES)]
+    if not macros:
+        fail("no macro libraries for the per-unit synthesis")
+        return None
+    BUILD.mkdir(parents=True, exist_ok=True)
+    for name in ("units.json", "units_stat.txt"):
+        (BUILD / name).unlink(missing_ok=True)
+    commands = (
+        f"read_liberty -lib {' '.join(macros)}; "
+        f"read_slang {SLANG_ARGS} -D VRX_ASAP7_MACROS {PARAMETERS} -f rtl/vrx.f --top vrx_top; "
+        f"synth -top vrx_top; tee -q -o {BUILD / 'units_stat.txt'} stat; "
+        f"write_json {BUILD / 'units.json'}"
+    )
+    with open(BUILD / "units.log", "w") as log:
+        return subprocess.Popen(["yosys", "-q", "-p", commands], stdout=log,
+                                stderr=subprocess.STDOUT, cwd=ROOT)
+
+
+def is_flop(kind):
+    return "DFF" in kind.upper()
+
+
+def report_units(process):
+    if process is None:
+        return
+    status = process.wait()
+    log = shown(BUILD / "units.log")
+    design = BUILD / "units.json"
+    stat = BUILD / "units_stat.txt"
+    if status != 0 or not design.exists() or not stat.exists():
+        fail(f"per-unit synthesis failed (exit {status}), see {log}")
+        return
+    modules = json.loads(design.read_text())["modules"]
+    if "vrx_top" not in modules:
+        fail("per-unit synthesis has no vrx_top")
+        return
+
+    def is_instance(kind):
+        return kind in modules and not modules[kind].get("attributes", {}).get("blackbox")
+
+    # Totals per instance, folded by path with generate indices as [*]
+    rows = {}
+
+    def walk(name, path, label, depth):
+        own = flops = 0
+        children = []
+        for cell_name, cell in modules[name]["cells"].items():
+            if is_instance(cell["type"]):
+                children.append((cell_name, cell["type"]))
+            else:
+                own += 1
+                flops += is_flop(cell["type"])
+        key = re.sub(r"\[\d+\]", "[*]", path)
+        row = rows.setdefault(key, {"label": re.sub(r"\[\d+\]", "[*]", label),
+                                    "module": base_name(name), "depth": depth, "count": 0,
+                                    "own": 0, "total": 0, "flops": 0})
+        total = own
+        for cell_name, kind in children:
+            child_total, child_flops = walk(kind, f"{path}.{cell_name}", cell_name, depth + 1)
+            total += child_total
+            flops += child_flops
+        row["count"] += 1
+        row["own"] += own
+        row["total"] += total
+        row["flops"] += flops
+        return total, flops
+
+    block, block_flops = walk("vrx_top", "vrx_top", "vrx_top", 0)
+
+    # Yosys must agree with the sum of the tree
+    match = re.search(r"=== design hierarchy ===.*?^\s*(\d+)\s+vrx_top\s*$",
+                      stat.read_text(), re.M | re.S)
+    if not match:
+        fail("block cell count not found in units_stat.txt")
+    elif int(match.group(1)) != block:
+        fail(f"per-unit cells add up to {block:,}, Yosys counts {int(match.group(1)):,}")
+    present = {row["module"] for row in rows.values() if row["depth"] == 1}
+    for unit in UNITS:
+        if unit not in present:
+            fail(f"unit {unit} missing from the per-unit synthesis")
+    if block == 0:
+        fail("per-unit synthesis has no cells")
+        return
+
+    say("Cells by unit (Yosys generic synthesis with the hierarchy kept, internal gate cells)")
+    say(f"  {'instance':<46} {'module':<20} {'count':>5} {'cells':>9} {'share':>6}"
+        f" {'own':>9} {'flops':>8}")
+    for row in rows.values():
+        name = "  " * row["depth"] + row["label"]
+        say(f"  {name:<46} {row['module']:<20} {row['count']:>5} {row['total']:>9,}"
+            f" {100 * row['total'] / block:>5.1f}% {row['own']:>9,} {row['flops']:>8,}")
+    say(f"  block: {block:,} cells, {block_flops:,} flops")
+    say()
+
+
 # Timing
 
 def unit_of(name):
@@ -338,7 +450,7 @@ def timing(libraries, units):
     status = run(["sta", "-no_init", "-exit", "syn/sta.tcl"], log, env=environment)
     text = log.read_text(errors="replace")
     if status != 0 or "VRX_STA_DONE" not in text:
-        fail(f"static timing did not finish, see {log.relative_to(ROOT)}")
+        fail(f"static timing did not finish, see {shown(log)}")
         return
     for line in text.splitlines():
         if "VRX_ERROR" in line or line.startswith("Error"):
@@ -409,12 +521,24 @@ def timing(libraries, units):
 
 
 def main():
-    if synthesize():
-        libraries = library_files()
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", type=pathlib.Path, default=BUILD,
+                        help="output folder (default build/synth)")
+    parser.add_argument("--units-only", action="store_true",
+                        help="run only the per-unit synthesis")
+    args = parser.parse_args()
+    set_build(args.build)
+    BUILD.mkdir(parents=True, exist_ok=True)
+
+    # The per-unit synthesis runs beside the flow
+    libraries = library_files()
+    cells_by_unit = start_units(libraries)
+    if not args.units_only and synthesize():
         report_cells(libraries)
         inventory()
         units = top_units()
         timing(libraries, units)
+    report_units(cells_by_unit)
     say("synth: " + ("PASS" if not problems else f"FAIL ({len(problems)} problems)"))
     text = "\n".join(lines) + "\n"
     (BUILD / "report.txt").write_text(text)

@@ -49,7 +49,7 @@ module vrx_sync_sva #(
   localparam int RING_LOG2 = (MAX_SF > 9) ? MAX_SF : 9;
   localparam longint RING_LEN = 3 << (RING_LOG2 - 1);
   localparam longint INDEX_MOD = 64'hC000_0000;
-  localparam int LAST_STEP = 12;
+  localparam int LAST_STEP = 11;
   localparam int ACTIVATION_LIMIT = 256;
 
   default clocking cb @(posedge clk);
@@ -126,6 +126,10 @@ module vrx_sync_sva #(
   logic [NC-1:0] seen;
   logic [NC-1:0] open_packet;
   longint last_end[NC];
+  longint last_start[NC];
+  logic [2:0] last_type[NC];
+  logic [1:0] last_mode[NC];
+  int down_count[NC];
   logic in_burst;
   logic [2:0] burst_ch;
   logic [1:0] burst_type;
@@ -191,6 +195,48 @@ module vrx_sync_sva #(
                 last_end[job_ch]
             );
         end
+        // E1 and D1 follow the sync word at 3N/4 and N/4. The third down window
+        // is E2 at 5N/4 or DF at N - T_c, and |T_c| stays within N/4 + 2.
+        if (seen[job_ch] && outstanding_gen[job_ch] == job_desc[`VRX_JOB_GEN]) begin
+          longint step, n;
+          logic down, last_down;
+          step = behind(start, last_start[job_ch]);
+          n = window_length(job_desc);
+          down = job_desc[`VRX_JOB_TYPE] == `VRX_TYPE_SYNC && job_desc[`VRX_JOB_MODE] == `VRX_MODE_DOWN;
+          last_down = last_type[job_ch] == `VRX_TYPE_SYNC && last_mode[job_ch] == `VRX_MODE_DOWN;
+          if (down) begin
+            a_down_step :
+            assert (((down_count[job_ch] == 0) ? step == 3 * n / 4 :
+                     (down_count[job_ch] == 1) ? step == n / 4 :
+                     (step >= 3 * n / 4 - 2 && step <= 5 * n / 4 + 2)) &&
+                    down_count[job_ch] < 3 &&
+                    (down_count[job_ch] != 0 || (last_type[job_ch] == `VRX_TYPE_SYNC &&
+                                                 last_mode[job_ch] == `VRX_MODE_UP)))
+            else
+              $error(
+                  "vrx_sync: down window %0d of channel %0d at %0d after the last window",
+                  down_count[job_ch] + 1,
+                  job_ch,
+                  step
+              );
+          end
+          if (job_desc[`VRX_JOB_TYPE] == `VRX_TYPE_HEADER && last_down) begin
+            a_header_after_three :
+            assert (down_count[job_ch] == 3)
+            else
+              $error(
+                  "vrx_sync: header after %0d down windows on channel %0d",
+                  down_count[job_ch],
+                  job_ch
+              );
+          end
+          down_count[job_ch] <= down ? down_count[job_ch] + 1 : 0;
+        end else begin
+          down_count[job_ch] <= 0;
+        end
+        last_start[job_ch] <= start;
+        last_type[job_ch] <= job_desc[`VRX_JOB_TYPE];
+        last_mode[job_ch] <= job_desc[`VRX_JOB_MODE];
         outstanding[job_ch] <= 1'b1;
         outstanding_gen[job_ch] <= job_desc[`VRX_JOB_GEN];
         seen[job_ch] <= 1'b1;

@@ -2,9 +2,10 @@
 SYNC_BUILD ?= build/sync
 VERILATOR ?= verilator
 
-SYNC_RTL := rtl/vrx_sync.v rtl/vrx_sync_store.v rtl/vrx_sync_detect.v rtl/vrx_sync_solve.v \
-  rtl/vrx_sync_ofdm.v rtl/vrx_sync_status.v rtl/vrx_sync_header.v rtl/vrx_sync_db.v \
-  rtl/vrx_sync_burst.v rtl/vrx_sync_log_table.v
+SYNC_RTL := rtl/vrx_sync.v rtl/vrx_sync_store.v rtl/vrx_sync_select.v rtl/vrx_sync_job.v \
+  rtl/vrx_sync_steps.v rtl/vrx_sync_detect.v \
+  rtl/vrx_sync_offset.v rtl/vrx_sync_solve.v rtl/vrx_sync_ofdm.v rtl/vrx_sync_status.v \
+  rtl/vrx_sync_header.v rtl/vrx_sync_db.v rtl/vrx_sync_burst.v rtl/vrx_sync_log_table.v
 SYNC_DV := dv/sva/vrx_sync_sva.sv dv/sva/vrx_sync_bind.sv dv/sync/tb_sync.sv
 SYNC_DEPS := $(SYNC_RTL) $(SYNC_DV) dv/sync/sync_tests.svh rtl/vrx_defs.vh rtl/vrx_sync_ctx.vh
 

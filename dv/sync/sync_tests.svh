@@ -22,7 +22,7 @@ task automatic packet(input int ch, input int sf, input int log2k, input longint
   sc[ch].mod = mod;
   sc[ch].mcode = mcode;
   sc[ch].nsym = nsym;
-  sc[ch].budget = int'(lead >> sf) + 34 + nsym;
+  sc[ch].budget = int'(lead >> sf) + 36 + nsym;
   want_packets[ch] = 1;
   want_ends[ch] = 1;
 endtask
@@ -127,27 +127,77 @@ task automatic run_tests();
     fail($sformatf("detection at %0d, expected window 10", r_detect_start[0] - INDEX_START));
   done("run_broken_restarted");
 
-  // Peak wrapping across bin 0: 127 then 0, and 0 then 127, both give U = 0
+  // Peak wrapping across bin 0: 127 then 0, and 0 then 127, both give U = 127.5,
+  // which rounds half up to R = 0
   begin_test();
   packet(0, 7, 1, 3 * N7 + 3, 3, 1, 0, 2);
   ov_delta[3] = -1;
+  sc[0].truth_t = 0;
   go();
-  if (r_u[0] != 0) fail($sformatf("U = %0d, expected 0", r_u[0]));
+  if (r_u[0] != 127.5) fail($sformatf("U = %f, expected 127.5", r_u[0]));
   done("peak_wrap_127_0");
 
   begin_test();
   packet(0, 7, 1, 3 * N7 + 3, 3, 1, 0, 2);
   ov_delta[4] = -1;
+  sc[0].truth_t = 0;
   go();
-  if (r_u[0] != 0) fail($sformatf("U = %0d, expected 0", r_u[0]));
+  if (r_u[0] != 127.5) fail($sformatf("U = %f, expected 127.5", r_u[0]));
   done("peak_wrap_0_127_half_up");
 
+  // The specification's example: bin 127 with FRAC +1/2 and bin 0 with FRAC -1/2
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 3, 3, 1, 0, 2);
+  ov_bin[3] = 127;
+  ov_frac[3] = 512;
+  ov_bin[4] = 0;
+  ov_frac[4] = -512;
+  sc[0].truth_t = 0;
+  go();
+  if (r_u[0] != 127.5) fail($sformatf("U = %f, expected 127.5", r_u[0]));
+  done("peak_wrap_fractions");
+
+  // Fractions across bin 0 need the rounding of the mean: 127 + 300/1024 and
+  // 0 - 101/1024 give d = 300 and 923, whose mean 611.5 rounds half up to 612,
+  // so U = 127 + 612/1024 and R = 128, which is bin 0
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 3, 3, 1, 0, 2);
+  ov_bin[3] = 127;
+  ov_frac[3] = 300;
+  ov_bin[4] = 0;
+  ov_frac[4] = -101;
+  sc[0].truth_t = 0;
+  go();
+  if (r_u[0] != 127.0 + 612.0 / 1024.0) fail($sformatf("U = %f, expected 127 + 612/1024", r_u[0]));
+  if (r_grid_r[0] != 128) fail($sformatf("R = %0d, expected 128", r_grid_r[0]));
+  done("peak_wrap_fraction_rounded");
+
+  // A peak exactly half way: both windows at bin 40 with FRAC +1/2 give U = 40.5,
+  // R = 41 and U' = -1/2
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 3, 3, 1, 0, 2);
+  ov_bin[3] = 40;
+  ov_frac[3] = 512;
+  ov_bin[4] = 40;
+  ov_frac[4] = 512;
+  sc[0].truth_geometry = 0;
+  sc[0].budget = 6;
+  want_packets[0] = 0;
+  want_ends[0] = 0;
+  go();
+  if (r_grid_r[0] != 41 || r_detect_start[0] != longint'(INDEX_START) + 4 * N7)
+    fail($sformatf("R = %0d at window %0d, expected 41 at window 4", r_grid_r[0],
+                   (r_detect_start[0] - INDEX_START) / N7));
+  done("half_bin_tie_rounds_up");
+
   // Extra preamble windows: an early detection leaves exactly 9 - K aligned
-  // preamble windows, and one more preamble-like window is a sync failure
+  // preamble windows, and one more preamble-like window is a sync failure. The
+  // noise window made a preamble peak gets FRAC 0 like the real ones.
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
   ov_par[2] = 1;
   ov_bin[2] = 96;
+  ov_frac[2] = 0;
   go();
   done("preamble_9_minus_k");
 
@@ -155,12 +205,43 @@ task automatic run_tests();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
   ov_par[2] = 1;
   ov_bin[2] = 96;
+  ov_frac[2] = 0;
   ov_bin[11] = 0;
   want_packets[0] = 0;
   want_ends[0] = 0;
   go();
   expect_at_least("sync failures", got_ev_sync_fail[0], 1);
   done("preamble_one_too_many");
+
+  // The reference bin r follows the aligned preamble: windows 9 and 10 peak at
+  // bins 1 and 2, so the sync word must peak at s1 + 2 and s2 + 2
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  ov_bin[9] = 1;
+  ov_bin[10] = 2;
+  ov_bin[11] = 16 + 2;
+  ov_bin[12] = 32 + 2;
+  sc[0].truth_geometry = 0;
+  want_packets[0] = -1;
+  want_ends[0] = -1;
+  sc[0].budget = 20;
+  go();
+  if (got_ev_sync_fail[0] != 0) fail("sync word at s + r failed");
+  if (r_ref[0] != 2) fail($sformatf("r = %0d, expected 2", r_ref[0]));
+  done("sync_reference_follows_preamble");
+
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  ov_bin[9] = 1;
+  ov_bin[10] = 2;
+  ov_bin[11] = 16;
+  sc[0].truth_geometry = 0;
+  want_packets[0] = 0;
+  want_ends[0] = 0;
+  sc[0].budget = 20;
+  go();
+  expect_at_least("sync failures", got_ev_sync_fail[0], 1);
+  done("sync_word_without_reference_fails");
 
   // Sync word
   begin_test();
@@ -210,19 +291,19 @@ task automatic run_tests();
   begin_test();
   packet(0, 7, 1, 3 * N7 + 64, 5, 1, 0, 2);
   go();
-  if (r_t[0] != -64) fail($sformatf("t = %0d, expected -64", r_t[0]));
+  if (r_t[0] != -64 * 256) fail($sformatf("T = %0d, expected -64 x 256", r_t[0]));
   done("time_offset_half_n");
 
-  // An odd down-peak sum: f = 5.5 rounds half up to 6, and the header still
-  // decodes because the one-sample shift cancels the one-bin frequency error
+  // D1 and DF (jobs 14 and 15) one bin high: f_c = 5.5, and F_D one bin high
+  // gives f = 5.5, which keeps its half bin
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
-  ov_delta[13] = 1;
   ov_delta[14] = 1;
+  ov_delta[15] = 1;
   sc[0].truth_geometry = 0;
   go();
-  if (r_f[0] != 6) fail($sformatf("f = %0d, expected 6", r_f[0]));
-  done("offset_half_bin_rounds_up");
+  if (r_f[0] != 1408) fail($sformatf("F = %0d, expected 5.5 x 256", r_f[0]));
+  done("offset_odd_down_sum_half_bin");
 
   // Header checks
   begin_test();
@@ -272,7 +353,7 @@ task automatic run_tests();
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
   sc[0].lead2 = sc[0].lead + packet_length(0) + 4 * N7 + 51;
-  sc[0].budget = 110;
+  sc[0].budget = 114;
   want_packets[0] = 2;
   want_ends[0] = 2;
   go();
@@ -545,7 +626,7 @@ task automatic run_tests();
   sc[0].cap_lead = sc[0].lead + 14 * N7 + 50;
   sc[0].cap_f = -9;
   sc[0].cap_amp = sc[0].amp * 16;
-  sc[0].budget = 70;
+  sc[0].budget = 74;
   go();
   if (got_ev_capture[0] != 1) fail($sformatf("%0d captures, expected 1", got_ev_capture[0]));
   if (got_credits != 5) fail($sformatf("%0d credits returned, expected 5", got_credits));
@@ -558,7 +639,7 @@ task automatic run_tests();
   sc[0].cap_f = -9;
   sc[0].cap_amp = sc[0].amp * 4;
   sc[0].truth_geometry = 0;
-  sc[0].budget = 70;
+  sc[0].budget = 74;
   want_packets[0] = -1;
   want_ends[0] = -1;
   go();
@@ -573,7 +654,7 @@ task automatic run_tests();
   sc[0].cap_amp = sc[0].amp * 16;
   sc[0].cap_k = 3;
   sc[0].truth_geometry = 0;
-  sc[0].budget = 70;
+  sc[0].budget = 74;
   ov_hdr_bin[3] = 20;
   ov_hdr_bin[5] = 100;
   want_packets[0] = -1;
@@ -604,10 +685,257 @@ task automatic run_tests();
   begin_test();
   packet(0, 7, 1, 2600, 6, 1, 0, 2);
   sc[0].lead2 = sc[0].lead + packet_length(0) + 300;
-  sc[0].budget = 100;
+  sc[0].budget = 104;
   want_packets[0] = 2;
   want_ends[0] = 2;
   go();
   done("two_packets_from_index_start");
+
+  // Fractional offsets. Jobs 5 to 10 are the aligned preamble windows of the
+  // default packet, 11 and 12 the sync word, then E1 and D1 are 13 and 14.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  sc[0].f_frac = 307;
+  sc[0].lead_frac = 410;
+  go();
+  done("frac_offsets_sf7");
+
+  begin_test();
+  packet(0, 8, 2, 2 * 256 + 100, -8, 2, 1, 2);
+  sc[0].f_frac = 256;
+  sc[0].lead_frac = 921;
+  go();
+  done("frac_offsets_k4_sf8");
+
+  // A timing fraction of exactly one half puts t' half way, and round(t') goes up
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, -12, 1, 0, 2);
+  sc[0].f_frac = 512;
+  sc[0].lead_frac = 512;
+  go();
+  done("frac_half_sample_half_bin");
+
+  if (MAX_SF >= 12) begin
+    begin_test();
+    packet(0, 12, 1, 4096 + 1000, 100, 0, 0, 1);
+    sc[0].f_frac = 777;
+    sc[0].lead_frac = 100;
+    go();
+    done("frac_offsets_sf12");
+  end else begin
+    $display("SKIP frac_offsets_sf12: needs MAX_SF 12, run in the default build");
+  end
+
+  // Near the B/4 edges s lies within one bin of N/2, and E1 against E2 gives the sign
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 31, 1, 0, 2);
+  sc[0].f_frac = 768;
+  sc[0].lead_frac = 200;
+  go();
+  if (!r_edge[0]) fail("s was not within one bin of N/2");
+  done("frac_edge_plus_sf7");
+
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, -32, 1, 0, 2);
+  sc[0].f_frac = 512;
+  sc[0].lead_frac = 700;
+  go();
+  if (!r_edge[0]) fail("s was not within one bin of N/2");
+  done("frac_edge_minus_sf7");
+
+  // Jobs 13 and 14 are E1 and D1, and job 15 is E2 near the edges or DF
+  // otherwise. At f = 32 E2 is the stronger window. Equal powers at different
+  // exponents count as E1 and give f_c = s/2 - N/2 = -32, and one more LSB in
+  // E2 gives f_c = 32.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 32, 1, 0, 2);
+  ov_exp[13] = 3;
+  ov_peak[13] = 1000;
+  ov_exp[15] = 1;
+  ov_peak[15] = 16000;
+  sc[0].truth_geometry = 0;
+  want_packets[0] = -1;
+  want_ends[0] = -1;
+  go();
+  if (!r_edge[0] || r_positive[0] || r_fc[0] != -32.0)
+    fail($sformatf("edge %0d positive %0d f_c %f, expected an edge with f_c = -32", r_edge[0],
+                   r_positive[0], r_fc[0]));
+  done("edge_sign_tie_is_e1");
+
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 32, 1, 0, 2);
+  ov_exp[13] = 3;
+  ov_peak[13] = 1000;
+  ov_exp[15] = 1;
+  ov_peak[15] = 16001;
+  go();
+  if (!r_edge[0] || !r_positive[0]) fail("E2 did not win the sign");
+  if (r_f[0] != 32 * 256) fail($sformatf("F = %0d, expected 32 x 256", r_f[0]));
+  done("edge_sign_e2_stronger");
+
+  // At f = -32 + 1/2 the packet's E1 holds the whole down-chirp and wins
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, -32, 1, 0, 2);
+  sc[0].f_frac = 512;
+  ov_exp[13] = 2;
+  ov_peak[13] = 50000;
+  ov_exp[15] = 2;
+  ov_peak[15] = 20000;
+  go();
+  if (!r_edge[0] || r_positive[0]) fail("E1 did not win the sign");
+  done("edge_sign_e1_stronger");
+
+  // Off the edges DF follows D1 at A_j - T_c + N, here with t_c = 37 + 0.4 -
+  // (-20 + 0.3), and F_D = f - (t' - T_c) is taken near -20, not at bin 108
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, -20, 1, 0, 2);
+  sc[0].f_frac = 307;
+  sc[0].lead_frac = 410;
+  go();
+  if (r_edge[0]) fail("s was within one bin of N/2");
+  if (r_fd[0] > -19.0 || r_fd[0] < -21.0) fail($sformatf("F_D = %f, expected near -20", r_fd[0]));
+  done("df_path_negative_f");
+
+  // F, T and OFFSET at a tie of their 2^-8 rounding: DF four 2^-10 high moves
+  // f to 5 + 4/2048 and t' by -4/2048, so F rounds up to 1281 and T and
+  // OFFSET sit half way between two codes
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  ov_frac[15] = 4;
+  sc[0].truth_geometry = 0;
+  go();
+  if (r_f[0] != 1281) fail($sformatf("F = %0d, expected 1281", r_f[0]));
+  if (r_t_prime[0] * 256.0 - $floor(r_t_prime[0] * 256.0) != 0.5)
+    fail($sformatf("t' = %f is not half way between two 2^-8 codes", r_t_prime[0]));
+  done("report_rounding_ties_up");
+
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, -3, 1, 0, 2);
+  ov_frac[15] = -4;
+  sc[0].truth_geometry = 0;
+  go();
+  if (r_f[0] != -768) fail($sformatf("F = %0d, expected -768", r_f[0]));
+  if (r_t_prime[0] * 256.0 - $floor(r_t_prime[0] * 256.0) != 0.5)
+    fail($sformatf("t' = %f is not half way between two 2^-8 codes", r_t_prime[0]));
+  done("report_rounding_negative_tie");
+
+  // h_p = ceil(26 / (SF - 2)) is the only header symbol whose fraction counts:
+  // +200/1024 there moves F by +25/256, and the symbols either side are ignored
+  for (int sf = 7; sf <= 12; sf++) begin
+    int hp_table[6] = '{6, 5, 4, 4, 3, 3};
+    if (sf > MAX_SF) begin
+      $display("SKIP pad_symbol_sf%0d: needs MAX_SF %0d, run in the default build", sf, sf);
+      continue;
+    end
+    begin_test();
+    packet(0, sf, 1, (longint'(1) << sf) * 3 + 37, 5, 1, 0, 1);
+    if (pad_symbol(sf) != hp_table[sf-7]) fail($sformatf("h_p %0d at SF %0d", pad_symbol(sf), sf));
+    ov_hdr_frac[hp_table[sf-7]] = 200;
+    ov_hdr_frac[hp_table[sf-7] - 1] = -300;
+    ov_hdr_frac[hp_table[sf-7] + 1] = 300;
+    sc[0].truth_geometry = 0;
+    go();
+    if (r_f[0] < 5 * 256 + 24 || r_f[0] > 5 * 256 + 26)
+      fail($sformatf("F = %0d, expected about 5 x 256 + 25", r_f[0]));
+    done($sformatf("pad_symbol_sf%0d", sf));
+  end
+
+  // The last aligned preamble window sets U', the sync-word fractions are not used
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  ov_frac[5] = 200;
+  ov_frac[8] = -150;
+  ov_frac[10] = 37;
+  ov_frac[11] = 400;
+  ov_frac[12] = -400;
+  sc[0].truth_geometry = 0;
+  go();
+  if (r_u_prime[0] != 37.0 / 1024.0) fail($sformatf("U' = %f, expected 37/1024", r_u_prime[0]));
+  if (r_fc[0] != 5.0 + 37.0 / 2048.0) fail($sformatf("f_c = %f, expected 5 + 37/2048", r_fc[0]));
+  done("last_preamble_sets_u_prime");
+
+  // Detection on the last two preamble windows leaves no aligned preamble
+  // window, so U' stays U - R. Offsets 200 and -401 average to -100.5/1024,
+  // which rounds half up to -100/1024, and f_c = 5 - 100/2048.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  for (int j = 3; j <= 8; j++) ov_par[j] = 0;
+  ov_frac[9] = 200;
+  ov_frac[10] = -401;
+  sc[0].truth_geometry = 0;
+  go();
+  if (r_u_prime[0] != -100.0 / 1024.0) fail($sformatf("U' = %f, expected -100/1024", r_u_prime[0]));
+  if (r_fc[0] != 5.0 - 100.0 / 2048.0) fail($sformatf("f_c = %f, expected 5 - 100/2048", r_fc[0]));
+  done("no_aligned_preamble_keeps_u_prime");
+
+  // A window of the offset solution lost to an abort restarts the search after it
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  sc[0].trig_state = ST_DOWN;
+  sc[0].trig_index = 2;
+  sc[0].trig_cause = `VRX_ABORT_OVERWRITE;
+  want_packets[0] = 0;
+  want_ends[0] = 0;
+  go();
+  done("abort_df_restarts_search");
+
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  sc[0].trig_state = ST_DOWN;
+  sc[0].trig_index = 0;
+  sc[0].trig_cause = `VRX_ABORT_OVERWRITE;
+  want_packets[0] = 0;
+  want_ends[0] = 0;
+  go();
+  done("abort_e1_restarts_search");
+
+  // Capture while the dropped packet has fractional offsets: U_c = b + f + round(t')
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  sc[0].f_frac = 300;
+  sc[0].lead_frac = 600;
+  sc[0].cap_lead = sc[0].lead + 14 * N7 + 50;
+  sc[0].cap_f = -9;
+  sc[0].cap_f_frac = 100;
+  sc[0].cap_amp = sc[0].amp * 16;
+  sc[0].budget = 74;
+  go();
+  if (got_ev_capture[0] != 1) fail($sformatf("%0d captures, expected 1", got_ev_capture[0]));
+  done("capture_fractional");
+
+  // D1 one 2^-10 high makes s = 10 + 601/1024 odd, so f_c = 5 + 601/2048. The
+  // capturing window (job 19) with FRAC 211 puts U_c at 1023/2048 above an
+  // integer, which rounds half up to 1/2 at 2^-10, so R_c rounds up.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  sc[0].f_frac = 300;
+  sc[0].lead_frac = 600;
+  sc[0].cap_lead = sc[0].lead + 14 * N7 + 50;
+  sc[0].cap_f = -9;
+  sc[0].cap_f_frac = 100;
+  sc[0].cap_amp = sc[0].amp * 16;
+  sc[0].budget = 74;
+  ov_frac_add[14] = 1;
+  ov_frac[19] = 211;
+  sc[0].truth_geometry = 0;
+  want_packets[0] = -1;
+  want_ends[0] = -1;
+  go();
+  if (got_ev_capture[0] != 1) fail($sformatf("%0d captures, expected 1", got_ev_capture[0]));
+  if (r_fc_captured[0] != 5.0 + 601.0 / 2048.0)
+    fail($sformatf("f_c = %f, expected 5 + 601/2048", r_fc_captured[0]));
+  done("capture_fraction_rounded");
+
+  // Fractional packets across the index wrap when INDEX_START sits just below it
+  begin_test();
+  packet(0, 7, 1, 2600, 6, 1, 0, 2);
+  sc[0].f_frac = 900;
+  sc[0].lead_frac = 50;
+  sc[0].lead2 = sc[0].lead + packet_length(0) + 300;
+  sc[0].budget = 104;
+  want_packets[0] = 2;
+  want_ends[0] = 2;
+  go();
+  done("frac_two_packets_from_index_start");
 
 endtask

@@ -180,6 +180,27 @@ module tb_sync;
     return (x - pmod(x, m)) / m;
   endfunction
 
+  // Reals hold the fractional offsets exactly, because every value is a
+  // multiple of 2^-11 far below 2^40
+  function automatic real rmod(input real x, input real m);
+    return x - m * $floor(x / m);
+  endfunction
+
+  function automatic real rsmod(input real x, input real m);
+    real r;
+    r = rmod(x, m);
+    if (r >= m / 2.0) r -= m;
+    return r;
+  endfunction
+
+  function automatic longint round_half_up(input real x);
+    return longint'($floor(x + 0.5));
+  endfunction
+
+  function automatic real rabs(input real x);
+    return (x < 0.0) ? -x : x;
+  endfunction
+
   function automatic bit within_one(input longint diff, input longint n);
     longint d;
     d = pmod(diff, n);
@@ -243,8 +264,9 @@ module tb_sync;
     return eq ? d / 2 : (d * b + 7) / 8;
   endfunction
 
-  function automatic bit [31:0] freq_word(input longint f, input int sf);
-    return 32'(pmod(-f * (64'd1 << (32 - sf)), 64'd1 << 32));
+  // nu = -f 2^32 / N with f in 2^-8 bin
+  function automatic bit [31:0] freq_word(input longint f_q8, input int sf);
+    return 32'(pmod(-f_q8 * (64'd1 << (24 - sf)), 64'd1 << 32));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -260,6 +282,8 @@ module tb_sync;
     bit  packet;
     longint lead;
     longint f;
+    int  f_frac;
+    int  lead_frac;
     int  s1_tx;
     int  s2_tx;
     int  mod;
@@ -273,6 +297,7 @@ module tb_sync;
     longint lead2;
     longint cap_lead;
     longint cap_f;
+    int  cap_f_frac;
     longint cap_amp;
     int  cap_k;
     int  cap_thr;
@@ -305,6 +330,10 @@ module tb_sync;
   int ov_exp[int];
   int ov_bin[int];
   int ov_hdr_bin[int];
+  int ov_hdr_frac[int];
+  int ov_frac_add[int];
+  int ov_frac[int];
+  longint ov_peak[int];
   int freeze_at[NC];
 
   // ---------------------------------------------------------------------------
@@ -319,15 +348,33 @@ module tb_sync;
   longint r_start[NC];
   int r_run[NC];
   int r_b0[NC];
-  int r_dsum[NC];
+  longint r_dsum[NC];
   real r_sum_t[NC];
   real r_sum_p[NC];
-  int r_u[NC];
+  real r_u[NC];
+  real r_u_prime[NC];
   int r_count[NC];
-  int r_d1_bin[NC];
-  longint r_d1_pow[NC];
+  int r_ref[NC];
+  longint r_grid_r[NC];
+  longint r_e1_pow[NC];
+  real r_e1_peak[NC];
+  real r_s[NC];
+  real r_fc[NC];
+  real r_fc_captured[NC];
+  real r_tc[NC];
+  longint r_tcr[NC];
+  real r_c[NC];
+  real r_fd[NC];
+  real r_fu[NC];
+  real r_f_fine[NC];
+  real r_t_prime[NC];
+  longint r_a_j[NC];
+  bit r_edge[NC];
+  bit r_positive[NC];
   longint r_f[NC];
   longint r_t[NC];
+  longint r_t_round[NC];
+  longint r_offset[NC];
   real r_rssi[NC];
   real r_snr[NC];
   bit [63:0] r_cap_ts[NC];
@@ -501,36 +548,69 @@ module tb_sync;
     if (r_pending[ch]) ref_enable(ch);
   endfunction
 
-  // One record of the outstanding job
-  function automatic void ref_peak(input int ch, input int bin, input bit par, input int e,
-                                   input longint peak, input longint total);
+  // First header symbol made of padding bits alone, ceil(26 / (SF - 2))
+  function automatic int pad_symbol(input int sf);
+    return (26 + sf - 3) / (sf - 2);
+  endfunction
+
+  // Offset solution at header symbol h_p, whose fractional peak is p. f is
+  // halved with the floor to 2^-11, and F, T and OFFSET are rounded half up.
+  function automatic void fine_solution(input int ch, input real p);
+    longint n, t_q8, grid_offset;
+    real t;
+    n = n_of(ch);
+    r_fu[ch] = rsmod(p, real'(n));
+    r_f_fine[ch] = real'(floor_div(longint'((r_fu[ch] + r_fd[ch] + r_fc[ch] + r_c[ch]) * 2048.0), 2)) /
+        2048.0;
+    r_t_prime[ch] = real'(r_tcr[ch]) + r_fu[ch] - (r_f_fine[ch] - r_fc[ch]);
+    t = r_t_prime[ch] + real'(r_grid_r[ch]);
+    r_f[ch] = round_half_up(r_f_fine[ch] * 256.0);
+    t_q8 = round_half_up(t * 256.0);
+    r_t[ch] = smod(t_q8, n * 256);
+    r_t_round[ch] = round_half_up(r_t_prime[ch]);
+    r_h0[ch] = r_a_j[ch] + 2 * n - r_t_round[ch];
+    r_cap_ts[ch] = cap_timestamp[ch*64+:64];
+    r_cap_idx[ch] = longint'(cap_index[ch*32+:32]);
+    grid_offset = smod(r_a_j[ch] + 2 * n - r_cap_idx[ch], INDEX_MOD);
+    r_offset[ch] = round_half_up((real'(grid_offset) - r_t_prime[ch]) * 256.0);
+  endfunction
+
+  // One record of the outstanding job, with its fractional peak bin + frac 2^-10
+  function automatic void ref_peak(input int ch, input int bin, input int frac, input bit par,
+                                   input int e, input longint peak, input longint total);
     int n, k;
-    longint s;
-    real scale;
+    longint s, power;
+    real scale, p;
     n = n_of(ch);
     k = r_k(ch);
     s = r_start[ch];
     scale = 2.0 ** (2 * e - 8);
     bin = int'(pmod(bin, n));
+    p = rmod(real'(bin) + real'(frac) / 1024.0, real'(n));
+    power = peak << (2 * e);
     case (r_state[ch])
       ST_SEARCH: begin
         if (!par) begin
           r_run[ch] = 0;
         end else if (r_run[ch] > 0 && within_one(bin - r_b0[ch], n)) begin
           r_run[ch]++;
-          r_dsum[ch] += int'(smod(bin - r_b0[ch], n));
+          r_dsum[ch] += smod(longint'(bin) * 1024 + frac - longint'(r_b0[ch]) * 1024, n * 1024);
           r_sum_t[ch] += real'(total) * scale;
           r_sum_p[ch] += real'(peak) * scale;
         end else begin
           r_run[ch] = 1;
           r_b0[ch] = bin;
-          r_dsum[ch] = 0;
+          r_dsum[ch] = smod(frac, n * 1024);
           r_sum_t[ch] = real'(total) * scale;
           r_sum_p[ch] = real'(peak) * scale;
         end
         if (r_run[ch] == k) begin
-          // Round half up of the mean offset
-          r_u[ch] = int'(pmod(r_b0[ch] + floor_div(2 * r_dsum[ch] + k, 2 * k), n));
+          // U = b0 + (sum d) / K, the mean rounded half up to 2^-10 bin
+          r_u[ch] = rmod(real'(r_b0[ch]) + real'(floor_div(r_dsum[ch] + k / 2, k)) / 1024.0,
+                         real'(n));
+          r_grid_r[ch] = round_half_up(r_u[ch]);
+          r_u_prime[ch] = r_u[ch] - real'(r_grid_r[ch]);
+          r_ref[ch] = 0;
           r_rssi[ch] = 10.0 * $log10(r_sum_t[ch] / (real'(k) * real'(n) * real'(n)));
           r_snr[ch] = 10.0 * $log10(r_sum_p[ch] / (r_sum_t[ch] - r_sum_p[ch]));
           r_detect_start[ch] = s;
@@ -540,53 +620,73 @@ module tb_sync;
           r_ev_detect[ch]++;
           r_state[ch] = ST_ALIGN;
           r_count[ch] = 0;
-          expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s + n + pmod(n - r_u[ch], n), 0, 0, 0, 0);
+          expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP,
+                     s + n + pmod(n - pmod(round_half_up(r_u[ch]), n), n), 0, 0, 0, 0);
         end else begin
           expect_job(ch, `VRX_TYPE_SEARCH, `VRX_MODE_UP, s + n, 0, 0, 0, 0);
         end
       end
+      // Integer peaks against the reference bin r, which follows the aligned preamble
       ST_ALIGN, ST_SYNC: begin
-        if (r_state[ch] == ST_ALIGN && r_count[ch] < r_limit[ch] && within_one(bin, n)) begin
+        if (r_state[ch] == ST_ALIGN && r_count[ch] < r_limit[ch] && within_one(bin - r_ref[ch], n)) begin
           r_count[ch]++;
+          r_ref[ch] = bin;
+          r_u_prime[ch] = rsmod(p, real'(n));
           expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s + n, 0, 0, 0, 0);
-        end else if (r_state[ch] == ST_ALIGN && within_one(bin - sc[ch].s1, n)) begin
+        end else if (r_state[ch] == ST_ALIGN && within_one(bin - sc[ch].s1 - r_ref[ch], n)) begin
           r_state[ch] = ST_SYNC;
           expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s + n, 0, 0, 0, 0);
-        end else if (r_state[ch] == ST_SYNC && within_one(bin - sc[ch].s2, n)) begin
+        end else if (r_state[ch] == ST_SYNC && within_one(bin - sc[ch].s2 - r_ref[ch], n)) begin
+          // E1 at A_j - N/4
           r_state[ch] = ST_DOWN;
           r_count[ch] = 0;
-          expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_DOWN, s + n, 0, 0, 0, 0);
+          expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_DOWN, s + n - n / 4, 0, 0, 0, 0);
         end else begin
           r_ev_sync_fail[ch]++;
           search_from(ch, s + n);
         end
       end
+      // E1, D1, then E2 near the edges or DF otherwise
       ST_DOWN: begin
         if (r_count[ch] == 0) begin
-          r_d1_bin[ch] = bin;
-          r_d1_pow[ch] = peak << (2 * e);
+          r_e1_pow[ch] = power;
+          r_e1_peak[ch] = p;
           r_count[ch] = 1;
-          expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_DOWN, s + n, 0, 0, 0, 0);
+          expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_DOWN, s + n / 4, 0, 0, 0, 0);
+        end else if (r_count[ch] == 1) begin
+          r_a_j[ch] = s;
+          r_s[ch] = rmod(r_u_prime[ch] + p, real'(n));
+          r_edge[ch] = rabs(r_s[ch] - real'(n) / 2.0) <= 1.0;
+          r_count[ch] = 2;
+          if (r_edge[ch]) begin
+            expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_DOWN, s + n + n / 4, 0, 0, 0, 0);
+          end else begin
+            r_fc[ch] = (r_s[ch] / 2.0 <= real'(n) / 4.0) ? r_s[ch] / 2.0 : r_s[ch] / 2.0 - real'(n) / 2.0;
+            r_tc[ch] = r_u_prime[ch] - r_fc[ch];
+            r_tcr[ch] = round_half_up(r_tc[ch]);
+            expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_DOWN, s + n - r_tcr[ch], 0, 0, 0, 0);
+          end
         end else begin
-          bit stronger2, positive;
-          int sum;
-          real f_real;
-          stronger2 = (peak << (2 * e)) > r_d1_pow[ch];
-          sum = stronger2 ? bin : r_d1_bin[ch];
-          if (sum >= n / 2 - 1 && sum <= n / 2 + 1) positive = stronger2;
-          else positive = (sum <= n / 2);
-          f_real = positive ? sum / 2.0 : sum / 2.0 - n / 2.0;
-          r_f[ch] = longint'($floor(f_real + 0.5));
-          r_t[ch] = smod(r_u[ch] - r_f[ch], n);
-          r_cap_ts[ch] = cap_timestamp[ch*64+:64];
-          r_cap_idx[ch] = longint'(cap_index[ch*32+:32]);
-          r_h0[ch] = s + n + r_f[ch];
+          real fine_peak, target;
+          fine_peak = p;
+          r_c[ch] = 0.0;
+          if (r_edge[ch]) begin
+            // A tie counts as E1
+            r_positive[ch] = power > r_e1_pow[ch];
+            r_fc[ch] = r_positive[ch] ? r_s[ch] / 2.0 : r_s[ch] / 2.0 - real'(n) / 2.0;
+            r_tc[ch] = r_u_prime[ch] - r_fc[ch];
+            r_tcr[ch] = round_half_up(r_tc[ch]);
+            r_c[ch] = real'(r_tcr[ch]) + (r_positive[ch] ? real'(n) / 4.0 : -real'(n) / 4.0);
+            if (!r_positive[ch]) fine_peak = r_e1_peak[ch];
+          end
+          target = r_fc[ch] - (r_tc[ch] - real'(r_tcr[ch])) - r_c[ch];
+          r_fd[ch] = target + rsmod(fine_peak - target, real'(n));
           r_state[ch] = ST_HEADER;
           r_count[ch] = 0;
           r_cap_run[ch] = 0;
           r_hdr[ch] = '0;
-          expect_job(ch, `VRX_TYPE_HEADER, `VRX_MODE_UP, r_h0[ch], freq_word(r_f[ch], r_sf(ch)), 0,
-                     0, 5);
+          expect_job(ch, `VRX_TYPE_HEADER, `VRX_MODE_UP, r_a_j[ch] + 2 * n - r_tcr[ch],
+                     freq_word(round_half_up(r_fc[ch] * 256.0), r_sf(ch)), 0, 0, 5);
         end
       end
       ST_HEADER: begin
@@ -600,42 +700,52 @@ module tb_sync;
             r_cap_bin[ch] = bin;
           end
           if (r_cap_run[ch] == sc[ch].cap_k) begin
-            // The stronger preamble peaks at U = b + f + t' = b on the aligned grid
+            // U_c = b + f_c + T_c on the aligned grid, which starts T_c after H_h. The
+            // specification leaves its resolution open, and the design rounds it half up
+            // to the 2^-10 bin of U' as it does U.
+            real u_c;
+            longint a_h;
             r_ev_capture[ch]++;
             r_credits += 5;
             r_reserved[ch] = 0;
-            r_u[ch] = bin;
+            u_c = rmod(real'(round_half_up((p + r_fc[ch] + real'(r_tcr[ch])) * 1024.0)) / 1024.0,
+                       real'(n));
+            r_fc_captured[ch] = r_fc[ch];
+            r_u[ch] = u_c;
+            r_grid_r[ch] = round_half_up(u_c);
+            r_u_prime[ch] = u_c - real'(r_grid_r[ch]);
+            r_ref[ch] = 0;
             r_sum_t[ch] = real'(total) * scale;
             r_sum_p[ch] = real'(peak) * scale;
             r_rssi[ch] = 10.0 * $log10(r_sum_t[ch] / (real'(n) * real'(n)));
             r_snr[ch] = 10.0 * $log10(r_sum_p[ch] / (r_sum_t[ch] - r_sum_p[ch]));
-            r_detect_start[ch] = s - r_f[ch];
+            a_h = s + r_tcr[ch];
+            r_detect_start[ch] = a_h;
             r_pre_peak[ch] = peak;
             r_pre_exp[ch] = e;
             r_limit[ch] = 9 - sc[ch].cap_k;
             r_cap_run[ch] = 0;
             r_state[ch] = ST_ALIGN;
             r_count[ch] = 0;
-            expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s - r_f[ch] + n + pmod(n - bin, n), 0, 0, 0,
-                       0);
+            expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP,
+                       a_h + n + pmod(n - pmod(round_half_up(u_c), n), n), 0, 0, 0, 0);
             return;
           end
         end
         v = ((bin + 2) >> 2) % (1 << (r_sf(ch) - 2));
         w = v ^ (v >> 1);
         r_hdr[ch] |= 80'(w) << (r_count[ch] * (r_sf(ch) - 2));
+        if (r_count[ch] == pad_symbol(r_sf(ch))) fine_solution(ch, p);
         r_count[ch]++;
         if (r_count[ch] < 8) begin
-          expect_job(ch, `VRX_TYPE_HEADER, `VRX_MODE_UP, s + n, freq_word(r_f[ch], r_sf(ch)), 0, 0,
-                     0);
+          expect_job(ch, `VRX_TYPE_HEADER, `VRX_MODE_UP, s + n,
+                     freq_word(round_half_up(r_fc[ch] * 256.0), r_sf(ch)), 0, 0, 0);
         end else if (header_passes(r_hdr[ch], r_sf(ch))) begin
           burst_t b;
-          longint offset;
-          offset = smod(r_h0[ch] - r_cap_idx[ch], INDEX_MOD);
           b.kind = `VRX_BURST_META;
           b.word[0] = r_cap_ts[ch];
-          b.word[1] = {32'(r_seq[ch]), 32'(offset * 64)};
-          b.word[2] = {24'd0, 20'(r_t[ch] * 64), 20'(r_f[ch] * 64)};
+          b.word[1] = {32'(r_seq[ch]), 32'(r_offset[ch])};
+          b.word[2] = {24'd0, 20'(r_t[ch]), 20'(r_f[ch])};
           b.word[3] = {2'((sc[ch].bw > 2) ? 2 : sc[ch].bw), 4'(r_sf(ch)), r_hdr[ch][25:0], 32'd0};
           b.rssi = r_rssi[ch];
           b.snr = r_snr[ch];
@@ -646,7 +756,8 @@ module tb_sync;
           r_sent[ch] = 0;
           r_state[ch] = ST_TRAINING;
           r_count[ch] = 0;
-          expect_job(ch, `VRX_TYPE_TRAINING, `VRX_MODE_ROTATE, s + n + r_m(ch) / 8 - 2,
+          // The earliest-path advance e is not built in the design
+          expect_job(ch, `VRX_TYPE_TRAINING, `VRX_MODE_ROTATE, r_h0[ch] + 8 * n + r_m(ch) / 8 - 2,
                      freq_word(r_f[ch], r_sf(ch)), 0, ofdm_aux(ch, 0, 0), 0);
         end else begin
           r_ev_header_error[ch]++;
@@ -705,6 +816,7 @@ module tb_sync;
   // Environment: what the FFT and peak units would report for a window
   typedef struct {
     int bin;
+    int frac;
     bit par;
     int e;
     longint peak;
@@ -744,20 +856,25 @@ module tb_sync;
   endfunction
 
   // The window sees its majority symbol, and a neighbour with the same chirp adds
-  // coherently because the chirp is periodic in N
-  function automatic void packet_view(input int ch, input bit [`VRX_JOB_W-1:0] d, input longint rel,
-                                      input longint f, input longint amp, output bit matched,
-                                      output int bin, output real truth_peak);
-    int n, sf, mode;
-    longint k0, dd, f_eff, freq, shift, shift1, overlap;
+  // coherently because the chirp is periodic in N. Positions and peaks are in
+  // 2^-10 sample and bin: rel is the window start less the packet start, and
+  // the peak unit reports the nearest bin with the rest as FRAC, a tone half
+  // way between two bins going to the lower one.
+  function automatic void packet_view(input bit [`VRX_JOB_W-1:0] d, input int ch,
+                                      input longint rel, input longint f, input longint amp,
+                                      output bit matched, output int bin, output int frac,
+                                      output real truth_peak);
+    int sf, mode;
+    longint n, unit, k0, dd, f_eff, shift, shift1, overlap, peak;
     int content, content1;
     sf = int'(d[`VRX_JOB_LOG2N]);
     n = 1 << sf;
+    unit = n * 1024;
     mode = int'(d[`VRX_JOB_MODE]);
-    freq = longint'($signed(d[`VRX_JOB_FREQ]));
-    f_eff = f + freq / (64'd1 << (32 - sf));
-    k0 = floor_div(rel, n);
-    dd = pmod(rel, n);
+    // The job's FREQ moves the peak by FREQ / 2^(32 - SF) bin, exactly a multiple of 2^-10
+    f_eff = f + longint'($signed(d[`VRX_JOB_FREQ])) / (64'd1 << (22 - sf));
+    k0 = floor_div(rel, unit);
+    dd = pmod(rel, unit);
     content = 0;
     content1 = 0;
     shift = 0;
@@ -766,41 +883,53 @@ module tb_sync;
       symbol_content(ch, k0, sf, content, shift);
       symbol_content(ch, k0 + 1, sf, content1, shift1);
     end
-    if ((n - dd) >= dd) begin
-      overlap = n - dd;
-      if (content1 == content && shift1 == shift) overlap = n;
+    if ((unit - dd) >= dd) begin
+      overlap = unit - dd;
+      if (content1 == content && shift1 == shift) overlap = unit;
     end else begin
       overlap = dd;
-      if (content1 == content && shift1 == shift) overlap = n;
+      if (content1 == content && shift1 == shift) overlap = unit;
       content = content1;
       shift = shift1;
     end
     matched = (content == 1 && mode == `VRX_MODE_UP) || (content == 2 && mode == `VRX_MODE_DOWN);
     bin = 0;
+    frac = 0;
     truth_peak = 0.0;
     if (matched) begin
-      if (content == 1) bin = int'(pmod(f_eff + dd + shift, n));
-      else bin = int'(pmod(f_eff - dd, n));
-      truth_peak = real'(amp) * (real'(overlap) / n) ** 2;
+      if (content == 1) peak = f_eff + dd + shift * 1024;
+      else peak = f_eff - dd;
+      bin = int'(floor_div(peak + 511, 1024));
+      frac = int'(peak - longint'(bin) * 1024);
+      bin = int'(pmod(bin, n));
+      truth_peak = real'(amp) * (real'(overlap) / real'(unit)) ** 2;
     end
+  endfunction
+
+  // Packet start in 2^-10 sample, and the offsets of a packet in 2^-10 bin
+  function automatic longint packet_start(input int ch, input longint lead, input int lead_frac);
+    return (r_base[ch] + lead) * 1024 + lead_frac;
   endfunction
 
   // A second, capturing packet adds its own view, and the stronger peak wins
   function automatic peak_t env_peak(input int ch, input bit [`VRX_JOB_W-1:0] d, input longint start);
     peak_t r;
-    int n, bin, bin2;
+    int n, bin, bin2, frac, frac2;
     longint rel;
     bit matched, matched2;
     real truth_peak, truth_peak2, truth_total;
     n = 1 << int'(d[`VRX_JOB_LOG2N]);
-    rel = start - (r_base[ch] + sc[ch].lead);
-    if (sc[ch].lead2 != 0 && rel >= packet_length(ch)) rel = start - (r_base[ch] + sc[ch].lead2);
-    packet_view(ch, d, rel, sc[ch].f, sc[ch].amp, matched, bin, truth_peak);
+    rel = start * 1024 - packet_start(ch, sc[ch].lead, sc[ch].lead_frac);
+    if (sc[ch].lead2 != 0 && rel >= packet_length(ch) * 1024)
+      rel = start * 1024 - packet_start(ch, sc[ch].lead2, sc[ch].lead_frac);
+    packet_view(d, ch, rel, sc[ch].f * 1024 + sc[ch].f_frac, sc[ch].amp, matched, bin, frac,
+                truth_peak);
     matched2 = 0;
     truth_peak2 = 0.0;
     if (sc[ch].cap_lead != 0)
-      packet_view(ch, d, start - (r_base[ch] + sc[ch].cap_lead), sc[ch].cap_f, sc[ch].cap_amp,
-                  matched2, bin2, truth_peak2);
+      packet_view(d, ch, start * 1024 - packet_start(ch, sc[ch].cap_lead, 0),
+                  sc[ch].cap_f * 1024 + sc[ch].cap_f_frac, sc[ch].cap_amp, matched2, bin2, frac2,
+                  truth_peak2);
     r.e = 2 + int'($urandom_range(0, 3));
     if (matched || matched2) begin
       r.par = 1;
@@ -808,13 +937,16 @@ module tb_sync;
           real'(sc[ch].amp) * 0.002 * $urandom_range(1, 9);
       if (matched2 && truth_peak2 > truth_peak) begin
         r.bin = bin2;
+        r.frac = frac2;
         truth_peak = truth_peak2;
       end else begin
         r.bin = bin;
+        r.frac = frac;
       end
     end else begin
       r.par = 0;
       r.bin = int'($urandom_range(0, n - 1));
+      r.frac = int'($urandom_range(0, 1024)) - 512;
       truth_peak = real'(sc[ch].amp) * 0.0005;
       truth_total = truth_peak * 40.0;
     end
@@ -903,6 +1035,7 @@ module tb_sync;
     rec[`VRX_PK_LOG2N] = d[`VRX_JOB_LOG2N];
     rec[`VRX_PK_EXP] = 4'(p.e);
     rec[`VRX_PK_BIN] = 12'(p.bin);
+    rec[`VRX_PK_FRAC] = 11'(p.frac);
     rec[`VRX_PK_PAR] = p.par;
     rec[`VRX_PK_P_PEAK] = 32'(p.peak);
     rec[`VRX_PK_P_LEFT] = 32'(p.peak / 3);
@@ -943,6 +1076,16 @@ module tb_sync;
     abort_valid <= 1'b0;
   endtask
 
+  // H_0 is the header boundary of a packet on air rounded to a sample, within
+  // the 2^-10 quantization of the peaks
+  function automatic bit header_on_air(input int ch, input longint h0, input longint lead,
+                                       input int lead_frac);
+    longint boundary;
+    boundary = packet_start(ch, lead, lead_frac) + 12 * longint'(n_of(ch)) * 1024;
+    return lead != 0 && smod(h0 * 1024 - boundary, INDEX_MOD * 1024) >= -520 &&
+        smod(h0 * 1024 - boundary, INDEX_MOD * 1024) <= 520;
+  endfunction
+
   // OFDM window j sits at H_0 + 8N + j 9M/8 + M/8 - 2 of the packet on air
   function automatic void check_ofdm_truth(input int ch, input longint start);
     longint n, m, j, truth;
@@ -951,9 +1094,9 @@ module tb_sync;
     m = r_m(ch);
     j = (r_state[ch] == ST_TRAINING) ? r_count[ch] : r_sent[ch] + 2;
     truth = r_h0[ch] + 8 * n + j * 9 * m / 8 + m / 8 - 2;
-    if (pmod(r_h0[ch] - (r_base[ch] + sc[ch].lead), INDEX_MOD) != 12 * n &&
-        pmod(r_h0[ch] - (r_base[ch] + sc[ch].lead2), INDEX_MOD) != 12 * n &&
-        (sc[ch].cap_lead == 0 || pmod(r_h0[ch] - (r_base[ch] + sc[ch].cap_lead), INDEX_MOD) != 12 * n))
+    if (!header_on_air(ch, r_h0[ch], sc[ch].lead, sc[ch].lead_frac) &&
+        !header_on_air(ch, r_h0[ch], sc[ch].lead2, sc[ch].lead_frac) &&
+        !header_on_air(ch, r_h0[ch], sc[ch].cap_lead, 0))
       fail($sformatf("ch%0d header start is off the packet on air", ch));
     if (start != truth) fail($sformatf("ch%0d OFDM window %0d at %0d, expected %0d", ch, j, start, truth));
   endfunction
@@ -973,6 +1116,7 @@ module tb_sync;
     if (ov_stale.exists(key)) begin
       peak_t junk;
       junk.bin = 3;
+      junk.frac = -200;
       junk.par = 1;
       junk.e = 2;
       junk.peak = 1000;
@@ -1010,11 +1154,16 @@ module tb_sync;
       if (ov_bin.exists(key)) p.bin = ov_bin[key];
       if (r_state[ch] == ST_HEADER && ov_hdr_bin.exists(ch * 1000 + r_count[ch]))
         p.bin = ov_hdr_bin[ch * 1000 + r_count[ch]];
+      if (ov_frac.exists(key)) p.frac = ov_frac[key];
+      if (ov_frac_add.exists(key)) p.frac = p.frac + ov_frac_add[key];
+      if (r_state[ch] == ST_HEADER && ov_hdr_frac.exists(ch * 1000 + r_count[ch]))
+        p.frac = p.frac + ov_hdr_frac[ch * 1000 + r_count[ch]];
       if (ov_exp.exists(key)) begin
         p.peak = p.peak >> (2 * (ov_exp[key] - p.e));
         p.total = p.total >> (2 * (ov_exp[key] - p.e));
         p.e = ov_exp[key];
       end
+      if (ov_peak.exists(key)) p.peak = ov_peak[key];
       p.bin = int'(pmod(p.bin, 1 << int'(d[`VRX_JOB_LOG2N])));
       set_capture(ch, start + (1 << int'(d[`VRX_JOB_LOG2N])));
       send_peak(ch, gen, p, d);
@@ -1023,7 +1172,7 @@ module tb_sync;
         if (r_state[ch] == ST_HEADER) r_reserved[ch] = 1;
         ref_close(ch);
       end else begin
-        ref_peak(ch, p.bin, p.par, p.e, p.peak, p.total);
+        ref_peak(ch, p.bin, p.frac, p.par, p.e, p.peak, p.total);
       end
     end
   endtask
@@ -1215,27 +1364,36 @@ module tb_sync;
     end
   endfunction
 
-  // Metadata against the packet that was put on air
+  // Metadata against the packet that was put on air. F, T and OFFSET carry
+  // 2^-8, and the peaks 2^-10, so each is within a few 2^-10 of the truth.
   function automatic void check_truth(input int ch);
-    longint n, header_start, offset, cap;
+    longint n, start, f_true, t_true, header_true, f_got, t_got, header_got;
     bit [25:0] h;
+    bit captured;
     if (!sc[ch].packet || !sc[ch].truth_geometry) return;
     n = n_of(ch);
-    header_start = r_base[ch] + sc[ch].lead + 12 * n;
+    captured = r_ev_capture[ch] > 0;
+    if (captured) start = packet_start(ch, sc[ch].cap_lead, 0);
+    else if (r_ev_packet[ch] > 1) start = packet_start(ch, sc[ch].lead2, sc[ch].lead_frac);
+    else start = packet_start(ch, sc[ch].lead, sc[ch].lead_frac);
     h = header_word(sc[ch].mod, sc[ch].mcode, sc[ch].nsym, sc[ch].reserved, sc[ch].crc_flip);
     if (beat_words[3][57:32] !== h) fail($sformatf("ch%0d header %h, sent %h", ch, beat_words[3][57:32], h));
-    if ($signed(beat_words[2][19:0]) != ((r_ev_capture[ch] > 0) ? sc[ch].cap_f : sc[ch].f) * 64)
-      fail($sformatf("ch%0d F %0d, sent f %0d bins", ch, $signed(beat_words[2][19:0]), sc[ch].f));
-    if (sc[ch].truth_t && r_ev_packet[ch] == 1 &&
-        $signed(beat_words[2][39:20]) != smod(r_detect_start[ch] - (r_base[ch] +
-                                                   ((r_ev_capture[ch] > 0) ? sc[ch].cap_lead : sc[ch].lead)), n) * 64)
-      fail($sformatf("ch%0d T %0d against the search grid", ch, $signed(beat_words[2][39:20])));
-    if (r_ev_packet[ch] > 1) header_start = r_base[ch] + sc[ch].lead2 + 12 * n;
-    if (r_ev_capture[ch] > 0) header_start = r_base[ch] + sc[ch].cap_lead + 12 * n;
-    offset = longint'($signed(beat_words[1][31:0])) / 64;
-    cap = r_cap_idx[ch];
-    if (pmod(cap + offset - header_start, INDEX_MOD) != 0 || pmod(cap, 256) != 0)
-      fail($sformatf("ch%0d OFFSET %0d from the capture does not reach the header start", ch, offset));
+    f_true = captured ? sc[ch].cap_f * 1024 + sc[ch].cap_f_frac : sc[ch].f * 1024 + sc[ch].f_frac;
+    f_got = longint'($signed(beat_words[2][19:0])) * 4;
+    if (f_got - f_true > 3 || f_true - f_got > 3)
+      fail($sformatf("ch%0d F %0d/1024, sent f %0d/1024 bins", ch, f_got, f_true));
+    if (sc[ch].truth_t && r_ev_packet[ch] == 1) begin
+      t_true = smod(r_detect_start[ch] * 1024 - start, n * 1024);
+      t_got = longint'($signed(beat_words[2][39:20])) * 4;
+      if (smod(t_got - t_true, n * 1024) > 5 || smod(t_got - t_true, n * 1024) < -5)
+        fail($sformatf("ch%0d T %0d/1024 against the search grid, sent %0d/1024", ch, t_got, t_true));
+    end
+    header_true = start + 12 * n * 1024;
+    header_got = r_cap_idx[ch] * 1024 + longint'($signed(beat_words[1][31:0])) * 4;
+    if (smod(header_got - header_true, INDEX_MOD * 1024) > 3 ||
+        smod(header_got - header_true, INDEX_MOD * 1024) < -3 || pmod(r_cap_idx[ch], 256) != 0)
+      fail($sformatf("ch%0d OFFSET %0d/256 from the capture is %0d/1024 from the header start", ch,
+                     $signed(beat_words[1][31:0]), smod(header_got - header_true, INDEX_MOD * 1024)));
   endfunction
 
   always @(posedge clk) begin
@@ -1254,8 +1412,8 @@ module tb_sync;
         fail("more than one event pulse in a cycle");
       if (credit_release_valid) got_credits += int'(credit_release_count);
       if (st_valid && st_ch < NC) begin
-        if (st_header !== r_hdr[st_ch][25:0] || $signed(st_freq) != r_f[st_ch] * 64 ||
-            $signed(st_time) != r_t[st_ch] * 64)
+        if (st_header !== r_hdr[st_ch][25:0] || $signed(st_freq) != r_f[st_ch] ||
+            $signed(st_time) != r_t[st_ch])
           fail($sformatf("ch%0d header status %h %0d %0d", st_ch, st_header, $signed(st_freq),
                          $signed(st_time)));
       end
@@ -1280,7 +1438,9 @@ module tb_sync;
     s.eq = 0;
     s.packet = 1;
     s.lead = 3 * 128 + 37;
+    s.lead_frac = 0;
     s.f = 5;
+    s.f_frac = 0;
     s.s1_tx = 16;
     s.s2_tx = 32;
     s.mod = 1;
@@ -1294,6 +1454,7 @@ module tb_sync;
     s.lead2 = 0;
     s.cap_lead = 0;
     s.cap_f = 0;
+    s.cap_f_frac = 0;
     s.cap_amp = 0;
     s.cap_k = 2;
     s.cap_thr = 'h40;
@@ -1338,6 +1499,10 @@ module tb_sync;
     ov_exp.delete();
     ov_bin.delete();
     ov_hdr_bin.delete();
+    ov_hdr_frac.delete();
+    ov_frac_add.delete();
+    ov_frac.delete();
+    ov_peak.delete();
     r_credits = 0;
     got_credits = 0;
     job_ready_pct = 70;
