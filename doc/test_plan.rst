@@ -62,7 +62,21 @@ Top-level tests
 which ``test-top-full`` adds. Each packet case checks the metadata (header,
 F, T, RSSI, SNR, sequence, TIMESTAMP and OFFSET against the testbench's own
 cycle count), every LLR within the specification's tolerance and the end
-status, then reads the channel's counters and state.
+status, then reads the channel's counters and state. F, T and the header
+start that OFFSET gives must be within 2^-6 bin or sample of the model. The
+testbench reads registers with a mask, so CH_FREQ and CH_TIME are compared on
+the bits that every value within that tolerance shares, and not at all when
+the tolerance band crosses zero.
+
+Most cases send their samples faster than real time to keep the run short.
+The case's gap between samples is written to TICK_CYCLES as well, so
+deadlines still count samples and only the FFT's spare time between jobs
+shrinks. Only the ``multi8_*`` cases other than ``multi8_mixed_fast`` run in
+real time (1,200 cycles per sample at 500 kHz), because FFT occupancy is
+measured there, and ``overflow_abort`` sets TICK_CYCLES apart from the gap on
+purpose. A single SF12 channel needs a gap of at least about 48 cycles: the
+E1 window ends 3N/4 into D1, and at 40 cycles per sample the ring overwrites
+D1 before the FFT can start it. The SF12 packet cases use 64.
 
 .. list-table::
    :header-rows: 1
@@ -85,14 +99,40 @@ status, then reads the channel's counters and state.
      - frequency offset at exactly plus and minus B/4
    * - ``peak_wrap``
      - timing plus frequency offset that wraps the up-chirp peak across bin 0
+   * - ``frac_peak_wrap``
+     - fractional timing and frequency offsets that put the up-chirp peak at
+       U = N - 0.5, 0.3 and N - 0.3 at SF7, one packet on each of three channels
+   * - ``frac_half_bin``
+     - f exactly half-way between two bins (5.5 and -9.5 at SF7, 20.5 at SF9)
+       with integer timing, so that two bins tie and the lower one wins
+   * - ``frac_sync_step``
+     - f = 0 with t' = 0.25 and 0.4 at SF7 and the sync word at N/2 and
+       N/2 + 2, which puts the sync chirps' wrap step in the middle of their
+       windows, where it would pull a fraction taken from them far off
+   * - ``frac_edge_sf7``, ``frac_edge_sf12`` (full)
+     - f at plus and minus B/4 and 0.25 and 0.5 bin inside each edge, each with
+       timing fractions 0, 0.25 and 0.5, three packets on each of six channels
+   * - ``frac_ppm_sf12``
+     - SF12 at +20 and -20 ppm with a half-sample timing fraction, f = 37.3 and
+       -101.7; the drift puts f about 0.16 bin off, as the specification
+       states, and the RTL must still match the model
    * - ``index_wrap``
      - a packet received across the 3 x 2^30 index wrap (INDEX_START near it)
    * - ``small_m256``
      - M = 256 on the NUM_CHANNELS = 1, MAX_SF = 8 build (768-sample ring)
-   * - ``multi8_sf7``, ``multi8_mixed_short``
-     - eight channels at 500 kHz in real time, no input overflow, FFT
-       occupancy read from the counters at most 50%; ``multi8_mixed`` and
-       ``multi8_sf12`` (full) do the same with SF 7 to 12 and with SF12
+   * - ``multi8_sf7``
+     - eight channels at SF7 and 500 kHz in real time, no input overflow (no
+       search window skipped, no overflow flag), FFT occupancy read from the
+       counters at most 50%
+   * - ``multi8_mixed_short``, ``multi8_mixed``, ``multi8_sf12`` (full)
+     - the same with SF 7 to 9, with SF 7 to 12 and with SF12
+   * - ``multi8_mixed_fast``
+     - the channels of ``multi8_mixed_short`` with samples five times faster
+       than real time (240 cycles), so the FFT carries five times the
+       real-time load, LLRs and counters against the model, no search window
+       skipped and no overflow flag. It takes the place of
+       ``multi8_mixed_short`` in ``test-top``. Occupancy is not checked here,
+       because a limit at five times the load would not be the requirement's
    * - ``multi8_same_symbol``
      - all eight channels reach header decode in the same symbol
    * - ``capture_stronger``
@@ -105,12 +145,30 @@ status, then reads the channel's counters and state.
      - header and payload jobs of an SF7 channel preempt SF12 search jobs of a
        125 kHz channel, each search job at most once (the scheduler checker
        counts preemptions)
+   * - ``overflow_abort``
+     - TICK_CYCLES at 65,535 keeps the deadlines from moving, so the queue
+       orders jobs by their slack alone and a 125 kHz SF7 channel comes last.
+       Five SF10 search channels at 125 kHz and two SF7 channels at 250 kHz,
+       which receive two packets each, keep the FFT busy until a payload
+       window of that channel is overwritten. Its packet ends with OVERFLOW
+       after the symbols sent so far, and CH_ABORT_OVERFLOW, the OVERFLOW
+       flag and the overflow interrupt are set. The search grid after an
+       abort starts at the end of the starved window, which the model cannot
+       know, so a packet with a bad CRC follows to bring the grid back in step
+       with the model's, and the next packet is received
    * - ``disable_mid_packet``, ``reenable_immediate``
      - a channel disabled in its payload, and disabled and enabled again at
        once in its header, while others receive
-   * - ``timestamp_loaded``
+   * - ``timestamp_loaded`` (full)
      - TIMESTAMP and OFFSET at SF7 and SF12 while four SF12 search channels
-       load the FFT
+       load the FFT, at 300 cycles per sample
+   * - ``timestamp_loaded_fast``
+     - the same with one SF12 search channel at 150 cycles per sample, which
+       puts the same share of the FFT's time (about half) on half as many
+       cycles. The search channel's windows become ready together with the
+       SF12 channel's search windows, so one of the two waits for the other's
+       transform, and the SF7 search jobs, whose deadlines are later, wait
+       behind both
    * - ``eq_capture``
      - equalized-symbol bursts in capture mode against the model
    * - ``ppm20_long_m256`` (full)
@@ -132,20 +190,29 @@ EVM at the port
 testbench, with ``dv/evm/run_evm.py``. The channel under test is in capture
 mode, and its EVM is taken from the equalized values at the port against the
 constellation points that were sent, over every data subcarrier of the
-packet. The target is the requirements' figure of -35 dB or better. In
-``test-evm`` every packet is cut to 32 symbols and the input runs faster
-than real time (the case's gap, which TICK_CYCLES follows), and
-``make evm-full`` runs the 1,024-symbol packets. The metadata, the end status
-and the equalized values also go through the scoreboard against the model.
+packet. The target is the requirements' figure of -35 dB or better, at
+20 ppm over a 1,024-symbol packet. In ``test-evm`` every packet is cut to 32
+symbols and the input runs faster than real time (the case's gap, which
+TICK_CYCLES follows), and ``make evm-full`` runs the 1,024-symbol packets.
+The scoreboard checks the end status against the model, F, T and the header
+are read from the channel registers at the end, and the runner checks that
+every symbol sent its equalized values. The metadata burst and the equalized
+values are not compared with the model burst by burst, because the testbench
+stops at its first mismatch and we want the EVM of the whole packet. The
+runner prints the model's EVM next to the one measured at the port, and
+``make evm-model`` prints the model's EVM of every whole packet without
+simulating. ``test-evm`` takes about one minute on two jobs when the
+testbench is already built, and a fresh Verilator build adds about five.
 
-These cases set ``complete_ofdm``, which makes the model do what the
+Most of these cases set ``complete_ofdm``, which makes the model do what the
 receiver must do once it is finished: earliest-path placement, fine frequency
 from the phase between the two training symbols with both training windows
 transformed again, and sample slip when the drift passes half a sample, with
-the generator phase running on across the moved window. A slip decision
-within 2^-8 sample of the limit may fall one symbol apart in the hardware, so
-the equalized values of the window after such a decision are checked for EVM
-only, and the runner prints how many there were.
+the generator phase running on across the moved window. A case with
+``compare`` set also checks the equalized values and LLRs against the model.
+A slip decision within 2^-8 sample of the limit may fall one symbol apart in
+the hardware, so there the window after such a decision is checked for EVM
+only, and the runner prints how many such windows there were.
 
 .. list-table::
    :header-rows: 1
@@ -166,10 +233,236 @@ only, and the runner prints how many there were.
    * - ``slip_in_pilot``, ``repeat_in_pilot``
      - -20 and +20 ppm at M = 256 over 100 symbols, so the drift passes half a
        sample inside a payload symbol (symbol 87 or 84) and the next window
-       moves one sample later or earlier. Channel 0 sends LLRs, which are
-       checked against the model, and channel 1 sends equalized values. The
-       EVM over the 8 symbols either side of the move must meet the target as
-       well. These are not shortened.
+       moves one sample later or earlier. Channel 0 sends LLRs and channel 1
+       equalized values, both checked against the model, and the EVM over the
+       8 symbols either side of the move must meet the target as well. These
+       are not shortened.
+   * - ``track_drift_m64``
+     - pilot tracking as it is built, without ``complete_ofdm``. Two channels
+       at SF7, M = 64, 16-QAM, 5 ppm and 128 symbols, with taps within the
+       prefix. Channel 0 sends LLRs and channel 1 equalized values, both
+       checked against the model. Not shortened.
+
+Pilot tracking
+~~~~~~~~~~~~~~
+
+``track_drift_m64`` shows that the pilot tracking does its job. At 5 ppm the
+timing drifts by about 0.05 sample over the packet, which turns the edge
+subcarriers by up to 0.02 turn, and the error that the clock offset leaves in
+F adds a common phase that grows from symbol to symbol. Both are removed only
+by the common phase and slope from the pilots. The EVM target is the
+requirements' -35 dB. The case stays short of a slip and adds no residual
+frequency of its own, so that the fine frequency, once built, changes its
+expected values by less than the tolerance. The runner also shows on the
+model that the case needs tracking. With ``untracked_above_db`` set it runs
+the same ring samples through the model with tracking switched off, and fails
+the case unless that EVM is above the given figure and some LLRs leave the
+tolerance. In ``make test-evm`` the model without tracking gives -28.3 dB on
+channel 1, and 17,577 of the 21,504 LLRs of channel 0 leave the tolerance,
+the first in symbol 1.
+
+``make test-track`` checks the model's float tracking against a fixed-point
+rendering of the specification in ``vrx_track.py``: pilots in increasing k,
+the normalizing shift with rounding before the pair products, pairs across
+DC, angles in 2^-16 turn from a 16-iteration CORDIC with the quarter-turn
+pre-rotation in both modes, and the angle stepped by alpha once per
+subcarrier index from ``theta - (3M/8) alpha``. Symbols with their common
+phase all round the circle and slopes up to 0.4 turn in 8 alpha, at every M,
+must give LLRs and equalized values within the specification's tolerances of
+the model. The same check shows that vectoring without the pre-rotation
+returns 99.88 degrees for a vector at 170 degrees, and that stepping on data
+subcarriers alone leaves 19.7 degrees at k = 24 for M = 64 and tau = 0.5,
+which falls outside the tolerance.
+
+Results
+~~~~~~~
+
+The EVM at the port comes from ``make test-evm`` (32 symbols) and
+``make evm-full`` (whole packets). The model's, with ``complete_ofdm``, is
+printed by the same runs, or by ``make evm-model`` where the port gave no
+figure. ``track_drift_m64`` is never shortened.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Port, 32 symbols
+     - Model, 32 symbols
+     - Port, whole
+     - Model, whole
+     - Why it fails
+   * - ``track_drift_m64``
+     - -44.6 dB
+     - -44.7 dB
+     - -44.6 dB
+     - -44.7 dB
+     - passes
+   * - ``evm_m64_early_p20``, ``evm_m64_early_m20``
+     - -30.8, -30.0 dB
+     - -32.8, -32.0 dB
+     - 0.6, 0.8 dB
+     - -24.9, -22.2 dB
+     - fine frequency, slip, b = 2 with a 6-sample spread
+   * - ``evm_m64_late_p20``, ``evm_m64_late_m20``
+     - -31.5, -31.7 dB
+     - -34.1, -35.4 dB
+     - 0.6, 0.7 dB
+     - -26.1, -23.7 dB
+     - fine frequency, slip, b = 2 with a 6-sample spread
+   * - ``evm_m256_p20``, ``evm_m256_m20``
+     - -24.0, -24.3 dB
+     - -37.5, -38.6 dB
+     - 2.7, 2.6 dB
+     - -33.7, -34.1 dB
+     - fine frequency, slip
+   * - ``evm_sf7_m256_residual``
+     - -23.4 dB
+     - -38.6 dB
+     - 2.7 dB
+     - -33.3 dB
+     - fine frequency, slip
+   * - ``slip_in_pilot``, ``repeat_in_pilot``
+     - not reached
+     - -38.4, -36.9 dB
+     - not reached
+     - -38.4, -36.9 dB
+     - fine frequency, slip
+
+In the slip cases the LLRs of channel 0 leave the tolerance in symbol 0, so
+the testbench stops before the equalized values of channel 1 are complete.
+Where fine frequency is named, the values at the port follow the model run
+without fine frequency, so the error of F under 20 ppm, or the added
+residual, stays as intercarrier interference. The M = 64 channels put a
+6-sample spread into a prefix of 8 with b = 2, so no room is left for
+fractional timing and the model misses the target as well. Over the whole
+packets sample slip is missing too, and the window drifts out of the prefix.
+
+Over the whole packets the model with ``complete_ofdm`` misses the target
+in every 20 ppm channel, so the requirement is not met by the specified
+algorithm in these channels either (``make evm-model`` prints the same
+figures without simulating). Its EVM follows
+the drift. It is best near a whole sample and worst near half a sample. We
+read this as the channel model's band-limited interpolation spreading every
+symbol boundary over many samples, so that at a fractional delay the
+neighbouring symbols reach into the window, which a whole-sample delay does
+not do. At M = 64 the window also moves back and forth on many
+successive symbols once the drift nears half a sample (35 to 63 moves where
+two or three would do), because the slip rule has no hysteresis and the
+slope estimate scatters around the limit.
+
+Fractional offset targets
+-------------------------
+
+``test-frac`` and ``make frac-full`` run ``dv/frac/run_frac.py``, which
+measures the requirements' three targets for the offset solution on the RTL.
+Every run drives eight channels faster than real time (the case's gap, which
+TICK_CYCLES follows) with the shortest payload, one BPSK symbol at M = 64. All
+bursts are accepted by the scoreboard, which prints every metadata burst, and
+the runner matches each one to the packet that was sent by its header start.
+The double-precision model runs the same algorithm on the same ring samples
+without any rounding of FRAC, U, f or t.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Stimulus
+     - Pass
+   * - noise-free bias
+     - f = 1 + i/64 and timing fractions j/64, each step of both once when 64
+       packets are sent, random integer timing
+     - every packet received with its header, ``|F - f| <= 0.02`` bin, the
+       header start from OFFSET within 0.02 sample of the sent one, and F and
+       T within 2^-6 of the model
+   * - RMS error of F
+     - f uniform in [-4, 4] and random timing at three SNRs per SF, 6, 10 and
+       16 dB above ``-10 log10(N/10)``
+     - the RMS of ``F - f`` over the packets that both the RTL and the
+       double-precision model received is within 10% of the model's
+   * - detection probability
+     - random f in [-4, 4] and timing at the SNR where the double-precision
+       model detects 90% of isolated preambles, found by bisection to 0.1 dB
+     - the sum of CH_DETECT over the channels lies between the model's
+       detections on the same noise with the signal 0.5 dB weaker and 0.5 dB
+       stronger
+
+Because the RTL and the model see the same noise, the RMS and detection
+checks compare paired trials, which is why a few packets per SNR already
+separate a real loss from chance. The detection band is only as wide as the
+model's own count moves over 1 dB, so it needs enough trials to move at all.
+With 24 trials at SF7 the model's count can sit at 24 of 24 over the whole
+band, while 64 trials give a band of about 55 to 62.
+
+The reduced run in ``make test`` takes 16 bias points at SF7 and 8 at SF8,
+the RMS at SF7 and SF8 with 4 to 6 packets per SNR, and detection at SF7 and
+SF8 over 64 trials each. The full run covers SF 7 to 12 with all 64 bias
+points at every SF. An SF12 packet costs about 55 million cycles, because
+eight channels can only run about twice as fast as real time before a
+window's wait behind the other channels' jobs exceeds the ring's slack, so
+the RMS and detection runs at SF11 and SF12 get fewer packets (``FULL_RMS``
+and ``FULL_PD`` in the runner). The SF12 cases ``frac_ppm_sf12`` and
+``frac_edge_sf12`` follow the same rule for their own channel count (a gap of
+at least 72 cycles per active channel, which is one longest job of each
+channel within the ring's slack, plus a quarter). A faster input lets a
+window be overwritten, which the specification allows outside real time. Each
+figure is printed with its packet or trial count and, for detection, the 95%
+Clopper-Pearson interval. The full run also prints, as a figure only, the
+model's worst noise-free bias at SF7 over the whole plus and minus B/4 range.
+
+The figures below come from ``test-frac`` (about 270 s on two jobs with the
+testbench built, plus about 5 minutes to build it) and from the bias and RMS
+runs of ``frac-full`` at SF 7 to 9. The detection runs of ``frac-full`` and
+everything at SF 10 to 12 have not been run with the current runner. SF 10 to
+12 add about 1,000 million cycles, roughly three hours on two jobs at the
+testbench's 50,000 or so cycles per second. Every noise-free F equalled the
+sent f in Q11.8, so the bias is below half an LSB (2^-9 bin).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+     - Target
+     - Make target
+   * - worst ``|F - f|``, SF7 and SF8, 16 and 8 points
+     - 0 in Q11.8
+     - 0.02 bin
+     - ``test-frac``
+   * - worst ``|F - f|``, SF 7, 8 and 9, 64 points each
+     - 0 in Q11.8
+     - 0.02 bin
+     - ``frac-full``
+   * - worst header start error, SF 7, 8 and 9, 64 points each
+     - 2^-8 sample
+     - 0.02 sample
+     - ``frac-full``
+   * - RMS of F against the model, SF7, three SNRs
+     - ratio 0.987 to 0.998 (16 to 24 packets per SNR)
+     - within 10%
+     - ``frac-full``
+   * - RMS of F against the model, SF8, three SNRs
+     - ratio 0.998 to 1.015 (16 to 24 packets per SNR)
+     - within 10%
+     - ``frac-full``
+   * - RMS of F against the model, SF9, three SNRs
+     - ratio 0.996 to 1.000 (16 to 24 packets per SNR)
+     - within 10%
+     - ``frac-full``
+   * - detection, SF7 at -5.5 dB (model 90% point)
+     - 61 of 64, 95% interval 0.869 to 0.990, model band 57 to 63
+     - within 0.5 dB of the model
+     - ``test-frac``
+   * - detection, SF8 at -8.9 dB (model 90% point)
+     - 63 of 64, 95% interval 0.916 to 1.000, model band 59 to 63
+     - within 0.5 dB of the model
+     - ``test-frac``
+
+The channel model delays a packet with a Kaiser-windowed sinc, which smears
+the chirps near the band edge. Through it the double-precision model shows up
+to about 0.007 bin of noise-free bias at SF7 for ``|f|`` above N/8, against the
+0.001 bin that the specification gives for the algorithm. With an exact chirp delay the model
+stays below 0.001 bin over the whole range (a ``test-model`` check), so the
+rest belongs to the channel model and is far inside the 0.02 bin target.
 
 Block invariants
 ----------------
@@ -179,15 +472,3 @@ sample that has been overwritten, that every ready and eligible job starts
 within the start bound of the specification, and that every accepted sample
 of an active channel is written to its ring exactly once. Each unit's checker
 covers its own handshakes, FIFOs and records.
-
-Cases not built yet
--------------------
-
-These cases belong to parts of the receiver that are not built yet, and they
-are listed here so that they are written with those parts:
-
-- the fractional offset sweep in steps of 1/64 bin at every SF, with f = 0,
-  t' = 0.25 and s1 = s2 = N/2 among them (phase step at the sync-chirp wrap);
-- f = N/4 - 0.5 with U' = 0 (edge sign decision with a half-sample step);
-- SF12 at 20 ppm with a half-sample timing fraction;
-- detection probability against the model at the 90% SNR of each SF.

@@ -24,6 +24,8 @@ BUILDS = {
 MODULATIONS = {"BPSK": tx.MOD_BPSK, "QPSK": tx.MOD_QPSK, "QAM16": tx.MOD_QAM16}
 MODULATION_NAMES = {value: name for name, value in MODULATIONS.items()}
 Q88_LIMIT = 32767
+# F, T and OFFSET may differ from the model by 2^-6 bin or sample (four Q11.8 steps).
+OFFSET_TOLERANCE = 4
 
 REG_ID = 0x000
 REG_BUILD = 0x004
@@ -84,7 +86,8 @@ RANK_SAMPLE = 1
 RANK_EVENT = 2
 RANK_DISABLE = 3
 RANK_ENABLE = 4
-OUTCOMES = ("complete", "overrun", "any")
+OUTCOMES = ("complete", "overrun", "overflow", "any")
+STATUS_OVERFLOW = 1
 
 
 class Session:
@@ -135,6 +138,11 @@ class Session:
             wave = channel.resample(wave, packet.get("delay", 0.0), packet.get("ppm", 0.0))
             wave = channel.frequency_offset(wave, packet["foff"], self.n_chips,
                                             phase=self.rng.uniform())
+            # ofdm_foff adds a residual offset to the OFDM part alone, as a CSS estimate
+            # with that error would leave it.
+            if "ofdm_foff" in packet:
+                wave = channel.frequency_step(wave, packet["ofdm_foff"], self.n_chips,
+                                              20 * self.n_chips)
             wave = wave * 10.0 ** (packet.get("level_db", 0.0) / 20.0)
             outcome = packet.get("outcome", "complete")
             if outcome not in OUTCOMES:
@@ -143,7 +151,10 @@ class Session:
             self.sent.append({"number": number, "header": header, "bits": bits, "mod": mod,
                               "m": m, "start": position, "foff": packet["foff"],
                               "expect": packet.get("expect", "good"), "outcome": outcome,
-                              "slip": "slip_at" in packet,
+                              "slip": "slip_at" in packet, "delay": packet.get("delay", 0.0),
+                              "ppm": packet.get("ppm", 0.0),
+                              "strongest": max(taps, key=lambda tap: abs(tap[1]))[0]
+                              if taps else 0,
                               "noise_free": plan.snr_db is None})
             position += nominal
             self.sent[-1]["end"] = position
@@ -183,7 +194,9 @@ class Session:
         self.ring = y_i.astype(np.float64) + 1j * y_q.astype(np.float64)
         self.receiver = model.Receiver(self.sf, DET_LOG2K, plan.par_thr, plan.s1, plan.s2,
                                        plan.llr_shift, plan.index_start, plan.bw, plan.number,
-                                       plan.cap_k, plan.cap_thr, plan.eq_capture)
+                                       plan.cap_k, plan.cap_thr, plan.eq_capture,
+                                       complete_ofdm=plan.complete_ofdm,
+                                       strict=plan.model_strict)
         self.bursts = self.receiver.run(self.ring)
         receiver = self.receiver
         if self.disable_at is None:
@@ -238,10 +251,13 @@ class Session:
                 problems.append(f"packet {sent['number']}: header {got['header']:x}, "
                                 f"sent {sent['header']:x}")
                 continue
-            if got["f"] != sent["foff"]:
-                problems.append(f"packet {sent['number']}: f {got['f']}, sent {sent['foff']}")
-            if not sent["slip"] and got["header_start"] != sent["start"] + 12 * n_chips:
-                problems.append(f"packet {sent['number']}: header start {got['header_start']}")
+            allowed = intent_tolerance(sent, n_chips)
+            if abs(got["f"] - sent["foff"]) > allowed:
+                problems.append(f"packet {sent['number']}: f {got['f']:.4f}, sent {sent['foff']}")
+            boundary = intended_boundary(sent, n_chips)
+            if not sent["slip"] and abs(got["header_boundary"] - boundary) > allowed:
+                problems.append(f"packet {sent['number']}: header start "
+                                f"{got['header_boundary']:.3f}, sent {boundary:.3f}")
             if sent["noise_free"] and "equalized" in got:
                 errors = equalized_errors(got["equalized"], sent)
                 if errors:
@@ -289,6 +305,9 @@ class ChannelPlan:
         self.cap_k = spec.get("cap_k", CAP_K)
         self.cap_thr = spec.get("cap_thr", CAP_THR)
         self.eq_capture = bool(spec.get("eq_capture", False))
+        self.complete_ofdm = bool(spec.get("complete_ofdm", False))
+        # Statistics runs take the model's decisions as they fall, near thresholds too.
+        self.model_strict = bool(spec.get("model_strict", True))
         session_specs = spec.get("sessions") or [
             {key: spec[key] for key in ("packets", "tail", "interference", "events") if key in spec}]
         # Channels listed in a case draw from their own generator, so that one
@@ -378,8 +397,12 @@ class ChannelPlan:
     def summary(self):
         """Counters, end status and interrupt bits the case implies, None where unknown."""
         totals = {key: 0 for key in ("detect", "sync_fail", "header_error", "packet",
-                                     "packet_end", "capture", "abort_overrun")}
+                                     "packet_end", "capture", "abort_overrun",
+                                     "abort_overflow")}
         unknown = set()
+        # A channel that only loads the FFT may lose search windows when it is overloaded.
+        if self.spec.get("search_skip") == "any":
+            unknown |= {"search_skip", "overflow_flag"}
         last_status = 0
         last_good = None
         saturated = 0
@@ -399,16 +422,22 @@ class ChannelPlan:
                 totals["packet_end"] += 1
                 last_good = record
                 last_status = {"complete": model.STATUS_OK, "overrun": model.STATUS_OVERRUN,
-                               "disabled": model.STATUS_DISABLED}[outcome]
+                               "disabled": model.STATUS_DISABLED,
+                               "overflow": STATUS_OVERFLOW}[outcome]
                 if outcome == "overrun":
                     totals["abort_overrun"] += 1
                     unknown.add("overflow_flag")
+                if outcome == "overflow":
+                    # The grid after the abort starts at the starved window, so its skips vary.
+                    totals["abort_overflow"] += 1
+                    unknown.add("search_skip")
         final = self.sessions[-1].receiver.final_state
         if self.sessions[-1].disable_at is not None:
             final = model.STATE_IDLE
         irq = {
             "header": totals["packet"] > 0, "end": totals["packet_end"] > 0,
             "error": totals["sync_fail"] + totals["header_error"] > 0,
+            "overflow": totals["abort_overflow"] > 0,
         }
         return {"totals": totals, "unknown": unknown, "last_status": last_status,
                 "last_good": last_good, "saturated": saturated, "dropped": dropped,
@@ -439,9 +468,13 @@ class ChannelPlan:
         if "status" not in unknown:
             mask |= 0xFF00
         status = summary["final"] | (summary["last_status"] << 8)
+        if summary["irq"]["overflow"]:
+            status |= 0x10
         lines = self.counter_reads(totals, status, mask, unknown)
-        reads = [(CH_ABORT_OVERFLOW, 0), (CH_SEARCH_SKIP, 0), (CH_DROPPED, summary["dropped"]),
+        reads = [(CH_ABORT_OVERFLOW, totals["abort_overflow"]), (CH_DROPPED, summary["dropped"]),
                  (CH_SATURATED, summary["saturated"])]
+        if "search_skip" not in unknown:
+            reads.insert(1, (CH_SEARCH_SKIP, 0))
         if "abort_overrun" not in unknown:
             reads.insert(1, (CH_ABORT_OVERRUN, totals["abort_overrun"]))
         lines += [f"R {self.address(offset):03x} {value:08x} ffffffff" for offset, value in reads]
@@ -450,20 +483,59 @@ class ChannelPlan:
         if last is not None and "header" not in unknown:
             lines.append(f"R {self.address(CH_HEADER):03x} "
                          f"{last['header'] & 0x3FFFFFF:08x} 03ffffff")
-            lines.append(f"R {self.address(CH_FREQ):03x} "
-                         f"{(last['f'] * 64) % (1 << 32):08x} ffffffff")
-            lines.append(f"R {self.address(CH_TIME):03x} "
-                         f"{(last['t'] * 64) % (1 << 32):08x} ffffffff")
+            lines += offset_read(self.address(CH_FREQ), last["f_report"], OFFSET_TOLERANCE)
+            lines += offset_read(self.address(CH_TIME), last["t_report"], OFFSET_TOLERANCE)
         return lines
 
     def irq_bits(self):
         summary = self.summary()
         irq = summary["irq"]
-        value = (1 if irq["header"] else 0) | (2 if irq["end"] else 0) | (4 if irq["error"] else 0)
+        value = (1 if irq["header"] else 0) | (2 if irq["end"] else 0) | (4 if irq["error"] else 0) \
+            | (8 if irq["overflow"] else 0)
         mask = 0x7 if "overflow_flag" in summary["unknown"] else 0xF
         if "packet" in summary["unknown"]:
             mask &= ~0x3
         return value << (4 * self.number), mask << (4 * self.number)
+
+
+def intent_tolerance(sent, n_chips):
+    """How far f and the header start may sit from what was sent.
+
+    The specification puts the noise-free error of the offset solution below 0.001 bin,
+    and a sample clock offset eps adds a drift of (h_p + 1) N eps samples between the
+    fine windows. We allow 0.05 bin or sample for noise on top.
+    """
+    padding_symbol = -(-tx.HEADER_BITS // (n_chips.bit_length() - 3))
+    return 0.05 + (padding_symbol + 1) * n_chips * abs(sent["ppm"]) * 1e-6
+
+
+def intended_boundary(sent, n_chips):
+    """Sample of the first header boundary as sent, through the delay and clock offset."""
+    # The receiver follows the strongest path.
+    return sent["start"] + (12 * n_chips + sent["delay"] + sent["strongest"]) \
+        / (1 + sent["ppm"] * 1e-6)
+
+
+def q8(value):
+    return int(math.floor(value * 256 + 0.5))
+
+
+def offset_read(address, value, tolerance):
+    """R line of a Q11.8 register that compares only the bits above the tolerance band.
+
+    The testbench reads with a mask, so we keep the bits that every value within the
+    tolerance shares. A band across a carry boundary leaves fewer bits, and one across
+    zero leaves none, so no line is written then.
+    """
+    low = (value - tolerance) % (1 << 32)
+    high = (value + tolerance) % (1 << 32)
+    for shift in range(33):
+        if low >> shift == high >> shift and low <= high:
+            break
+    if shift >= 32:
+        return []
+    mask = (0xFFFFFFFF << shift) & 0xFFFFFFFF
+    return [f"R {address:03x} {value % (1 << 32):08x} {mask:08x}"]
 
 
 def group_lines(number, outcome, bursts):
@@ -471,8 +543,9 @@ def group_lines(number, outcome, bursts):
         return [f"D {number} {len(bursts)}"]
     lines = []
     symbols = 0
-    if outcome in ("overrun", "disabled"):
-        status = model.STATUS_OVERRUN if outcome == "overrun" else model.STATUS_DISABLED
+    if outcome in ("overrun", "disabled", "overflow"):
+        status = {"overrun": model.STATUS_OVERRUN, "disabled": model.STATUS_DISABLED,
+                  "overflow": STATUS_OVERFLOW}[outcome]
         lines.append(f"X {number} {status}")
     else:
         status = None
@@ -480,10 +553,13 @@ def group_lines(number, outcome, bursts):
         if burst["type"] == "M":
             rssi, rssi_tol = level_field(burst["rssi"], burst["rssi_range"])
             snr, snr_tol = level_field(burst["snr"], burst["snr_range"])
+            # F, T and the header start in 2^-8 bin or sample
+            start = q8(burst["start"]) % (model.INDEX_MOD << 8)
             lines.append(
                 f"M {burst['channel']} {burst['sequence']} {burst['header']:07x} "
-                f"{burst['sf']} {burst['bw']} {burst['f'] * 64} 0 {burst['t'] * 64} 0 "
-                f"{rssi} {rssi_tol} {snr} {snr_tol} {burst['start']}")
+                f"{burst['sf']} {burst['bw']} {burst['f']} {OFFSET_TOLERANCE} "
+                f"{burst['t']} {OFFSET_TOLERANCE} {rssi} {rssi_tol} {snr} {snr_tol} "
+                f"{start} {OFFSET_TOLERANCE}")
             sequence = burst["sequence"]
         elif burst["type"] == "L":
             values = " ".join(str(int(v)) for v in burst["llrs"])
@@ -557,7 +633,7 @@ class Case:
         lines = [
             f"R {REG_ID:03x} {ID_VALUE:08x} ffffffff",
             f"R {REG_BUILD:03x} {self.build_value():08x} 000000ff",
-            f"W {REG_TICK_CYCLES:03x} {self.gap:08x}",
+            f"W {REG_TICK_CYCLES:03x} {self.spec.get('tick_cycles', self.gap):08x}",
         ]
         for plan in self.plans:
             lines += plan.setup_lines()

@@ -298,12 +298,74 @@ def header_rounding():
 @check("a peak wrapping across bin 0 averages correctly")
 def peak_average():
     n = 128
-    assert model.average_peak([n - 1, 0, 0, n - 1], n) == 0
-    assert model.average_peak([n - 1, n - 1, 0, n - 1], n) == n - 1
-    assert model.average_peak([0, n - 1, n - 1, n - 1], n) == n - 1
-    assert model.average_peak([0, n - 1, 0, n - 1], n) == 0
-    assert model.average_peak([n - 1, n - 2, n - 1, 0], n) == n - 1
-    assert model.average_peak([5, 6, 6, 6], n) == 6
+    # The specification's example: bin 127 with +1/2 and bin 0 with -1/2 are both 127.5
+    assert model.average_peak(n - 1, [n - 0.5, -0.5, n - 0.5, -0.5], n, 2) == n - 0.5
+    assert model.average_peak(n - 1, [n - 1, 0, 0, n - 1], n, 2) == n - 0.5
+    assert model.average_peak(0, [0, n - 1, n - 1, n - 1], n, 2) == n - 0.75
+    assert model.average_peak(n - 1, [n - 1.25, 0.5, n - 1, 0], n, 2) == n - 0.4375
+    # The mean is rounded half up to 2^-10 bin
+    assert model.average_peak(5, [5, 5, 5, 5 - 2.0 ** -10], n, 2) == 5
+    assert model.average_peak(5, [5, 5 - 2.0 ** -10, 5 - 2.0 ** -10, 5 - 2.0 ** -10], n, 2) \
+        == 5 - 2.0 ** -10
+    assert model.average_peak(5, [5, 5, 5, 5 - 2.0 ** -10], n) == 5 - 2.0 ** -12
+
+
+@check("three-bin estimate meets the specification's residuals at L = 128")
+def fraction_accuracy():
+    length = 128
+    n = np.arange(length)
+    worst_raw = worst = 0.0
+    for delta in np.linspace(-0.5, 0.5, 401):
+        spectrum = np.fft.fft(np.exp(2j * np.pi * (10 + delta) * n / length))
+        peak = int(np.argmax(np.abs(spectrum)))
+        a, b, c = spectrum[peak - 1], spectrum[peak], spectrum[peak + 1]
+        ratio = ((a - c) * np.conj(2 * b - a - c)).real / abs(2 * b - a - c) ** 2
+        worst_raw = max(worst_raw, abs(peak + ratio - 10 - delta))
+        worst = max(worst, abs(peak + model.three_bin_fraction(spectrum, peak) - 10 - delta))
+    assert worst_raw <= 7.6e-5, worst_raw
+    assert worst <= 2.6e-5, worst
+
+
+@check("three-bin estimate: half-bin tone, null spectrum, rounding and clamp")
+def fraction_cases():
+    length = 128
+    n = np.arange(length)
+    # Exactly half-way, |b| = |c| and the lower bin wins with +1/2
+    window = model.Window(100 * np.exp(2j * np.pi * 20.5 * n / length), 0, length,
+                          model.SIGMA_NONE)
+    assert window.peak == 20 and window.frac_code == 512, (window.peak, window.frac_code)
+    assert model.three_bin_fraction(np.zeros(length, dtype=np.complex128), 0) == 0.0
+    # Bin 0 takes bin L - 1 as its left neighbour, bin L - 1 takes bin 0 as its right
+    for tone in (0.3, -0.3, 127.3):
+        window = model.Window(100 * np.exp(2j * np.pi * tone * n / length), 0, length,
+                              model.SIGMA_NONE)
+        fine = (window.peak + window.frac_code / 1024) % length
+        assert abs(fine - tone % length) <= 2 ** -11, (tone, window.peak, window.frac_code)
+    # 0.3 bin is 307.2 codes and rounds to 307, 1000.5 codes round half up
+    window = model.Window(100 * np.exp(2j * np.pi * 7.3 * n / length), 0, length,
+                          model.SIGMA_NONE)
+    assert window.frac_code == 307, window.frac_code
+    spectrum = np.zeros(length, dtype=np.complex128)
+    spectrum[4] = 1.0
+    spectrum[3] = 3.0
+    # r = Re{(3 - 0) / (2 - 3)} = -3 is clamped to -1/2
+    assert model.three_bin_fraction(spectrum, 4) == -0.5
+
+
+@check("fractional delay of a chirp steps the dechirped phase by 2 pi delay at the wrap")
+def chirp_wrap_step():
+    n_chips = 128
+    wave = np.concatenate([tx.up_chirp(n_chips)] * 4)
+    for delay in (0.25, 0.5, 0.75):
+        y = channel.resample(wave, delay)
+        n = np.arange(len(y))
+        # Dechirp and remove the tone at -delay bin, continuous across the boundary
+        tone = y * np.conj(tx.base_chirp(n_chips)[n % n_chips]) \
+            * np.exp(2j * np.pi * delay * n / n_chips)
+        before = np.angle(np.mean(tone[n_chips + 32:2 * n_chips - 32]))
+        after = np.angle(np.mean(tone[2 * n_chips + 32:3 * n_chips - 32]))
+        step = ((after - before) / (2 * np.pi)) % 1.0
+        assert abs(step - delay) < 1e-3, (delay, step)
 
 
 @check("block exponent of a full-scale tone")
@@ -344,10 +406,47 @@ def offset_sweep():
             case = single_packet(7, foff, lead_in, seed=foff + 100)
             packets = [p for p in case.receiver.packets if p["good"]]
             assert len(packets) == 1, (foff, lead_in)
-            assert packets[0]["f"] == foff, (foff, lead_in, packets[0]["f"])
-            assert packets[0]["t"] == model.signed_mod(-lead_in, n_chips), (foff, lead_in)
+            # The last preamble window holds part of the sync word when t' > 0, which
+            # leaves a small bias even for integer offsets.
+            assert abs(packets[0]["f"] - foff) < 0.02, (foff, lead_in, packets[0]["f"])
+            t = model.signed_mod(-lead_in, n_chips)
+            assert abs(packets[0]["t"] - t) < 0.02, (foff, lead_in, packets[0]["t"])
             assert packets[0]["header_start"] == lead_in + 12 * n_chips
+            assert abs(packets[0]["header_boundary"] - lead_in - 12 * n_chips) < 0.02
             assert not case.check_intent()
+
+
+@check("fractional f and timing meet the 0.02 bin bias target on the model at SF7")
+def fractional_sweep():
+    rng = np.random.default_rng(17)
+    for step in range(0, 64, 4):
+        foff = 1 + step / 64
+        delay = ((step * 27) % 64) / 64
+        lead_in = int(rng.integers(64, 192))
+        case = single_packet(7, foff, lead_in, seed=step + 300, delay=delay)
+        packets = [p for p in case.receiver.packets if p["good"]]
+        assert len(packets) == 1, (foff, delay, lead_in)
+        assert abs(packets[0]["f"] - foff) <= 0.02, (foff, delay, lead_in, packets[0]["f"])
+        assert not case.check_intent(), (foff, delay, case.check_intent())
+
+
+@check("sync-word windows are kept out of the fraction (f = 0, s1 = N/2, s2 = N/2 + 2)")
+def sync_step_bias():
+    n_chips = 128
+    for delay in (0.75, 0.6):
+        case = packet_case(7, [{"lead_in": 255, "delay": delay, "mod": "BPSK", "m": 64,
+                                "nsym": 1, "foff": 0}], seed=31, sync_word=[64, 66])
+        packets = [p for p in case.receiver.packets if p["good"]]
+        assert len(packets) == 1
+        # The s1 chirp starts at 255 + delay + 8 N, and t' = 1 - delay puts its aligned
+        # window at 1280. Its raw peak is a good part of a bin off, the solution is not.
+        first_sync = 1280
+        assert (first_sync - case.receiver.detections[0]["aligned"]) % n_chips == 0
+        window = model.Window(case.ring, first_sync, n_chips, model.SIGMA_UP)
+        raw = window.peak + window.frac_exact - 64 - (1 - delay)
+        assert abs(raw) > 0.1, raw
+        assert abs(packets[0]["f"]) < 0.01, packets[0]["f"]
+        assert abs(packets[0]["t"] - (1 - delay)) < 0.02, packets[0]["t"]
 
 
 @check("f = +N/4 and -N/4 resolve with the edge rule")
@@ -358,9 +457,126 @@ def offset_edge():
             case = single_packet(sf, foff, 3 * (1 << sf) // 2 + 11, seed=sf)
             packets = [p for p in case.receiver.packets if p["good"]]
             assert len(packets) == 1
-            assert packets[0]["f"] == foff
+            assert abs(packets[0]["f"] - foff) < 0.02, (sf, foff, packets[0]["f"])
             assert packets[0]["edge"]
             assert not case.check_intent()
+
+
+@check("padding symbol h_p is 6, 5, 4, 4, 3, 3 for SF 7 to 12 and always sends value 0")
+def padding_symbol():
+    assert [model.Receiver(sf).padding_symbol() for sf in range(7, 13)] == [6, 5, 4, 4, 3, 3]
+    rng = np.random.default_rng(4)
+    for sf in range(7, 13):
+        h_p = model.Receiver(sf).padding_symbol()
+        width = sf - 2
+        for _ in range(20):
+            word = tx.header_word(int(rng.integers(3)), int(rng.integers(3)),
+                                  int(rng.integers(1024)), sf=sf)
+            assert (word >> (width * h_p)) & ((1 << width) - 1) == 0, (sf, hex(word))
+        # The symbol before h_p still holds the top CRC bit
+        assert width * h_p >= tx.HEADER_BITS > width * (h_p - 1)
+
+
+@check("fractional f near plus and minus B/4 resolves with E1, E2 or DF within 0.02 bin")
+def fractional_edge():
+    n_chips = 128
+    rng = np.random.default_rng(23)
+    edges = 0
+    for foff in (32, 31.75, 31.5, 31.25, 30.6, -32, -31.75, -31.5, -31.25, -30.6):
+        for delay in (0.0, 0.3, 0.5, 0.85):
+            lead_in = int(rng.integers(64, 192))
+            case = single_packet(7, foff, lead_in, seed=int(rng.integers(1000)), delay=delay)
+            boundary = lead_in + 12 * n_chips + delay
+            double = model.Receiver(7, precision=model.PRECISION_DOUBLE, strict=False)
+            double.run(case.ring)
+            for receiver in (case.receiver, double):
+                packets = [p for p in receiver.packets if p["good"]]
+                assert len(packets) == 1, (foff, delay)
+                got = packets[0]
+                assert abs(got["f"] - foff) <= 0.02, (foff, delay, got["f"], got["edge"])
+                assert abs(got["header_boundary"] - boundary) <= 0.02, \
+                    (foff, delay, got["header_boundary"] - boundary)
+            edges += got["edge"]
+            assert not case.check_intent()
+    # Most of these put s within one bin of N/2, so E1 and E2 decide
+    assert edges >= 20, edges
+
+
+def exact_chirp_packet(sf, foff, delay, lead_in, rng):
+    """Ring samples of a packet whose chirps are delayed exactly, not through a sinc.
+
+    Each chirp's frequency wraps inside the band, so the delayed samples carry the
+    phase step at the wrap that the offset solution is built around. The windowed sinc
+    of vrx_channel smears the chirp near the band edge and adds about 0.002 bin of its
+    own, which would hide the 0.001 bin figure. The OFDM part is left undelayed, because
+    only the header has to decode.
+    """
+    n_chips = 1 << sf
+    bits = tx.random_payload(rng, 64, tx.MOD_BPSK, 1)
+    wave, header = tx.packet(sf, 16, 32, tx.MOD_BPSK, 64, bits)
+    shifts = np.array([0] * 8 + [16, 32, 0, 0] + [4 * v for v in tx.header_values(header, sf)])
+    signs = np.array([1] * 10 + [-1, -1] + [1] * 8)
+    chirps = 20 * n_chips
+
+    instant = np.arange(chirps + 1) - delay
+    inside = (instant >= 0) & (instant < chirps)
+    symbol = np.floor(instant[inside] / n_chips).astype(np.int64)
+    tau = instant[inside] - symbol * n_chips
+    shift = shifts[symbol]
+    turns = tau * tau / (2 * n_chips) + shift * tau / n_chips - tau / 2
+    wrap = n_chips - shift
+    turns -= np.where((shift > 0) & (tau >= wrap), tau - wrap, 0.0)
+    css = np.zeros(chirps + 1, dtype=np.complex128)
+    css[inside] = np.exp(2j * np.pi * signs[symbol] * turns)
+
+    x = np.concatenate([css[:chirps + 1], wave[chirps + 1:]])
+    x = channel.frequency_offset(x, foff, n_chips, phase=rng.uniform())
+    stream = np.zeros(lead_in + len(x) + 2 * n_chips, dtype=np.complex128)
+    stream[lead_in:lead_in + len(x)] = x
+    x_i, x_q = channel.to_int24(stream, 1 << 21)
+    y_i, y_q, _ = model.ingest(x_i, x_q)
+    return y_i.astype(np.float64) + 1j * y_q.astype(np.float64)
+
+
+@check("double-precision solution within 0.001 bin over the whole range of f at N = 128")
+def double_accuracy():
+    n_chips = 128
+    rng = np.random.default_rng(41)
+    for foff in np.arange(-32, 32.125, 0.25):
+        delay = float(rng.uniform())
+        lead_in = int(rng.integers(64, 192))
+        ring = exact_chirp_packet(7, float(foff), delay, lead_in, rng)
+        receiver = model.Receiver(7, precision=model.PRECISION_DOUBLE, strict=False)
+        receiver.run(ring)
+        packets = [p for p in receiver.packets if p["good"]]
+        assert len(packets) == 1, (foff, delay)
+        assert abs(packets[0]["f"] - foff) < 0.001, (foff, delay, packets[0]["f"])
+        # The specification gives the figure for f, and we hold t' to it as well.
+        boundary = lead_in + 12 * n_chips + delay
+        assert abs(packets[0]["header_boundary"] - boundary) < 0.001, \
+            (foff, delay, packets[0]["header_boundary"] - boundary)
+
+
+@check("capture of a stronger preamble with fractional f and timing")
+def fractional_capture():
+    n_chips = 128
+    header_start = 300 + 12 * n_chips
+    for foff, delay in ((-9.3, 0.4), (6.55, 0.85)):
+        packets = [
+            {"lead_in": 300, "delay": 0.2, "mod": "QPSK", "m": 64, "nsym": 1, "foff": 2.7,
+             "level_db": -10.0, "expect": "captured"},
+            {"at": 300, "lead_in": 14 * n_chips + 20, "delay": delay, "mod": "BPSK", "m": 64,
+             "nsym": 2, "foff": foff},
+        ]
+        case = packet_case(7, packets, seed=29, cap_k=2)
+        assert case.receiver.counters["capture"] == 1
+        assert not case.check_intent(), case.check_intent()
+        good = [p for p in case.receiver.packets if p["good"]]
+        assert len(good) == 1
+        assert abs(good[0]["f"] - foff) <= 0.02, (foff, good[0]["f"])
+        boundary = header_start + 2 * n_chips + 20 + delay + 12 * n_chips
+        assert abs(good[0]["header_boundary"] - boundary) <= 0.02, \
+            good[0]["header_boundary"] - boundary
 
 
 @check("marginal PAR is refused")
@@ -394,7 +610,7 @@ def capture_rule():
     assert receiver.counters["capture"] == 1
     assert receiver.counters["detect"] == 1
     good = [p for p in receiver.packets if p["good"]]
-    assert len(good) == 1 and good[0]["f"] == -11
+    assert len(good) == 1 and abs(good[0]["f"] + 11) < 0.02
     assert good[0]["header_start"] == new_start + 12 * n_chips
     assert [b["type"] for b in case.bursts] == ["M", "L", "L", "E"]
     assert not case.check_intent()
@@ -412,7 +628,8 @@ def capture_rule():
     assert captured["levels"]["snr"] == levels["snr"]
 
     # T against the dropped packet's aligned grid (-17), not the search grid (-54)
-    assert good[0]["t"] == aligned_timing(300, 7, new_start, n_chips) == -17
+    assert aligned_timing(300, 7, new_start, n_chips) == -17
+    assert abs(good[0]["t"] + 17) < 0.05, good[0]["t"]
     assert model.signed_mod(-new_start, n_chips) == -54
 
     # Without the stronger preamble the weak packet alone is received
@@ -465,7 +682,7 @@ def capture_reference():
     assert case.receiver.counters["capture"] == 1
     assert not case.check_intent()
     good = [p for p in case.receiver.packets if p["good"]]
-    assert good[0]["t"] == aligned_timing(368, 7, 368 + 13 * n_chips, n_chips)
+    assert abs(good[0]["t"] - aligned_timing(368, 7, 368 + 13 * n_chips, n_chips)) < 0.05
 
     # A third preamble in the header of the second is compared with the second's
     # capturing window: twice as strong does not take over, 4.5 times does. Against
@@ -490,7 +707,8 @@ def capture_reference():
     assert not case.check_intent()
     good = [p for p in receiver.packets if p["good"]]
     second = 300 + 13 * n_chips + 10
-    assert good[0]["t"] == aligned_timing(second, -11, second + 13 * n_chips + 20, n_chips)
+    assert abs(good[0]["t"] - aligned_timing(second, -11, second + 13 * n_chips + 20,
+                                             n_chips)) < 0.05
 
 
 @check("disable in the payload cuts the packet with DISABLED")
@@ -584,7 +802,7 @@ def check_files(stim, expect):
     for line in expect:
         fields = line.split()
         if fields[0] == "M":
-            assert len(fields) == 15 and re.fullmatch(r"[0-9a-f]{7}", fields[3]), line
+            assert len(fields) == 16 and re.fullmatch(r"[0-9a-f]{7}", fields[3]), line
             assert all(re.fullmatch(r"-?\d+", f) for f in fields[1:3] + fields[4:]), line
         elif fields[0] == "L":
             values = [int(f) for f in fields[1:]]

@@ -12,6 +12,12 @@ def frequency_offset(x, bins, n_chips, phase=0.0, start=0):
     return x * np.exp(2j * np.pi * (bins * n / n_chips + phase))
 
 
+def frequency_step(x, bins, n_chips, start):
+    """Further carrier offset in CSS bins from sample start on, phase continuous."""
+    n = np.maximum(np.arange(len(x), dtype=np.float64) - start, 0.0)
+    return x * np.exp(2j * np.pi * bins * n / n_chips)
+
+
 def nco_offset(x, frequency_word):
     """Carrier offset that an NCO word of the same value removes exactly."""
     n = np.arange(len(x), dtype=np.int64)

@@ -4,6 +4,7 @@ import math
 
 import numpy as np
 
+import vrx_track as track
 import vrx_tx as tx
 
 INDEX_MOD = 3 << 30
@@ -11,6 +12,19 @@ PHASE_MOD = 1 << 32
 PREFIX_BACKOFF = 2
 MARGIN = 0.01
 CAPTURE_MARGIN = 0.1
+
+# Fractional peaks in 2^-10 bin, offsets in 2^-11 internally and 2^-8 in the report
+FRAC_BITS = 10
+SOLUTION_BITS = 11
+REPORT_BITS = 8
+FRAC_LIMIT = 1 << (FRAC_BITS - 1)
+# A rounding or comparison closer than this to its boundary may go either way in the hardware
+FINE_MARGIN = 2.0 ** -8
+# Alternative decisions may move F or T by this much before the case is refused
+SPREAD_LIMIT = 2.0 ** -8
+
+PRECISION_HARDWARE = "hardware"
+PRECISION_DOUBLE = "double"
 
 STATE_IDLE = 0
 STATE_SEARCH = 1
@@ -117,6 +131,22 @@ def fft_error_rms(length, exponent):
     return math.sqrt(log_length) * (1 + 2.0 ** ((log_length - 1 - exponent) / 2)) * lsb
 
 
+def three_bin_fraction(spectrum, peak):
+    """Complex-ratio estimate around the peak with the 13/4 correction, clamped to [-1/2, 1/2]."""
+    length = len(spectrum)
+    log_length = length.bit_length() - 1
+    left = spectrum[(peak - 1) % length]
+    right = spectrum[(peak + 1) % length]
+    numerator = left - right
+    denominator = 2 * spectrum[peak] - left - right
+    power = denominator.real ** 2 + denominator.imag ** 2
+    if power == 0:
+        return 0.0
+    ratio = (numerator * np.conj(denominator)).real / power
+    value = ratio + 13 * ratio * 2.0 ** -(2 * log_length + 2)
+    return min(max(value, -0.5), 0.5)
+
+
 class Window:
     def __init__(self, ring, start, length, sigma, nu=0, phi0=0):
         self.start = start
@@ -127,6 +157,9 @@ class Window:
         self.peak = int(np.argmax(self.power))
         self.peak_power = float(self.power[self.peak])
         self.total = float(self.power.sum())
+        self.frac_exact = three_bin_fraction(self.spectrum, self.peak)
+        self.frac_code = min(max(int(math.floor(self.frac_exact * (1 << FRAC_BITS) + 0.5)),
+                                 -FRAC_LIMIT), FRAC_LIMIT)
 
     @property
     def end(self):
@@ -146,6 +179,19 @@ class Window:
                 raise MarginalDecision(
                     f"{what}: bins {self.peak} and {int(k)} tie within 1% at {self.start}")
 
+    def check_fine_peak(self, what):
+        """Fail when a bin more than one away from the peak comes within 1% of its power.
+
+        Neighbouring bins may swap, because the fractional peak is the same either way.
+        """
+        if self.peak_power <= 0:
+            raise MarginalDecision(f"{what}: empty window at {self.start}")
+        close = np.nonzero(self.power >= (1 - MARGIN) * self.peak_power)[0]
+        for k in close:
+            if abs(signed_mod(int(k) - self.peak, self.length)) > 1:
+                raise MarginalDecision(
+                    f"{what}: bins {self.peak} and {int(k)} tie within 1% at {self.start}")
+
     def error_bounds(self):
         exponent = block_exponent(self.product)
         rms = fft_error_rms(self.length, exponent)
@@ -156,11 +202,17 @@ def signed_mod(value, modulus):
     return ((value + modulus // 2) % modulus) - modulus // 2
 
 
-def average_peak(peaks, n_chips):
-    """Run average taken around the first peak, so that a run across bin 0 works."""
-    offsets = sum(signed_mod(peak - peaks[0], n_chips) for peak in peaks)
-    count = len(peaks)
-    return (peaks[0] + (2 * offsets + count) // (2 * count)) % n_chips
+def average_peak(first, fine_peaks, n_chips, log2_count=None):
+    """U = b0 + (sum d_i) / K modulo N, each d_i the fractional peak less b0 reduced into
+    [-N/2, N/2), so that a run across bin 0 averages correctly. With log2_count the
+    mean of the 2^-10 bin offsets is rounded half up to 2^-10 as in the hardware, without
+    it the mean is exact."""
+    offsets = [signed_mod(peak - first, n_chips) for peak in fine_peaks]
+    if log2_count is None:
+        return (first + sum(offsets) / len(offsets)) % n_chips
+    total = sum(int(round(offset * (1 << FRAC_BITS))) for offset in offsets)
+    rounded = (total + ((1 << log2_count) >> 1)) >> log2_count
+    return (first + rounded / float(1 << FRAC_BITS)) % n_chips
 
 
 def header_value(peak, sf):
@@ -222,14 +274,15 @@ def qam16_metrics(axis):
     return first, second
 
 
-def llrs(spectrum, estimate, m, mod, llr_shift):
-    """Max-log LLRs of one payload symbol, in subcarrier order with b0 first."""
+def llrs(spectrum, estimate, m, mod, llr_shift, rotation=1.0):
+    """Max-log LLRs of one payload symbol, in subcarrier order with b0 first. rotation
+    holds the tracking phasor of every data subcarrier."""
     bins = [k % m for k in tx.data_subcarriers(m)]
     y = spectrum[bins]
     h = estimate[bins]
     gain = np.abs(h) ** 2
     safe = np.where(gain > 0, gain, 1.0)
-    u = y * np.conj(h) / safe / AXIS_UNIT[mod]
+    u = y * np.conj(h) * rotation / safe / AXIS_UNIT[mod]
     if mod == tx.MOD_BPSK:
         metrics = [u.real]
     elif mod == tx.MOD_QPSK:
@@ -248,14 +301,15 @@ EQ_ONE = 1 << 12
 EQ_LIMIT = 32767
 
 
-def equalized(spectrum, estimate, m):
-    """One-tap equalized data subcarriers z = Y conj(H) / |H|^2 in increasing k, 0 where H = 0."""
+def equalized(spectrum, estimate, m, rotation=1.0):
+    """One-tap equalized data subcarriers z = Y conj(H) / |H|^2 in increasing k, turned by
+    the tracking phasors in rotation, 0 where H = 0."""
     bins = [k % m for k in tx.data_subcarriers(m)]
     y = spectrum[bins]
     h = estimate[bins]
     gain = np.abs(h) ** 2
     safe = np.where(gain > 0, gain, 1.0)
-    return np.where(gain > 0, y * np.conj(h) / safe, 0.0 + 0.0j)
+    return np.where(gain > 0, y * np.conj(h) * rotation / safe, 0.0 + 0.0j)
 
 
 def equalized_words(z):
@@ -270,10 +324,17 @@ class Receiver:
     """One channel of the receiver, run over its whole sequence of ring samples."""
 
     def __init__(self, sf, det_log2k=2, par_thr=160, s1=16, s2=32, llr_shift=12,
-                 index_start=0, bw=0, channel=0, cap_k=2, cap_thr=0x040, eq_capture=False):
+                 index_start=0, bw=0, channel=0, cap_k=2, cap_thr=0x040, eq_capture=False,
+                 precision=PRECISION_HARDWARE, strict=True, complete_ofdm=False,
+                 pilot_tracking=True):
         self.sf = sf
         self.n_chips = 1 << sf
         self.k_windows = 1 << det_log2k
+        self.det_log2k = det_log2k
+        # The double flavour keeps every fraction unrounded, for the statistics targets.
+        # Without strict, decisions near a threshold are taken as they fall.
+        self.exact = precision == PRECISION_DOUBLE
+        self.strict = strict
         self.par_thr = par_thr
         self.s1 = s1
         self.s2 = s2
@@ -284,16 +345,50 @@ class Receiver:
         self.cap_k = cap_k
         self.cap_thr = cap_thr
         self.eq_capture = eq_capture
+        # Earliest-path placement, fine frequency from the training pair and sample slip,
+        # which the RTL does not have yet
+        self.complete_ofdm = complete_ofdm
+        # Off only to show what a case loses without tracking
+        self.pilot_tracking = pilot_tracking
 
     def within_one(self, a, b):
         return abs(signed_mod(a - b, self.n_chips)) <= 1
+
+    def fine_peak(self, window):
+        """Peak bin plus FRAC, exact in 2^-10 bin in the hardware flavour."""
+        if self.exact:
+            return window.peak + window.frac_exact
+        return window.peak + window.frac_code / float(1 << FRAC_BITS)
+
+    def check_peak(self, window, label, what):
+        if self.strict:
+            window.check_peak(label, what)
+
+    def check_fine_peak(self, window, what):
+        if self.strict:
+            window.check_fine_peak(what)
+
+    def near(self, value, boundary):
+        return self.strict and abs(value - boundary) < FINE_MARGIN
+
+    def report(self, value):
+        """Q11.8 code of an offset, rounded half up, or the value itself in the double flavour."""
+        if self.exact:
+            return value
+        return int(math.floor(value * (1 << REPORT_BITS) + 0.5))
+
+    def frequency_word(self, f_report):
+        """Generator frequency that removes f: F in 2^-8 bin shifted left by 24 - SF."""
+        if self.exact:
+            return int(round(-f_report * PHASE_MOD / self.n_chips)) % PHASE_MOD
+        return (-f_report << (24 - self.sf)) % PHASE_MOD
 
     def par_flag(self, window):
         if window.total <= 0:
             return False
         ratio = window.par_ratio()
         threshold = self.par_thr / 16.0
-        if abs(ratio - threshold) <= MARGIN * threshold:
+        if self.strict and abs(ratio - threshold) <= MARGIN * threshold:
             raise MarginalDecision(f"PAR {ratio:.3f} against {threshold} at {window.start}")
         return ratio > threshold
 
@@ -319,7 +414,9 @@ class Receiver:
                     break
                 window = Window(ring, position, n_chips, SIGMA_UP)
                 if self.par_flag(window):
-                    window.check_peak(lambda k: k, "search peak")
+                    first = run[0].peak if run else None
+                    self.check_peak(window, lambda k: first is not None
+                                    and self.within_one(k, first), "search peak")
                     if run and self.within_one(window.peak, run[0].peak):
                         run.append(window)
                     else:
@@ -348,29 +445,29 @@ class Receiver:
                 elif outcome == "down":
                     state = STATE_DOWN
                     context["down"] = []
+                    context["down_starts"] = self.down_starts(position)
                 self.mark(window.end, state)
 
             elif state == STATE_DOWN:
-                if position + n_chips > length:
+                start = context["down_starts"][len(context["down"])]
+                if start + n_chips > length:
                     break
-                window = Window(ring, position, n_chips, SIGMA_DOWN)
-                window.check_peak(lambda k: k, "down peak")
+                window = Window(ring, start, n_chips, SIGMA_DOWN)
                 context["down"].append(window)
-                position += n_chips
                 if len(context["down"]) == 2:
-                    self.solve_offset(context)
-                    context["header_start"] = position + context["f"] - context["u_prime"]
+                    context["down_starts"].append(self.coarse_solution(context))
+                elif len(context["down"]) == 3:
+                    self.fine_down(context)
                     context["values"] = []
                     context["capture"] = []
                     state = STATE_HEADER
-                    position = context["header_start"]
+                    position = context["header_window"]
                 self.mark(window.end, state)
 
             elif state == STATE_HEADER:
                 if position + n_chips > length:
                     break
-                nu = (-context["f"] * (PHASE_MOD // n_chips)) % PHASE_MOD
-                window = Window(ring, position, n_chips, SIGMA_UP, nu)
+                window = Window(ring, position, n_chips, SIGMA_UP, context["header_nu"])
                 if self.capture_step(window, context):
                     context = self.capture(context, position)
                     position = context["aligned"]
@@ -378,8 +475,10 @@ class Receiver:
                     self.mark(window.end, state)
                     continue
                 value_of = lambda k: header_value(k, self.sf)
-                window.check_peak(value_of, "header peak")
+                self.check_peak(window, value_of, "header peak")
                 context["values"].append(value_of(window.peak))
+                if len(context["values"]) == self.padding_symbol() + 1:
+                    self.fine_solution(context, window, ring)
                 position += n_chips
                 if len(context["values"]) == tx.HEADER_SYMBOLS:
                     if self.header_done(context):
@@ -395,12 +494,10 @@ class Receiver:
                 if position + m > length:
                     break
                 symbol = len(context["ofdm"])
-                nu = (-context["f"] * (PHASE_MOD // n_chips)) % PHASE_MOD
-                phi0 = (symbol * nu * (9 * m // 8)) % PHASE_MOD
-                window = Window(ring, position, m, SIGMA_NONE, nu, phi0)
+                window = self.ofdm_window(ring, context, position)
                 context["ofdm"].append(window)
                 if state == STATE_TRAINING and symbol == 1:
-                    self.estimate_channel(context)
+                    self.estimate_channel(context, ring)
                     state = STATE_PAYLOAD
                 elif state == STATE_PAYLOAD:
                     self.payload_symbol(context, window, symbol - 2)
@@ -439,39 +536,44 @@ class Receiver:
     def detect(self, run, position):
         """Preamble detected by the run that ends in the search window at position."""
         self.counters["detect"] += 1
-        up_peak = average_peak([w.peak for w in run], self.n_chips)
+        up_peak = average_peak(run[0].peak, [self.fine_peak(w) for w in run], self.n_chips,
+                               None if self.exact else self.det_log2k)
         return self.acquire(run, position, up_peak, self.k_windows)
 
     def acquire(self, windows, grid_start, up_peak, count, captured=False):
-        """Align on the up-chirp peak of the detecting window at grid_start.
+        """Align on the up-chirp peak U of the detecting window at grid_start.
 
         windows give RSSI and SNR, the last one is the capture reference, and
         count (K or CAP_K) sets how many preamble windows may follow.
         """
         n_chips = self.n_chips
-        aligned = grid_start + n_chips + ((n_chips - up_peak) % n_chips)
+        rounded = int(math.floor(up_peak + 0.5))
+        aligned = grid_start + n_chips + ((n_chips - rounded) % n_chips)
         levels = level_estimates(windows, n_chips)
         detection = {"windows": [w.start for w in windows], "peaks": [w.peak for w in windows],
                      "grid_start": grid_start, "up_peak": up_peak, "aligned": aligned,
                      "levels": levels, "captured": captured}
         self.detections.append(detection)
-        return {"up_peak": up_peak, "u_prime": 0, "aligned": aligned, "preamble": 0,
-                "preamble_limit": 9 - count, "sync_step": 0, "levels": levels,
-                "detection": detection, "reference": windows[-1]}
+        return {"up_peak": up_peak, "alignment": rounded, "u_prime": up_peak - rounded,
+                "aligned": aligned, "preamble": 0, "preamble_limit": 9 - count, "sync_step": 0,
+                "reference_bin": 0, "levels": levels, "detection": detection,
+                "reference": windows[-1], "last_preamble": None}
 
     # Capture of a stronger preamble
 
     def stronger(self, window, reference):
         """16 P 4^e > CAP_THR P_ref 4^e_ref, refused when a 10% band around the
         threshold or either power's error bound could turn the decision."""
+        power = 16 * window.peak_power
+        limit = self.cap_thr * reference.peak_power
+        if not self.strict:
+            return power > limit
         ranges = []
         for w in (window, reference):
             root = math.sqrt(w.peak_power)
             error = 4 * w.error_bounds()[0]
             ranges.append((max(root - error, 0.0) ** 2, (root + error) ** 2))
         (low, high), (ref_low, ref_high) = ranges
-        power = 16 * window.peak_power
-        limit = self.cap_thr * reference.peak_power
         near = abs(power - limit) <= CAPTURE_MARGIN * limit
         unsure = (16 * low > self.cap_thr * ref_high) != (16 * high > self.cap_thr * ref_low)
         if near or unsure or power == limit:
@@ -487,7 +589,9 @@ class Receiver:
         if not self.stronger(window, context["reference"]):
             run.clear()
             return False
-        window.check_peak(lambda k: k, "capture peak")
+        first = run[0].peak if run else None
+        self.check_peak(window, lambda k: first is not None and self.within_one(k, first),
+                        "capture peak")
         if run and self.within_one(window.peak, run[0].peak):
             run.append(window)
         else:
@@ -498,65 +602,225 @@ class Receiver:
         """Drop the packet and align on the preamble of the capturing window at position."""
         self.counters["capture"] += 1
         self.packets.append({"header": None, "good": False, "captured": True,
-                             "header_start": context["header_start"],
+                             "header_start": context["header_window"],
                              "detection": context["detection"]})
         window = context["capture"][-1]
-        t_prime = context["t_prime"]
-        up_peak = (window.peak + context["f"] + t_prime) % self.n_chips
-        # A_{j+h} = H_h + t' on the dropped packet's aligned grid stands for S_d.
-        return self.acquire([window], position + t_prime, up_peak, self.cap_k, captured=True)
+        rounded = context["t_rounded"]
+        up_peak = (self.fine_peak(window) + context["f_coarse"] + rounded) % self.n_chips
+        # U_c is kept in 2^-10 bin, rounded half up like the U average
+        up_peak = math.floor(up_peak * 1024 + 0.5) / 1024 % self.n_chips
+        # A_{j+2+h} = H_h + T_c on the dropped packet's aligned grid stands for S_d.
+        return self.acquire([window], position + rounded, up_peak, self.cap_k, captured=True)
 
     def sync_step(self, window, context):
-        u_prime = context["u_prime"]
+        # Integer peak bins against the reference bin r: 0, then the last preamble window's
+        reference = context["reference_bin"]
         if context["sync_step"] == 0:
             # After the last allowed preamble window only the sync word counts.
             preamble_open = context["preamble"] < context["preamble_limit"]
 
             def label(k):
-                if preamble_open and self.within_one(k, u_prime):
+                if preamble_open and self.within_one(k, reference):
                     return "preamble"
-                if self.within_one(k, self.s1 + u_prime):
+                if self.within_one(k, self.s1 + reference):
                     return "s1"
                 return "other"
-            window.check_peak(label, "sync peak")
+            self.check_peak(window, label, "sync peak")
             outcome = label(window.peak)
             if outcome == "preamble":
                 context["preamble"] += 1
+                context["last_preamble"] = window
+                context["reference_bin"] = window.peak
                 return "wait"
             if outcome == "s1":
                 context["sync_step"] = 1
                 return "wait"
             return "fail"
 
-        label = lambda k: self.within_one(k, self.s2 + u_prime)
-        window.check_peak(label, "sync peak")
+        label = lambda k: self.within_one(k, self.s2 + reference)
+        self.check_peak(window, label, "sync peak")
         if label(window.peak):
             return "down"
         return "fail"
 
-    def solve_offset(self, context):
+    # Offset solution
+
+    def down_starts(self, first):
+        """E1 and D1 around the first aligned window A_j after the sync word."""
+        return [first - self.n_chips // 4, first]
+
+    def coarse(self, u_prime, down_peak):
+        """s, whether it sits within one bin of N/2, and f_c away from the edges."""
         n_chips = self.n_chips
-        first, second = context["down"]
-        u_prime = context["u_prime"]
-        stronger_second = second.peak_power > first.peak_power
-        down_peak = second.peak if stronger_second else first.peak
         s = (u_prime + down_peak) % n_chips
-        edge = abs(s - n_chips // 2) <= 1
-        if first.peak != second.peak or edge:
-            larger = max(first.peak_power, second.peak_power)
-            if abs(first.peak_power - second.peak_power) <= MARGIN * larger:
-                raise MarginalDecision(f"down windows at {first.start} tie within 1%")
-        if s % 2:
-            raise MarginalDecision(f"odd s = {s}: the offset is not an integer")
+        f_coarse = s / 2 if s / 2 <= n_chips / 4 else s / 2 - n_chips / 2
+        return s, abs(s - n_chips / 2) <= 1, f_coarse
+
+    def fine(self, f_coarse, t_coarse, rounded, down_peak, c, header_peak):
+        """f and t' from the fine down peak F_D and the padding symbol's peak F_U."""
+        n_chips = self.n_chips
+        target = f_coarse - (t_coarse - rounded) - c
+        f_down = down_peak + n_chips * round((target - down_peak) / n_chips)
+        f_up = signed_mod(header_peak, n_chips)
+        f = (f_up + f_down + f_coarse + c) / 2
+        if not self.exact:
+            # The sum carries 2^-11, so the halving is shifted back to 2^-11.
+            f = math.floor(f * (1 << SOLUTION_BITS)) / float(1 << SOLUTION_BITS)
+        return f, rounded + f_up - (f - f_coarse)
+
+    def header_word(self, f_coarse):
+        """Header generator frequency from f_c, rounded half up to 2^-8 bin first."""
+        if self.exact:
+            return self.frequency_word(f_coarse)
+        return self.frequency_word(self.report(f_coarse))
+
+    def coarse_solution(self, context):
+        """After D1: f_c, and the start of E2 near the edges or of DF otherwise."""
+        n_chips = self.n_chips
+        first = context["down"][1]
+        self.check_fine_peak(first, "down peak D1")
+        s, edge, f_coarse = self.coarse(self.aligned_peak(context), self.fine_peak(first))
+        context.update({"s": s, "edge": edge, "f_coarse": f_coarse, "d1": first})
         if edge:
-            f = s // 2 if stronger_second else s // 2 - n_chips // 2
+            return first.start + 5 * n_chips // 4
+        t_coarse = self.aligned_peak(context) - f_coarse
+        return first.start - int(math.floor(t_coarse + 0.5)) + n_chips
+
+    def fine_down(self, context):
+        """After E2 or DF: f_c, t_c, T_c and the fine down peak with its offset c."""
+        n_chips = self.n_chips
+        early, first, last = context["down"]
+        u_prime = self.aligned_peak(context)
+        s = context["s"]
+        f_coarse = context["f_coarse"]
+        c = 0
+        window = last
+        if context["edge"]:
+            positive = last.peak_power > early.peak_power
+            f_coarse = s / 2 if positive else s / 2 - n_chips / 2
+            window = last if positive else early
+            context["positive"] = positive
+        t_coarse = u_prime - f_coarse
+        rounded = int(math.floor(t_coarse + 0.5))
+        if context["edge"]:
+            c = rounded + n_chips // 4 if context["positive"] else rounded - n_chips // 4
+        self.check_fine_peak(window, "fine down peak")
+        header_window = first.start + 2 * n_chips - rounded
+        context.update({"f_coarse": f_coarse, "t_coarse": t_coarse, "t_rounded": rounded,
+                        "c": c, "fine_down": self.fine_peak(window),
+                        "header_window": header_window,
+                        "header_nu": self.header_word(f_coarse)})
+
+    def fine_solution(self, context, window, ring):
+        """At the padding symbol h_p: f, t', T, the header boundary and the OFDM start."""
+        n_chips = self.n_chips
+        self.check_fine_peak(window, "padding symbol peak")
+        f, t_prime = self.fine(context["f_coarse"], context["t_coarse"], context["t_rounded"],
+                               context["fine_down"], context["c"], self.fine_peak(window))
+        t = t_prime + context["alignment"]
+        context.update({"f": f, "t_prime": t_prime, "t": signed_mod(t, n_chips),
+                        "f_report": self.report(f), "nu": self.frequency_word(self.report(f))})
+        if self.exact:
+            context["t_report"] = signed_mod(t, n_chips)
         else:
-            f = s // 2 if s // 2 <= n_chips // 4 else s // 2 - n_chips // 2
-        context["f"] = f
-        context["t_prime"] = u_prime - f
-        context["t"] = signed_mod(context["up_peak"] - f, n_chips)
-        context["edge"] = edge
-        context["down_peaks"] = (first.peak, second.peak)
+            context["t_report"] = signed_mod(self.report(t), n_chips << REPORT_BITS)
+
+        # The first header boundary, and the OFDM start P_0 on the fine timing
+        header_zero = context["d1"].start + 2 * n_chips
+        boundary = header_zero - t_prime
+        if not self.exact:
+            boundary = math.floor(boundary * (1 << REPORT_BITS) + 0.5) / float(1 << REPORT_BITS)
+        context["header_boundary"] = boundary
+        context["header_start"] = header_zero - int(math.floor(t_prime + 0.5))
+        if self.strict:
+            self.check_alternatives(context, ring)
+
+    def padding_symbol(self):
+        """First header symbol made only of padding bits, so of value 0."""
+        return -(-tx.HEADER_BITS // (self.sf - 2))
+
+    def evaluate(self, ring, a_j, u_prime, edge=None, positive=None, rounded=None):
+        """(f, t') from the windows at A_j taken afresh, with decisions forced where given."""
+        n_chips = self.n_chips
+
+        def window(start, sigma, nu=0):
+            if start < 0 or start + n_chips > len(ring):
+                raise IndexError(start)
+            return Window(ring, start, n_chips, sigma, nu)
+
+        first = window(a_j, SIGMA_DOWN)
+        s, near_edge, f_coarse = self.coarse(u_prime, self.fine_peak(first))
+        edge = near_edge if edge is None else edge
+        if edge:
+            early = window(a_j - n_chips // 4, SIGMA_DOWN)
+            late = window(a_j + 5 * n_chips // 4, SIGMA_DOWN)
+            if positive is None:
+                positive = late.peak_power > early.peak_power
+            f_coarse = s / 2 if positive else s / 2 - n_chips / 2
+        t_coarse = u_prime - f_coarse
+        if rounded is None:
+            rounded = int(math.floor(t_coarse + 0.5))
+        if edge:
+            down = late if positive else early
+            c = rounded + n_chips // 4 if positive else rounded - n_chips // 4
+        else:
+            down = window(a_j - rounded + n_chips, SIGMA_DOWN)
+            c = 0
+        header = window(a_j + (2 + self.padding_symbol()) * n_chips - rounded, SIGMA_UP,
+                        self.header_word(f_coarse))
+        return self.fine(f_coarse, t_coarse, rounded, self.fine_peak(down), c,
+                         self.fine_peak(header))
+
+    def check_alternatives(self, context, ring):
+        """Refuse a case whose F or T moves by more than 2^-8 when a decision taken near its
+        boundary goes the other way, as it may in the hardware."""
+        a_j = context["d1"].start
+        u_prime = self.aligned_peak(context)
+        f = context["f"]
+        t = context["t_prime"] + context["alignment"]
+        others = []
+        if self.near(abs(context["s"] - self.n_chips / 2), 1):
+            others.append(({"edge": not context["edge"]}, 0))
+        if context["edge"]:
+            early, _, late = context["down"]
+            if abs(late.peak_power - early.peak_power) <= MARGIN * max(late.peak_power,
+                                                                      early.peak_power):
+                others.append(({"edge": True, "positive": not context["positive"]}, 0))
+        t_coarse = context["t_coarse"]
+        if self.near(t_coarse - math.floor(t_coarse), 0.5):
+            step = -1 if t_coarse - math.floor(t_coarse) >= 0.5 else 1
+            others.append(({"rounded": context["t_rounded"] + step}, 0))
+        up_peak = context["up_peak"]
+        if self.near(up_peak - math.floor(up_peak), 0.5):
+            # The other R moves every aligned window by one sample.
+            shift = 1 if up_peak - math.floor(up_peak) >= 0.5 else -1
+            others.append(({}, shift))
+        for forced, shift in others:
+            moved = u_prime
+            if shift:
+                last = context["last_preamble"]
+                if last is None:
+                    moved = context["u_prime"] + shift
+                else:
+                    moved = signed_mod(self.fine_peak(Window(ring, last.start + shift,
+                                                             self.n_chips, SIGMA_UP)),
+                                       self.n_chips)
+            try:
+                f_other, t_other = self.evaluate(ring, a_j + shift, moved, **forced)
+            except IndexError:
+                continue
+            t_other += context["alignment"] - shift
+            if abs(f_other - f) > SPREAD_LIMIT or abs(t_other - t) > SPREAD_LIMIT:
+                raise MarginalDecision(
+                    f"offset solution at A_j = {a_j} moves to f {f_other:.4f}, t {t_other:.4f} "
+                    f"from {f:.4f}, {t:.4f} with {forced or 'the other R'}")
+
+    def aligned_peak(self, context):
+        """U' of the solution: the last aligned preamble window, else U - R."""
+        window = context["last_preamble"]
+        if window is None:
+            return context["u_prime"]
+        return signed_mod(self.fine_peak(window), self.n_chips)
 
     # Header
 
@@ -575,7 +839,9 @@ class Receiver:
         padding = word >> tx.HEADER_BITS
         good = crc_ok and mod != 3 and m_code != 3 and reserved == 0 and padding == 0
         record = {"header": word, "good": good, "f": context["f"], "t": context["t"],
-                  "header_start": header_start, "edge": context["edge"],
+                  "f_report": context["f_report"], "t_report": context["t_report"],
+                  "t_prime": context["t_prime"], "header_start": header_start,
+                  "header_boundary": context["header_boundary"], "edge": context["edge"],
                   "detection": context["detection"]}
         self.packets.append(record)
         if not good:
@@ -597,41 +863,96 @@ class Receiver:
         self.bursts.append({
             "type": "M", "channel": self.channel, "sequence": context["sequence"],
             "header": word & ((1 << tx.HEADER_BITS) - 1), "sf": self.sf, "bw": self.bw,
-            "f": context["f"], "t": context["t"],
+            "f": context["f_report"], "t": context["t_report"],
             "rssi": levels["rssi"], "rssi_range": levels["rssi_range"],
             "snr": levels["snr"], "snr_range": levels["snr_range"],
-            "start": (self.index_start + header_start) % INDEX_MOD,
-            "start_relative": header_start,
+            "start": (self.index_start + context["header_boundary"]) % INDEX_MOD,
+            "start_relative": context["header_boundary"],
         })
         return True
 
     def ofdm_start(self, context, symbol):
+        """Window of OFDM symbol j, moved back to the earliest path and by the slips so far."""
         m = context["m"]
+        if "advance" not in context:
+            context["advance"] = self.earliest_path(context)
+            context["slip"] = 0
         return (context["header_start"] + tx.HEADER_SYMBOLS * self.n_chips
-                + symbol * 9 * m // 8 + m // 8 - PREFIX_BACKOFF)
+                + symbol * 9 * m // 8 + m // 8 - PREFIX_BACKOFF
+                - context["advance"] + context["slip"])
+
+    def earliest_path(self, context):
+        """Samples from the strongest path back to the earliest, from the stronger of D1
+        and D2."""
+        if not self.complete_ofdm:
+            return 0
+        first, second = context["down"][1:3]
+        window = second if second.peak_power > first.peak_power else first
+        distance, close = track.earliest_path(window.power, window.peak, context["m"], MARGIN)
+        if close and self.strict:
+            raise MarginalDecision(f"earliest path: a bin within 1% of 1/16 of the down peak "
+                                   f"at {window.start}")
+        return distance
+
+    def ofdm_window(self, ring, context, position):
+        """The generator phase runs on from the first training window, across slips too."""
+        if not context["ofdm"]:
+            context["ofdm_origin"] = position
+        nu = context.get("ofdm_nu", context["nu"])
+        phi0 = (nu * (position - context["ofdm_origin"])) % PHASE_MOD
+        return Window(ring, position, context["m"], SIGMA_NONE, nu, phi0)
 
     # Payload
 
-    def estimate_channel(self, context):
+    def estimate_channel(self, context, ring):
         m = context["m"]
         first, second = context["ofdm"]
+        if self.complete_ofdm:
+            # Both training windows are transformed again with the residual removed.
+            residual = track.residual_frequency(first.spectrum, second.spectrum, m)
+            context["ofdm_nu"] = track.corrected_word(context["nu"], residual)
+            first, second = [self.ofdm_window(ring, context, w.start) for w in (first, second)]
+            context["ofdm"] = [first, second]
+            self.packets_by_sequence(context)["residual"] = residual
         estimate = np.zeros(m, dtype=np.complex128)
         for k, value in zip(tx.used_subcarriers(m), tx.training_values(m)):
             estimate[k % m] = value * (first.spectrum[k % m] + second.spectrum[k % m]) / 2
         context["estimate"] = estimate
 
     def payload_symbol(self, context, window, symbol):
+        m = context["m"]
+        theta, alpha = track.pilot_angles(window.spectrum, context["estimate"], m)
+        if not self.pilot_tracking:
+            theta, alpha = 0.0, 0.0
+        if self.strict and track.slope_near_wrap(alpha):
+            raise MarginalDecision(f"pilot slope 8 alpha = {8 * alpha:.3f} turn near its wrap "
+                                   f"at {window.start}")
+        rotation = track.derotation(m, theta, alpha)
+        tau = track.drift(m, alpha)
+        record = self.packets_by_sequence(context)
+        record.setdefault("drift", []).append(tau)
+
+        # A slip decision near the limit may come one symbol apart in the hardware, so the
+        # next window may sit one sample apart. We note it rather than refuse the case.
+        if self.complete_ofdm:
+            if track.near_slip_limit(tau):
+                record.setdefault("uncertain", []).append(symbol + 1)
+            step = track.slip_step(tau)
+            if step:
+                context["slip"] += step
+                record.setdefault("slips", []).append((symbol, step))
+
         if self.eq_capture:
-            self.equalized_symbol(context, window, symbol)
+            self.equalized_symbol(context, window, symbol, rotation)
             return
-        values = llrs(window.spectrum, context["estimate"], context["m"], context["mod"],
-                      self.llr_shift)
+        values = llrs(window.spectrum, context["estimate"], m, context["mod"], self.llr_shift,
+                      rotation)
         context["llrs"].append(values)
         self.bursts.append({"type": "L", "channel": self.channel, "symbol": symbol,
                             "llrs": values})
 
-    def equalized_symbol(self, context, window, symbol):
-        z = equalized(window.spectrum, context["estimate"], context["m"])
+    def equalized_symbol(self, context, window, symbol, rotation):
+        z = equalized(window.spectrum, context["estimate"], context["m"], rotation)
         symbols = context.setdefault("equalized", [])
         symbols.append(z)
         self.packets_by_sequence(context)["equalized"] = symbols

@@ -44,6 +44,7 @@ module vrx_scoreboard #(
     longint snr;
     longint snr_tol;
     longint start;
+    longint start_tol;
     longint sym;
     int llr_count;
     int llr_first;
@@ -62,6 +63,7 @@ module vrx_scoreboard #(
   int expected_total = 0;
   int received_total = 0;
   bit verbose = 0;
+  bit report_metadata = 0;
 
   expected_t expected[8][$];
   byte llr_pool[$];
@@ -76,6 +78,7 @@ module vrx_scoreboard #(
 
   initial begin
     verbose = $test$plusargs("verbose");
+    report_metadata = $test$plusargs("report_metadata");
     for (int c = 0; c < 8; c++) begin
       received_per_channel[c] = 0;
       have_capture[c] = 0;
@@ -219,7 +222,7 @@ module vrx_scoreboard #(
 
       item = '{default: 0};
       item.line = line_number;
-      if (ok && tokens[0] == "M" && value.size() == 14) begin
+      if (ok && tokens[0] == "M" && value.size() == 15) begin
         item.kind = KindMetadata;
         item.seq = value[1];
         item.header = value[2];
@@ -234,6 +237,7 @@ module vrx_scoreboard #(
         item.snr = value[11];
         item.snr_tol = value[12];
         item.start = value[13];
+        item.start_tol = value[14];
       end else if (ok && tokens[0] == "L" && value.size() >= 3 && value[2] > 0 &&
                    longint'(value.size()) == 3 + value[2]) begin
         item.kind = KindLlr;
@@ -384,6 +388,26 @@ module vrx_scoreboard #(
       );
   endfunction
 
+  // Header start in 2^-8 sample from a capture index and a Q23.8 OFFSET, modulo the index range
+  function automatic longint header_start(longint captured, longint offset);
+    longint start = (captured * 256 + offset) % (IndexMod * 256);
+    if (start < 0) start += IndexMod * 256;
+    return start;
+  endfunction
+
+  // One line per metadata burst for scripts that measure the offsets
+  function automatic void print_metadata(int channel);
+    longint start = -1;
+    if (capture_at[channel].exists(burst_data[0]))
+      start = header_start(
+          longint'(capture_at[channel][burst_data[0]]), signed_field(burst_data[1], 0, 32)
+      );
+    $display("METADATA ch=%0d seq=%0d header=%07h F=%0d T=%0d start=%0d rssi=%0d snr=%0d", channel,
+             burst_data[1][63:32], burst_data[3][57:32], signed_field(burst_data[2], 0, 20),
+             signed_field(burst_data[2], 20, 20), start, signed_field(burst_data[3], 0, 16),
+             signed_field(burst_data[3], 16, 16));
+  endfunction
+
   // Metadata burst
   function automatic string check_metadata(int channel, expected_t item);
     string what = describe(channel, item);
@@ -392,7 +416,6 @@ module vrx_scoreboard #(
     longint offset;
     longint captured;
     longint distance;
-    real rounded;
 
     if (burst_beats != 4) return $sformatf("%s: expected 4 beats observed %0d", what, burst_beats);
     check_keep_full(reason, what);
@@ -433,20 +456,21 @@ module vrx_scoreboard #(
     end
     captured = longint'(capture_at[channel][burst_data[0]]);
     offset   = signed_field(burst_data[1], 0, 32);
-    rounded  = $floor(real'(offset) / 64.0 + 0.5);
-    distance = (longint'(rounded) + captured - item.start) % IndexMod;
-    if (distance < 0) distance += IndexMod;
-    if (distance >= IndexMod / 2) distance -= IndexMod;
-    if (real'(abs_value(distance)) > real'(item.t_tol) / 64.0)
+    distance = header_start(captured, offset) - item.start;
+    if (distance >= IndexMod * 128) distance -= IndexMod * 256;
+    if (distance < -IndexMod * 128) distance += IndexMod * 256;
+    if (abs_value(distance) > item.start_tol)
       return $sformatf(
           {
-            "%s: header start expected index %0d (tolerance %0.2f samples) observed %0d",
-            " (captured index %0d plus OFFSET %0d/64)"
+            "%s: header start expected index %0.4f (tolerance %0.4f samples) observed %0.4f",
+            " (captured index %0d plus OFFSET %0d/256)"
           },
           what,
-          item.start,
-          real'(item.t_tol) / 64.0,
-          (item.start + distance + IndexMod) % IndexMod,
+          real'(item.start) / 256.0,
+          real'(item.start_tol) / 256.0,
+          real'(header_start(
+              captured, offset
+          )) / 256.0,
           captured,
           offset
       );
@@ -672,6 +696,8 @@ module vrx_scoreboard #(
       for (int i = 0; i < burst_beats; i++)
       $display("  beat %0d 0x%016h keep 0x%02h", i, burst_data[i], burst_keep[i]);
     end
+
+    if (report_metadata && kind == KindMetadata && burst_beats == 4) print_metadata(channel);
 
     for (int step = 0; step < 4096; step++) begin
       if (expected[channel].size() == 0) begin
