@@ -21,11 +21,11 @@ First review
    * - SF7, f = 10.5, t = 0: the grid moved by the integer part of U, the
        aligned peak was frac(U), and f came out as 10.25
      - high
-     - align by R = round(U), solve f = (U' + D')/2 and t' = U' - f on the
-       aligned grid, U' measured again from the sync-word windows
-     - integer part: top-level ``pkt_sf7`` to ``pkt_sf12`` and the sync unit
-       test; the fractional bias sweep is open because the fractional
-       estimator is not built yet
+     - align by R = round(U) and solve on the aligned grid; the fine solution
+       of the specification (Offset solution) later replaced the solution from
+       the sync-word windows
+     - top-level ``pkt_sf7`` to ``pkt_sf12`` and ``frac_half_bin``, the bias
+       sweeps of ``test-frac`` and ``frac-full``, and the sync unit test
    * - f = +N/4 aliased to -N/4 because (f, t) and (f - N/2, t + N/2) give the
        same peaks
      - high
@@ -35,8 +35,8 @@ First review
        and -0.5
      - high
      - average signed offsets from the first detecting peak, modulo N
-     - top-level ``peak_wrap`` (integer), sync unit test (wrap and rounding);
-       the half-bin fraction is open with the fractional estimator
+     - top-level ``peak_wrap`` and ``frac_peak_wrap`` (U = N - 0.5), sync
+       unit test (wrap with a fraction, rounding)
    * - after 2.4 hours at 500 kHz a 32-bit index wrap moved the ring slot by
        4,096
      - high
@@ -69,13 +69,16 @@ First review
        interference in H
      - high
      - transform both training windows again with the corrected rotation
-     - open, part of the fine frequency work that is not built yet
+     - open: vrx_ofdm forms FINE (OFDM unit test, case ``fine``), but vrx_sync
+       does not queue the second pair yet, and ``evm_sf7_m256_residual`` is a
+       known failure
    * - M = 64 at 20 ppm over 1,024 symbols: drift and rounding pushed the
        window into the next symbol
      - high
      - every OFDM window starts b = 2 samples inside the prefix
-     - back-off in every top-level packet test; the EVM run at 20 ppm is open
-       with clock tracking
+     - back-off in every top-level packet test and ``track_drift_m64``; the
+       EVM runs at 20 ppm (``evm_*``, ``ppm20_long_m256``) are known failures
+       until sample slip is built
 
 Second review
 -------------
@@ -94,23 +97,23 @@ Second review
      - high
      - the fractional offset solution models the phase step at the known wrap
        positions (specification, Offset solution)
-     - open: the fractional estimator is not built yet, and the case is in the
-       test plan
+     - top-level ``frac_sync_step``; the sync-word windows are never used for
+       a fraction
    * - M = 64, taps 0.7 at delay 0 and 1.0 at delay 6: timing locks to the
        strong late path and the window takes 4 samples of the next symbol
      - high
      - place OFDM windows from the earliest significant path within one prefix
        of the strongest (specification, OFDM windows)
-     - open: earliest-path search is not built yet, and the case is in the
-       test plan
+     - open: vrx_peak forms the EARLY map (peak unit test), but vrx_sync does
+       not use it yet, and ``evm_m64_early_*`` are known failures
    * - f = N/4 - 0.5, U' = 0: the partial down window wins by 3.5 dB because
        of a half-sample phase step, and the wrong sign of f is chosen
      - high
      - with fractional timing, the edge decision compares windows N/4 before
        the first and N/4 after the second down window (specification, Offset
        solution)
-     - open: integer offsets are exact with the present rule
-       (``foff_edge_*``); the fractional case is in the test plan
+     - top-level ``frac_edge_sf7`` and ``frac_edge_sf12`` (full), sync unit
+       tests of the E1 and E2 sign decision
    * - M = 64: the largest word of stage 5 is written by its last butterfly,
        stage 6 starts unscaled and bin 15 overflows
      - high
@@ -239,7 +242,9 @@ reproduced the plan's own bias figures before reporting.
        takes one down window and one header symbol of value 0 (a padding
        symbol), both started within a sample or two of a chirp boundary, so
        no step falls inside them (specification, Offset solution)
-     - TBD
+     - the bias sweeps of ``test-frac`` and ``frac-full``, the double-precision
+       check of ``test-model`` over the whole range, top-level
+       ``frac_edge_sf7`` and ``frac_edge_sf12`` (full)
    * - SF7, K = 2, f = -10.53 with the boundary 71.5 samples into a search
        window: the search peak is biased by a bin, U' = 0.48, the second sync
        window peaks at 34 against 32.48 and the packet fails noise-free (about
@@ -247,7 +252,8 @@ reproduced the plan's own bias figures before reporting.
      - high
      - the preamble and sync-word tests compare peak bins with the peak bin of
        the last aligned preamble window (0 at the start of the aligned grid)
-     - TBD
+     - sync unit tests of the reference bin (a test bug that drops r is
+       caught), and every top-level case with a fractional offset
    * - SF7, a residual of 0.02 bin at M = 256 leaves -19.5 dB EVM with pilot
        tracking alone, and a residual of 0.49 bin aliases the training-pair
        estimate
@@ -255,30 +261,36 @@ reproduced the plan's own bias figures before reporting.
      - the training-pair fine frequency with the repeated training transforms
        (specification, Training and channel estimate); the CSS error must stay
        below 4N/(9M) bin
-     - TBD
+     - open: vrx_ofdm forms FINE, vrx_sync does not use it yet;
+       ``evm_m256_*`` and ``evm_sf7_m256_residual`` are known failures
    * - SF12 with eight 500 kHz channels: E1 becomes ready at A_j + 3,072 and
        its record can come back so late that D1 has 1,409 samples of slack,
        below the start bound of 1,565 samples; E2 after D2 likewise
      - medium
      - none in this release; the overwrite guard still aborts such a window
        and ends the packet with overflow status, so nothing is corrupted
-     - TBD
+     - known issue; top-level ``overflow_abort`` shows an overwrite abort
+       ending a packet with overflow status while two other channels receive
    * - CORDIC of 16 iterations starting at i = 0: a vector at 170 degrees
        comes out at 99.88 degrees
      - medium
      - both modes first rotate by a multiple of a quarter turn
-     - TBD
+     - OFDM unit test, case ``cordic`` (every angle, quarter turns, axes), and
+       ``test-track`` on the model
    * - M = 64, tau = 0.5 sample: stepping the angle by alpha per data
        subcarrier skips pilots and DC and leaves 19.7 degrees at k = 24
      - medium
      - step alpha once per subcarrier index, starting from
        theta - (3M/8) alpha
-     - TBD
+     - OFDM unit test, every rotated product against the exact rotation by
+       theta + k alpha; ``test-track`` reproduces the 19.7 degrees of
+       data-only stepping
    * - capture with a fractional U_c = 63.7 gives a grid start of 64.3, which
        is not an index
      - low
      - align the capture by R_c = round(U_c) and keep U' = U_c - R_c
-     - TBD
+     - sync unit test (capture with a fraction), top-level
+       ``capture_stronger``
    * - SF7, f = -28.625 with fractional timing: the packet's own header
        windows of value 0 reach 3.2 times the preamble reference, so
        CAP_THR below 3.2 with CAP_K <= 2 drops a good packet
@@ -286,20 +298,45 @@ reproduced the plan's own bias figures before reporting.
      - none in this release; the reference comes from the detecting search
        windows, which can be 6.3 dB below a clean window, and this is listed
        as a known issue
-     - TBD
+     - known issue, no test
    * - SF7, f = -8.64: T reported from the biased search-window U is 55.947
        against 56.620
      - low
      - report T = t' + R
-     - TBD
+     - sync unit test, and every top-level packet case compares T with the
+       model
    * - t = N/2 - 2^-11 rounds to +N/2, outside the range and past Q11.8 at
        SF12; the rounding of OFFSET and of the U average was not stated
      - low
      - round first, then reduce; every rounding is stated
-     - TBD
+     - sync unit tests of the F, T and OFFSET rounding ties
    * - the example sync-peak shift did not reproduce, and used s1 = s2,
        which the same section does not allow
      - low
      - example restated without the figure
      - specification only
 
+
+Code review of the landed receiver
+----------------------------------
+
+The landed RTL was read unit by unit against the specification, and its CI
+was run from a clean clone. One finding is a design fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - the context store selected one of eight 563-bit words with a variable
+       part-select, which synthesis built as barrel shifters: 57,547
+       multiplexer cells and 4,511 reset flops, over a third of the block
+     - medium
+     - one word per channel with a one-hot write and an AND-OR read, a reset
+       on the flags and STATE only, and AND-OR selects of the per-channel
+       configuration; the store drops from 37,618 to 16,410 cells
+     - ``make synth`` (cells by unit, before and after), the sync unit test,
+       and every top-level case, which starts from random initial flop values

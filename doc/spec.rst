@@ -507,7 +507,10 @@ For the report, ``t = t' + R``, the timing on the grid of the detecting
 windows, which keeps the search windows' bias out of T.
 
 Peak powers compare mantissa and exponent together. The average of U is
-rounded half up to 2^-10 bin. f, t' and t carry 2^-11 bin and sample
+rounded half up to 2^-10 bin, and so is U_c of a capture. The header windows
+remove f_c rounded half up to 2^-8 bin, while the solution uses f_c at
+2^-11, which leaves at most 2^-10 bin in f. The halving in f is an arithmetic
+shift, so f is rounded toward minus infinity to 2^-11. f, t' and t carry 2^-11 bin and sample
 internally. For the report F and T are rounded half up to 2^-8 (Q11.8) first,
 and T is then reduced into ``[-N/2, N/2)``. OFFSET is rounded half up from
 2^-11 to 2^-8 sample.

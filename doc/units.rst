@@ -424,7 +424,7 @@ walks the used subcarriers in increasing k and issues one read at a pace set
 by the job kind, and each issued subcarrier runs down a fixed-latency pipeline
 keyed by its age, so no handshake is needed inside the unit. The per-channel
 context RAM (NC x 256 words of 48 bits) holds Y1 after the first training job
-and H with 1/|H|^2 after the second. The unit is split as follows.
+and H with ``1/|H|^2`` after the second. The unit is split as follows.
 
 .. list-table::
    :header-rows: 1
@@ -434,7 +434,7 @@ and H with 1/|H|^2 after the second. The unit is split as follows.
    * - vrx_ofdm
      - sequencer, pipeline ages, job fields and exponents, context RAM, record
    * - vrx_ofdm_products
-     - the unit's multiplier and the products the ages take from it (rho = Y conj(H), |H|^2,
+     - the unit's multiplier and the products the ages take from it (``rho = Y conj(H)``, ``|H|^2``,
        Y2 conj(Y1))
    * - vrx_ofdm_estimate
      - ``H = X (Y1 + Y2) / 2`` at the larger exponent, rounded half away from zero
@@ -448,7 +448,7 @@ and H with 1/|H|^2 after the second. The unit is split as follows.
 
 The first training job (TRAIN_INDEX 0) only copies Y1 into the context RAM,
 one subcarrier per cycle. The second one forms H and asks the reciprocal for
-1/|H|^2, one subcarrier at a time, so its pace is the reciprocal's latency.
+``1/|H|^2``, one subcarrier at a time, so its pace is the reciprocal's latency.
 In the same pass it forms ``Y2 conj(Y1)`` on the multiplier at ages 3 to 6, ahead
 of the squares of H, with Y1 from the context word in the place that H takes
 in a payload job. vrx_ofdm_track adds each component, halved, into the
@@ -499,7 +499,7 @@ theta from C and 8 alpha from S, and the data pass issues one data subcarrier
 every 17 cycles. vrx_ofdm_track keeps the phase ``-(theta + k alpha)`` in
 2^-19 turn and steps it by alpha at every k, pilots and DC included, and each
 data product is rotated by that phase rounded to 2^-16 turn. The rotated
-product and |H|^2 then go to vrx_ofdm_llr. The unit test compares every rotated
+product and ``|H|^2`` then go to vrx_ofdm_llr. The unit test compares every rotated
 product with the exact rotation by the unit's own theta and alpha, and the
 worst error over all cases of ``make test-ofdm`` is 0.41 of the specification's
 bound ``2^-12 |p| + 2``. In capture mode the data pass
