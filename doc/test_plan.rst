@@ -298,11 +298,11 @@ figure. ``track_drift_m64`` is never shortened.
      - -44.7 dB
      - passes
    * - ``evm_m64_early_p20``, ``evm_m64_early_m20``
-     - -30.8, -30.0 dB
+     - -6.3, -5.6 dB
      - -32.8, -32.0 dB
-     - 0.6, 0.8 dB
+     - not run
      - -24.9, -22.2 dB
-     - fine frequency, slip, b = 2 with a 6-sample spread
+     - earliest path, fine frequency, slip, b = 2 with a 6-sample spread
    * - ``evm_m64_late_p20``, ``evm_m64_late_m20``
      - -31.5, -31.7 dB
      - -34.1, -35.4 dB
@@ -328,6 +328,11 @@ figure. ``track_drift_m64`` is never shortened.
      - -38.4, -36.9 dB
      - fine frequency, slip
 
+The port figures of the two early cases come from the released RTL, which
+places windows with e = 0. With the earliest-path advance, which an earlier
+build had, they were -30.8 and -30.0 dB over 32 symbols. The whole-packet port figures
+of the other cases were measured on that earlier build and have not been
+measured again.
 In the slip cases the LLRs of channel 0 leave the tolerance in symbol 0, so
 the testbench stops before the equalized values of channel 1 are complete.
 Where fine frequency is named, the values at the port follow the model run
@@ -410,11 +415,11 @@ Clopper-Pearson interval. The full run also prints, as a figure only, the
 model's worst noise-free bias at SF7 over the whole plus and minus B/4 range.
 
 The figures below come from ``test-frac`` (about 270 s on two jobs with the
-testbench built, plus about 5 minutes to build it) and from the bias and RMS
-runs of ``frac-full`` at SF 7 to 9. The detection runs of ``frac-full`` and
-everything at SF 10 to 12 have not been run with the current runner. SF 10 to
-12 add about 1,000 million cycles, roughly three hours on two jobs at the
-testbench's 50,000 or so cycles per second. Every noise-free F equalled the
+testbench built) and from ``frac-full`` at SF 7 to 9, and from three of the four SF12 bias
+simulations (48 of the 64 points), all on the released RTL. The rest of
+``frac-full`` at SF 10 to 12 has not been run. It adds about 1,000 million
+cycles, several hours at the testbench's 50,000 or so cycles per second.
+Every noise-free F equalled the
 sent f in Q11.8, so the bias is below half an LSB (2^-9 bin).
 
 .. list-table::
@@ -428,11 +433,11 @@ sent f in Q11.8, so the bias is below half an LSB (2^-9 bin).
      - 0 in Q11.8
      - 0.02 bin
      - ``test-frac``
-   * - worst ``|F - f|``, SF 7, 8 and 9, 64 points each
+   * - worst ``|F - f|``, SF 7, 8 and 9 with 64 points each, SF12 with 48
      - 0 in Q11.8
      - 0.02 bin
      - ``frac-full``
-   * - worst header start error, SF 7, 8 and 9, 64 points each
+   * - worst header start error, the same points
      - 2^-8 sample
      - 0.02 sample
      - ``frac-full``
@@ -456,6 +461,18 @@ sent f in Q11.8, so the bias is below half an LSB (2^-9 bin).
      - 63 of 64, 95% interval 0.916 to 1.000, model band 59 to 63
      - within 0.5 dB of the model
      - ``test-frac``
+   * - detection, SF7 at -5.7 dB (model 90% point)
+     - 183 of 200, 95% interval 0.867 to 0.950, model band 167 to 191
+     - within 0.5 dB of the model
+     - ``frac-full``
+   * - detection, SF8 at -9.2 dB (model 90% point)
+     - 174 of 200, 95% interval 0.815 to 0.913, model band 155 to 186
+     - within 0.5 dB of the model
+     - ``frac-full``
+   * - detection, SF9 at -12.3 dB (model 90% point)
+     - 196 of 200, 95% interval 0.950 to 0.995, model band 184 to 198
+     - within 0.5 dB of the model
+     - ``frac-full``
 
 The channel model delays a packet with a Kaiser-windowed sinc, which smears
 the chirps near the band edge. Through it the double-precision model shows up

@@ -42,26 +42,31 @@ SRAM holds 1,235,776 bits.
   removal fused into its operand load, one butterfly every four cycles and
   conditional block floating point.
 - Detection by peak-to-average ratio over two or four windows, alignment,
-  sync-word check, integer frequency and timing solution over plus or minus
-  B/4 (peaks wrapping across bin 0 and the B/4 edges included), header decode
-  with CRC and field checks, and capture of a stronger preamble during the
-  header.
-- Channel estimate from the two training symbols and max-log LLRs scaled by
-  the channel gain, 8 bits each, with a register-set scaling.
+  sync-word check, and a fractional frequency and timing solution over plus
+  or minus B/4. The peak unit forms a three-bin complex-ratio fraction with
+  its bias correction, and the solution takes a down window and a header
+  padding symbol that both start on a chirp boundary. Header decode with CRC
+  and field checks, and capture of a stronger preamble during the header.
+- Channel estimate from the two training symbols, pilot tracking of the
+  common phase and the phase slope of every payload symbol with a shift-add
+  CORDIC, and max-log LLRs scaled by the channel gain, 8 bits each, with a
+  register-set scaling.
 - Earliest-deadline-first scheduling with preemption of search jobs, an
   overwrite guard, and output-space reservation, so a stalled sink delays only
   the packets that wait for room.
 - APB4 register file with per-channel configuration, status and statistics,
   interrupts, a 64-bit timestamp counter, and metadata carrying the arrival
-  time, RSSI, SNR and the offset estimates.
+  time, RSSI, SNR and the offset estimates in Q11.8.
 - Per-channel enable that acts as that channel's own reset.
-
 - A capture mode that sends the one-tap equalized symbols (Q3.12) instead
   of LLRs, for measuring the constellation at the port.
 
-The fractional offset estimator, fine frequency estimation, pilot tracking and
-sample slip are not built yet, so the receiver handles integer frequency and
-timing offsets and no sample clock offset (see Known issues).
+The training-pair fine frequency, sample slip and the earliest-path window
+placement are only partly built. vrx_ofdm already reports the training-pair
+phase (FINE) and the drift of every payload symbol (DRIFT), and vrx_peak
+reports the earliest-path map of every down window, but vrx_sync does not use
+them yet. A packet with a sample clock offset is therefore received only
+while its drift stays inside the cyclic prefix (see Known issues).
 
 ## Running the checks
 
@@ -74,11 +79,18 @@ make lint elab test mutants
 kept in `rtl/vrx_lint.vlt`, each with its reason. `elab` reads the whole design
 into Yosys and fails on a latch, an asynchronous reset, a combinational loop or
 an undriven or multiply driven net. `test` runs every unit test and the
-top-level cases and ends with a line `N passed, N failed`. `make mutants` runs
-the mutant table of `dv/mutants/mutants.tsv`, `make test-top-full` adds the
-long top-level cases, and `make synth` synthesizes the default build and times
-it at the slow corner. Everything is written under `build/`, and `make clean`
-removes it. CI runs `.ci/run`, which checks the tools and runs this command.
+top-level cases and ends with a line `N passed, N failed`. Its reduced
+fractional-offset run (`test-frac`) and EVM run (`test-evm`) share the
+top-level testbench build. `make mutants` runs the mutant table of
+`dv/mutants/mutants.tsv`. Outside CI, `make test-top-full` adds the long
+top-level cases, `make frac-full` and `make evm-full` run the full statistics,
+and `make synth` synthesizes the default build and times it at the slow
+corner. Everything is written under `build/`, and `make clean` removes it. CI
+runs `.ci/run`, which checks the tools and runs this command.
+
+Several top-level cases feed samples faster than real time, with the
+TICK_CYCLES register scaled by the same factor so that the scheduler sees the
+same deadlines in ticks. The test plan names them.
 
 ## Measured results
 
@@ -87,50 +99,96 @@ removes it. CI runs `.ci/run`, which checks the tools and runs this command.
 | FFT error against NumPy, RMS over bins, 4,096 points, full-scale input | 1.40 LSB (bound 13.3) | the specification's bound | `test-fft` |
 | FFT cycles, 4,096 points, dispatch to hand-over | 106,660 (bound 107,337) | the specification's bound | `test-fft` |
 | FFT cycles, 64 points | 982 (bound 1,104) | the specification's bound | `test-fft` |
-| FFT occupancy, eight channels at SF7 and 500 kHz | 10.2% | at most 50% | `test-top` (`multi8_sf7`) |
-| FFT occupancy, eight channels at SF7 to 9 mixed | 7.9% | at most 50% | `test-top` (`multi8_mixed_short`) |
+| FFT occupancy, eight channels at SF7 and 500 kHz | 10.8% | at most 50% | `test-top` (`multi8_sf7`) |
+| FFT occupancy, eight channels at SF7 to 9 mixed | 7.9% | at most 50% | `test-top-full` (`multi8_mixed_short`) |
 | FFT occupancy, eight channels at SF12 and 500 kHz | 17.3% | at most 50% | `test-top-full` (`multi8_sf12`) |
 | FFT occupancy, eight channels at SF7 to 12 mixed | 4.8% | at most 50% | `test-top-full` (`multi8_mixed`) |
-| Input overflow with eight channels at 500 kHz | none (no skipped window) | none | `test-top` (`multi8_*`) |
+| Input overflow with eight channels at 500 kHz | none (no skipped window) | none | `test-top` (`multi8_sf7`) |
 | Packets received end to end, SF7 to SF12, every M and modulation | LLRs match the model | match within the specification's tolerance | `test-top` |
+| Noise-free bias of F, 16 points at SF7 and 8 at SF8 | below 2^-9 bin (every F equal to the sent f in Q11.8) | at most 0.02 bin | `test-frac` |
+| Noise-free bias of F, 64 points at SF 7, 8 and 9, 48 at SF12 | below 2^-9 bin (every F equal to the sent f in Q11.8) | at most 0.02 bin | `frac-full` |
+| RMS error of F against the double-precision model, three SNRs per SF, SF 7 to 9 | ratio 0.987 to 1.015 (16 to 24 packets per SNR) | within 10% | `frac-full` |
+| Detection probability at the model's 90% point, 200 trials, SF 7 to 9 | 183, 174 and 196 of 200, each inside the model's counts at -0.5 and +0.5 dB | within 0.5 dB of the model | `frac-full` |
+| Detection probability at the model's 90% point, 64 trials | SF7 61 of 64 at -5.5 dB, SF8 63 of 64 at -8.9 dB, both inside the model's counts at -0.5 and +0.5 dB | within 0.5 dB of the model | `test-frac` |
+| Post-equalization EVM, tracked, M = 64, +5 ppm, 128 symbols | -44.6 dB (model -44.7 dB) | -35 dB or better | `test-evm` (`track_drift_m64`) |
+| Post-equalization EVM at +-20 ppm, multipath within the prefix, first 32 symbols | missed: -31.7 dB at best at M = 64, -24.3 dB at best at M = 256 (see Known issues) | -35 dB or better over 1,024 symbols | `test-evm` |
+| OFDM payload symbol with tracking, hand-off cycles | 842 at M = 64, 3,236 at M = 256 | 10,800 at M = 64 (eight 500 kHz channels) | `test-ofdm` |
 | SRAM, logical bits | 1,235,776 | at most 1,250,000 | `synth` |
 | General multipliers | 4 | 4 | `synth` |
-| Standard cells after synthesis (plus 34 macros) | 160,726 | | `synth` |
-| Worst setup slack at the slow corner, 600 MHz, before placement | +314 ps | not negative | `synth` |
+| Standard cells after synthesis (plus 34 macros) | 176,759 | | `synth` |
+| Cells with the hierarchy kept | 140,028, of which the context store 16,525 | | `synth` |
+| Cells with the hierarchy kept, one earlier tree with the old and the new context store | 157,972 and 136,750 | | `synth` |
+| Worst setup slack at the slow corner, 600 MHz, before placement | +174.5 ps | not negative | `synth` |
+| `make lint elab test` from a clean clone, 8 cores, while other simulations loaded the machine | 19.6 minutes (the top-level cases 6.6 minutes of it, on 8 jobs) | about 10 minutes | `.ci/run` |
+
+The detection figures carry their 95% Clopper-Pearson intervals in the test
+plan. A figure marked `test-top-full`, `frac-full` or `evm-full` is run
+outside CI. The three occupancy figures of `test-top-full` were measured
+before pilot tracking and the fractional solution were added, and have not
+been measured again. Payload jobs now hold the FFT buffer longer, so they may
+read higher.
 
 ## Known issues
 
 Each line is a feature not built yet, a target not measured or missed, or a
 weakness found by a test, a probe or a review, with its reason.
 
-- The three-bin fractional frequency and timing estimator is not built, so F
-  and T are integers, and the fractional bias, RMS error and detection
-  probability targets have not been measured. The rules it must follow for the
-  phase step at a chirp's wrap and for the sign near plus or minus B/4 are in
-  the specification (Offset solution).
-- Fine frequency estimation from the training pair, the repeated training
-  transforms, pilot tracking, sample slip and sample clock offset are not
-  built, and the EVM target has not been measured. A packet with a sample
-  clock offset or a fractional frequency offset is not received correctly.
-- OFDM windows follow the strongest path with a back-off of 2 samples, so a
-  channel with a weaker earlier path, or a delay spread above M/8 - 2 samples,
-  leaves intersymbol interference (review of the changed plan). The
-  earliest-path placement in the specification is not built.
-- vrx_recip serves vrx_ofdm only. The two-way arbiter that shares it with
-  vrx_peak belongs to the fractional estimator.
+- The EVM target of -35 dB has not been met. vrx_sync does not yet use FINE,
+  so the second pair of training transforms with the corrected frequency is
+  not run, and it does not yet use DRIFT, so no window slips or repeats. The
+  error of F under a 20 ppm clock offset therefore stays in H as intercarrier
+  interference, and over a long packet the window drifts out of the prefix.
+  The ten cases that show this are listed in `dv/tests/known_failures.txt`
+  with the figures in the test plan. Over whole 1,024-symbol packets at 20
+  ppm the double-precision model with every missing part in place also stays
+  above -35 dB (best -34.1 dB at M = 256, -26.1 dB at M = 64 with a 6-sample
+  spread), so the algorithm or the channel model needs another look. One
+  suspect is the channel model's band-limited delay of an unfiltered OFDM
+  signal, which spreads every symbol boundary over many samples.
+- The slip rule of the specification has no hysteresis. Right after a slip
+  the drift reads about half a sample, so the model's window moves back and
+  forth (35 to 63 moves over 1,024 symbols at M = 64). It is to be settled
+  before the slip is built.
+- vrx_sync places every OFDM window with the earliest-path advance e = 0, so
+  a channel whose earliest path is weaker than a later one, or a delay spread
+  above M/8 - 2 samples, leaves intersymbol interference. vrx_peak already
+  forms the map that the advance needs.
+- At SF12 with eight 500 kHz channels, E1 can return so late that D1 keeps
+  only 1,409 samples of slack against a start bound of 1,565 (design review,
+  fractional offset solution). No fix is in this release. The overwrite
+  guard aborts such a window and ends the packet with overflow status. The
+  same order of E1 and D1 is why the SF12 single-channel cases now run at
+  64 rather than 40 cycles per sample.
+- With CAP_THR below 3.2 and CAP_K of 2 or less, a packet's own header
+  windows of value 0 can reach the capture threshold against a preamble
+  reference taken from search windows, which drops a good packet (design
+  review).
+- The full fractional-offset statistics of `frac-full` have been run at SF 7
+  to 9, plus 48 of the 64 bias points at SF12. The bias at SF10 and SF11 and
+  the RMS error and detection probability at SF 10 to 12 take several hours
+  and have not been run.
+- `deep_saturate_tracked` in the OFDM unit test fails. The tracking's angles
+  are kept in 2^-16 turn, which the specification allows, but at an LLR_SHIFT
+  far below the usual scaling an LLR near a decision boundary moves by up to
+  about 15 for that angle error, beyond the LLR tolerance of `2 + |e|/16`.
+  The specification's tolerance needs a tracking term (listed in
+  `dv/ofdm/known_failures.txt`).
+- vrx_ofdm holds the record of the second training job until its angle is
+  ready, a wait that never acts with the present latencies, so a mutant that
+  removes it would survive.
 - Timing comes from synthesis before placement with an ideal clock. make pnr
   (layout at both corners) and the gate-level reset check have not been run.
 - The coverage and formal targets are not set up yet.
-- CI takes about half an hour, over the ten-minute aim, mostly for the
-  real-time eight-channel cases and the mutant runs.
-- An overwrite abort on one channel while others receive has no top-level
-  case. It is covered by the scheduler unit test and, on one channel, by
-  ``tb_irq``.
-- Mutants m09 and m15 survive and are waived as equivalent by reasoning
-  (written in the table), not proved with eqy. m18 and m22 are proved equivalent
-  with eqy. The line of the former m17 (a reset value of the training exponents)
-  is gone because that reset was dead and was removed, and m31 was drawn in
-  its place.
+- `make lint elab test` took 19.6 minutes from a clean clone, measured with
+  other simulations loading the same 8-core machine (load average 13 to 19),
+  against the aim of ten. It has not been measured on an idle machine. The
+  mutant runs come on top.
+- Mutant m09 survives and is waived as equivalent by reasoning (written in
+  the table), not proved with eqy. m15, m18 and m22 are proved equivalent
+  with eqy. The line of the former m17 (a reset value of the training
+  exponents) is gone because that reset was dead and was removed, and m31 was
+  drawn in its place. The loop of the former m25 went with the rewrite of the
+  context store, and m32 was drawn in its place.
 - The asap7 fakeram macros hold 2,277,376 bits for the 1,235,776 logical bits,
   mostly because the 20-bit ring words sit in 39-bit macros.
 - The register port decodes addresses in the setup phase, so an APB access
