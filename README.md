@@ -119,7 +119,7 @@ same deadlines in ticks. The test plan names them.
 | Cells with the hierarchy kept | 140,028, of which the context store 16,525 | | `synth` |
 | Cells with the hierarchy kept, one earlier tree with the old and the new context store | 157,972 and 136,750 | | `synth` |
 | Worst setup slack at the slow corner, 600 MHz, before placement | +174.5 ps | not negative | `synth` |
-| `make lint elab test` from a clean clone, 8 cores, while other simulations loaded the machine | 19.6 minutes (the top-level cases 6.6 minutes of it, on 8 jobs) | about 10 minutes | `.ci/run` |
+| `make lint elab test` from a clean clone, idle 8-core machine | 19.5 minutes (the top-level cases 6 minutes of it, on 8 jobs) | about 10 minutes | `.ci/run` |
 
 The detection figures carry their 95% Clopper-Pearson intervals in the test
 plan. A figure marked `test-top-full`, `frac-full` or `evm-full` is run
@@ -179,10 +179,16 @@ weakness found by a test, a probe or a review, with its reason.
 - Timing comes from synthesis before placement with an ideal clock. make pnr
   (layout at both corners) and the gate-level reset check have not been run.
 - The coverage and formal targets are not set up yet.
-- `make lint elab test` took 19.6 minutes from a clean clone, measured with
-  other simulations loading the same 8-core machine (load average 13 to 19),
-  against the aim of ten. It has not been measured on an idle machine. The
-  mutant runs come on top.
+- `make test-top-full` has not been run on this release. Of its cases,
+  `frac_edge_sf12` passed on a build from shortly before the last change to
+  vrx_sync, and `timestamp_loaded`, `multi8_mixed_short`, `multi8_sf12` and `multi8_mixed`
+  last passed before the fractional solution and pilot tracking were added.
+  `ppm20_long_m256` is a known failure.
+- `make lint elab test` takes 19.5 minutes from a clean clone on an idle
+  8-core machine, against the aim of ten. The top-level cases finish early
+  beside the unit tests, which run one after another on about one core, so
+  running the unit tests side by side is the next step. The mutant runs
+  come on top (the whole of `.ci/run` took 43 minutes on a loaded machine).
 - Mutant m09 survives and is waived as equivalent by reasoning (written in
   the table), not proved with eqy. m15, m18 and m22 are proved equivalent
   with eqy. The line of the former m17 (a reset value of the training
