@@ -88,7 +88,8 @@ holds and dispatches, and vrx_fft passes on to the consumer.
      - generator start phase, 2^-32 turn
    * - AUX
      - 16
-     - OFDM jobs: MOD, LAST, EQ_CAPTURE, TRAIN_INDEX, LLR_SHIFT
+     - OFDM jobs: MOD [1:0], LAST [2], EQ_CAPTURE [3], TRAIN_INDEX [5:4] (0 to 3),
+       LLR_SHIFT [10:6]
    * - RESERVE
      - 8
      - LLR FIFO beats to reserve before dispatch
@@ -126,7 +127,7 @@ has been written completely. The fields are as follows.
      - beats written
    * - FINE
      - 47:32
-     - psi of the TRAIN_INDEX 1 job (signed, 2^-16 turn), zero in other records
+     - psi of a TRAIN_INDEX 1 or 3 job (signed, 2^-16 turn), zero in other records
    * - DRIFT
      - 63:48
      - tau of a payload symbol (signed, 2^-8 sample), zero in other records
@@ -446,8 +447,9 @@ and H with ``1/|H|^2`` after the second. The unit is split as follows.
    * - vrx_ofdm_llr
      - LLRs, or equalized symbols in capture mode, packed into beats and a small FIFO
 
-The first training job (TRAIN_INDEX 0) only copies Y1 into the context RAM,
-one subcarrier per cycle. The second one forms H and asks the reciprocal for
+A training job with an even TRAIN_INDEX (0 or 2) only copies Y1 into the
+context RAM, one subcarrier per cycle. A job with an odd index (1 or 3) forms H
+and asks the reciprocal for
 ``1/|H|^2``, one subcarrier at a time, so its pace is the reciprocal's latency.
 In the same pass it forms ``Y2 conj(Y1)`` on the multiplier at ages 3 to 6, ahead
 of the squares of H, with Y1 from the context word in the place that H takes
@@ -468,7 +470,11 @@ the sum that the testbench forms from the buffer words, and DRIFT must be the
 unit's own alpha rounded as specified, which 15 ties (4 with tau negative)
 exercise. The case fine applies residual offsets of 0.05, 0.2, 0.35 and 0.44
 subcarrier of both signs, and the case drift applies timing shifts growing to
-1.8 samples at M = 64 and 2.25 samples at M = 256 in both directions.
+1.8 samples at M = 64 and 2.25 samples at M = 256 in both directions. The
+cases second_pair and second_pair_turns send all four training jobs, the first
+pair turned by an extra residual of up to 0.35 subcarrier, and check that H,
+the LLRs and the equalized values after job 3 come from jobs 2 and 3 alone,
+with two channels alternating job by job in the second.
 
 .. list-table::
    :header-rows: 1
@@ -476,10 +482,10 @@ subcarrier of both signs, and the case drift applies timing shifts growing to
    * - Figure (``make test-ofdm``)
      - Measured
      - Bound
-   * - FINE against ``arg Z``, worst over 81 estimate jobs
+   * - FINE against ``arg Z``, worst over 95 estimate jobs
      - 0.82 LSB
      - 2 LSB
-   * - DRIFT against ``-M alpha`` with H as stored, worst over 231 payload symbols
+   * - DRIFT against ``-M alpha`` with H as stored, worst over 252 payload symbols
      - 0.58 LSB
      - 1 LSB
    * - psi against 9/8 of the applied offset (case fine)

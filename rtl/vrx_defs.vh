@@ -80,8 +80,11 @@
 `define VRX_AUX_MOD 1:0
 `define VRX_AUX_LAST 2
 `define VRX_AUX_EQ_CAPTURE 3
-`define VRX_AUX_TRAIN_INDEX 4
-`define VRX_AUX_LLR_SHIFT 9:5
+// TRAIN_INDEX 0 and 1: first pair at nu_c; 2 and 3: second pair at the corrected nu.
+// Its low bit alone selects the job's work in vrx_ofdm (keep Y1, or form Z and H).
+`define VRX_AUX_TRAIN_INDEX 5:4
+`define VRX_AUX_TRAIN_ODD 4
+`define VRX_AUX_LLR_SHIFT 10:6
 
 // Modulation codes
 `define VRX_MOD_BPSK 2'd0

@@ -1,12 +1,11 @@
-// OFDM training and payload over one transform held in the FFT buffer.
-// A sequencer walks the used subcarriers in increasing k and issues one at a
-// fixed pace, and each issued subcarrier runs down a fixed-latency pipeline
-// keyed by its age. The first training job stores Y1 and the second forms H and
-// 1/|H|^2 into the context RAM and sums Y2 conj(Y1) for the residual frequency
-// offset of its record, while a payload job walks its pilots twice for the
-// tracking angles and then rotates rho = Y conj(H) of each data subcarrier before
-// handing it with |H|^2 to vrx_ofdm_llr. In capture mode the payload job skips |H|^2
-// and lends the multiplier to the equalized-symbol path instead.
+// OFDM training and payload over one transform held in the FFT buffer. A sequencer walks the used
+// subcarriers in increasing k and issues one at a fixed pace, and each issued subcarrier runs down
+// a fixed-latency pipeline keyed by its age. An even training job (TRAIN_INDEX 0 or 2) stores Y1,
+// and the odd one after it forms H and 1/|H|^2 over it in the context RAM and sums Y2 conj(Y1) for
+// the residual frequency offset of its record. A payload job walks its pilots twice for the
+// tracking angles and then rotates rho = Y conj(H) of each data subcarrier before handing it with
+// |H|^2 to vrx_ofdm_llr. In capture mode the payload job skips |H|^2 and lends the multiplier to
+// the equalized-symbol path instead.
 `include "vrx_defs.vh"
 
 module vrx_ofdm #(
@@ -268,7 +267,7 @@ module vrx_ofdm #(
   always @* begin
     capture_select = 1'b0;
     if (res_desc[`VRX_JOB_TYPE] == `VRX_TYPE_TRAINING) begin
-      if (res_aux[`VRX_AUX_TRAIN_INDEX]) begin
+      if (res_aux[`VRX_AUX_TRAIN_ODD]) begin
         mode_select = MODE_ESTIMATE;
         pace_reload = PACE_ESTIMATE;
       end else begin
@@ -321,7 +320,7 @@ module vrx_ofdm #(
     endcase
   end
 
-  // Training exponents need no reset: a channel's second training job writes
+  // Training exponents need no reset: a channel's odd training job writes
   // them before any payload job of that channel reads them
   always @(posedge clk) begin
     if (accept && (mode_select == MODE_ESTIMATE)) begin

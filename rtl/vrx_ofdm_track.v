@@ -2,7 +2,7 @@
 // finds the shift that leaves every component of c at most 2^14 in magnitude. The second pass
 // shifts and rounds every c, multiplies it by the conjugate of the previous pilot's on the
 // unit's multiplier and sums S. The CORDIC gives theta = arg C and 8 alpha = arg S, and then rotates each data
-// product by -(theta + k alpha), stepping the angle by alpha per subcarrier. The second training
+// product by -(theta + k alpha), stepping the angle by alpha per subcarrier. An odd training
 // job sums Z = Y2 conj(Y1) in the registers of S, and the CORDIC gives psi = arg Z after its
 // last subcarrier.
 module vrx_ofdm_track #(

@@ -12,11 +12,19 @@ expected LLRs follow the specification's tracking and LLR formulas in float64
 from those mantissas. A payload symbol in capture mode expects the equalized
 values z = p / |H|^2 in Q3.12 instead, p being the tracked product.
 
-The record of the second training job carries psi = arg Z, with Z summed from
+The record of an odd training job carries psi = arg Z, with Z summed from
 the mantissas as the specification defines it, and every payload record
 carries tau = -M alpha from the tracked slope. Both come with the value that
 the channel applied (9/8 of the offset in subcarriers as a phase, and the
 timing shift in samples) and the distance from it that the case allows.
+
+A packet whose configuration gives first_offset sends four training jobs, as
+vrx_sync queues them. Jobs 2 and 3 are the two training windows above, and
+jobs 0 and 1 are the same windows as the coarse generator frequency would
+have left them, turned by a further first_offset subcarriers of residual and
+with exponents of their own. H, psi and the payload values then follow from
+jobs 2 and 3 only, while jobs 0 and 1 carry their own H and psi for the
+records that close them.
 
 Usage: gen_ofdm.py OUTDIR
 """
@@ -171,6 +179,79 @@ def needed_exp(spectrum):
     return exp
 
 
+def quantize_windows(spectra, exps):
+    """Mantissas of the windows at the requested exponents."""
+    mants = []
+    for spectrum, exp in zip(spectra, exps):
+        # A gain per symbol makes the requested exponent the one the transform would report
+        spectrum = spectrum * 2.0 ** (exp - needed_exp(spectrum))
+        if needed_exp(spectrum) != exp:
+            raise ValueError("gain did not reach exponent %d" % exp)
+        mants.append(quantize(spectrum, exp))
+    return mants
+
+
+def training_bins(cfg, mants, count):
+    """Zero and directed bins of the training windows, then directed payload values."""
+    m = cfg["m"]
+    used = used_subcarriers(m)
+    train = training_values(m)
+    for k in cfg.get("zero_bins", []):
+        for j in (0, 1):
+            mants[j][0][k % m] = 0
+            mants[j][1][k % m] = 0
+
+    # Directed bins: Y1 = Y2 = X h and fixed payload values, all on integer mantissas. Flat
+    # pilots give every symbol theta = alpha = 0, so the directed values stay unrotated.
+    directed_bins = list(cfg.get("directed", []))
+    if cfg.get("flat_pilots"):
+        directed_bins += [(k, 256, 128) for k in used if is_pilot(k)]
+    for k, h_mant, y_mant in directed_bins:
+        for j in range(count):
+            value = train[k] * h_mant if j < 2 else y_mant
+            mants[j][0][k % m] = int(value.real)
+            mants[j][1][k % m] = int(value.imag)
+
+
+def channel_estimate(m, mants, exps):
+    """H = X (Y1 + Y2) / 2 in ring units, and the training exponent of the pair."""
+    train = training_values(m)
+
+    def true_value(j, k):
+        re, im = mants[j]
+        return complex(re[k % m], im[k % m]) * 2.0 ** (exps[j] - 4)
+
+    h = {k: train[k] * (true_value(0, k) + true_value(1, k)) / 2.0 for k in used_subcarriers(m)}
+    return h, max(exps[0], exps[1])
+
+
+def training_pair(cfg, base, first_index, mants, exps, residual):
+    """The two jobs of one training pair. The second carries H, its psi and the residual applied."""
+    m = cfg["m"]
+    used = used_subcarriers(m)
+    h, train_exp = channel_estimate(m, mants, exps)
+    jobs = []
+    for j in (0, 1):
+        job = dict(base)
+        job["exp"] = exps[j]
+        job["words"] = [((mants[j][1][b] & 0xFFFF) << 16) | (mants[j][0][b] & 0xFFFF) for b in range(m)]
+        job["type"] = TYPE_TRAINING
+        job["train_index"] = first_index + j
+        job["eq_capture"] = 0
+        job["last"] = 0
+        job["zero_h"] = int(j == 1 and any(abs(h[k]) == 0 for k in used))
+        job["beats"] = 0
+        job["llrs"] = []
+        job["exact"] = []
+        if j == 1:
+            job["h"] = [(k % m, h[k].real / 2.0 ** (train_exp - 4), h[k].imag / 2.0 ** (train_exp - 4))
+                        for k in used]
+            z_re, z_im = fine_sum(m, mants[0], mants[1])
+            job["fine"] = (z_re, z_im, 9.0 * residual / 8.0, cfg.get("fine_tolerance", 0.0))
+        jobs.append(job)
+    return jobs
+
+
 def build_packet(rng, cfg):
     """Returns the job list of one packet on one channel."""
     m = cfg["m"]
@@ -209,39 +290,28 @@ def build_packet(rng, cfg):
         start = j * 9 * m // 8 + m // 8 - BACKOFF
         spectra.append(np.fft.fft(received[start:start + m]))
 
-    # A gain per symbol makes the requested exponent the one the transform would report
-    exps = []
-    mants = []
-    for j, spectrum in enumerate(spectra):
-        exp = cfg["exps"][j]
-        spectrum = spectrum * 2.0 ** (exp - needed_exp(spectrum))
-        if needed_exp(spectrum) != exp:
-            raise ValueError("gain did not reach exponent %d" % exp)
-        exps.append(exp)
-        mants.append(quantize(spectrum, exp))
-
-    for k in cfg.get("zero_bins", []):
-        for j in (0, 1):
-            mants[j][0][k % m] = 0
-            mants[j][1][k % m] = 0
-
-    # Directed bins: Y1 = Y2 = X h and fixed payload values, all on integer mantissas. Flat
-    # pilots give every symbol theta = alpha = 0, so the directed values stay unrotated.
-    directed_bins = list(cfg.get("directed", []))
-    if cfg.get("flat_pilots"):
-        directed_bins += [(k, 256, 128) for k in used if is_pilot(k)]
-    for k, h_mant, y_mant in directed_bins:
-        for j in range(len(symbols)):
-            value = train[k] * h_mant if j < 2 else y_mant
-            mants[j][0][k % m] = int(value.real)
-            mants[j][1][k % m] = int(value.imag)
+    exps = cfg["exps"][: len(symbols)]
+    mants = quantize_windows(spectra, exps)
+    training_bins(cfg, mants, len(symbols))
 
     def true_value(j, k):
         re, im = mants[j]
         return complex(re[k % m], im[k % m]) * 2.0 ** (exps[j] - 4)
 
-    h = {k: train[k] * (true_value(0, k) + true_value(1, k)) / 2.0 for k in used}
-    train_exp = max(exps[0], exps[1])
+    h, train_exp = channel_estimate(m, mants, exps)
+
+    # First pair: the generator at nu_c runs on from phi0 = 0 at the first window, so both
+    # windows turn by the further offset along the same sample count
+    if "first_offset" in cfg:
+        first_spectra = []
+        for j in (0, 1):
+            start = j * 9 * m // 8 + m // 8 - BACKOFF
+            n = np.arange(m) + j * 9 * m // 8
+            turned = received[start:start + m] * np.exp(2j * np.pi * cfg["first_offset"] * n / m)
+            first_spectra.append(np.fft.fft(turned))
+        first_exps = cfg.get("first_exps", exps[:2])
+        first_mants = quantize_windows(first_spectra, first_exps)
+        training_bins(cfg, first_mants, 2)
 
     # Tracked products p_k = Y_k conj(H_k) exp(-j 2 pi (theta + k alpha)), pilots taken in
     # mantissa units like the unit's own products
@@ -272,59 +342,48 @@ def build_packet(rng, cfg):
         shift = int(round(math.log2(np.percentile(sample, 90) / 60.0)))
         shift = max(0, min(31, shift + cfg.get("shift_offset", 0)))
 
-    log2n = int(math.log2(m))
-    jobs = []
-    for j in range(len(symbols)):
-        job = {
-            "ch": cfg["ch"],
-            "gen": cfg["gen"],
-            "log2n": log2n,
-            "mod": mod,
-            "shift": shift,
-            "exp": exps[j],
-            "words": [((mants[j][1][b] & 0xFFFF) << 16) | (mants[j][0][b] & 0xFFFF) for b in range(m)],
-        }
-        if j < 2:
-            job["type"] = TYPE_TRAINING
-            job["train_index"] = j
-            job["eq_capture"] = 0
-            job["last"] = 0
-            job["zero_h"] = int(j == 1 and any(abs(h[k]) == 0 for k in used))
-            job["beats"] = 0
-            job["llrs"] = []
-            job["exact"] = []
-            if j == 1:
-                job["h"] = [(k % m, h[k].real / 2.0 ** (train_exp - 4), h[k].imag / 2.0 ** (train_exp - 4))
-                            for k in used]
-                z_re, z_im = fine_sum(m, mants[0], mants[1])
-                job["fine"] = (z_re, z_im, 9.0 * cfg["cfo"] / 8.0, cfg.get("fine_tolerance", 0.0))
-        else:
-            capture = int(j - 2 in cfg.get("capture_symbols", []))
-            llrs = []
-            exact = []
-            zero = 0
-            directed = [entry[0] for entry in cfg.get("directed", [])]
-            for k in data:
-                if abs(h[k]) == 0:
-                    zero = 1
-                if capture:
-                    # Directed bins with an exact reciprocal are exact through the whole datapath
-                    if k in directed and exact_reciprocal(h[k] / 2.0 ** (train_exp - 4)):
-                        exact += [len(llrs), len(llrs) + 1]
-                    llrs += expected_equalized(tracked[j][k], abs(h[k]) ** 2)
-                else:
-                    if k in directed and mod == 0 and len(set(exps)) == 1:
-                        exact.append(len(llrs))
-                    llrs += expected_llrs(mod, shift, tracked[j][k], abs(h[k]) ** 2)
-            job["type"] = TYPE_PAYLOAD
-            job["train_index"] = 0
-            job["eq_capture"] = capture
-            job["last"] = int(j == len(symbols) - 1)
-            job["zero_h"] = zero
-            job["beats"] = len(data) // 2 if capture else (len(llrs) + 7) // 8
-            job["llrs"] = llrs
-            job["exact"] = exact
-            job["drift"] = (-m * slopes[j] * 256.0, cfg["drift"] * (j - 1), cfg.get("drift_tolerance", 0.0))
+    base = {"ch": cfg["ch"], "gen": cfg["gen"], "log2n": int(math.log2(m)), "mod": mod, "shift": shift}
+    if "first_offset" in cfg:
+        first_residual = cfg["cfo"] + cfg["first_offset"]
+        jobs = training_pair(cfg, base, 0, first_mants, first_exps, first_residual)
+        jobs += training_pair(cfg, base, 2, mants, exps, cfg["cfo"])
+        # H left over from the first pair must stand out against the tolerance of the context check
+        apart = sum(1 for first, second in zip(jobs[1]["h"], jobs[3]["h"])
+                    if max(abs(first[1] - second[1]), abs(first[2] - second[2])) > 2.0)
+        if 2 * apart < len(used):
+            raise ValueError("first and second pair give nearly the same H on channel %d" % cfg["ch"])
+    else:
+        jobs = training_pair(cfg, base, 0, mants, exps, cfg["cfo"])
+    for j in range(2, len(symbols)):
+        job = dict(base)
+        job["exp"] = exps[j]
+        job["words"] = [((mants[j][1][b] & 0xFFFF) << 16) | (mants[j][0][b] & 0xFFFF) for b in range(m)]
+        capture = int(j - 2 in cfg.get("capture_symbols", []))
+        llrs = []
+        exact = []
+        zero = 0
+        directed = [entry[0] for entry in cfg.get("directed", [])]
+        for k in data:
+            if abs(h[k]) == 0:
+                zero = 1
+            if capture:
+                # Directed bins with an exact reciprocal are exact through the whole datapath
+                if k in directed and exact_reciprocal(h[k] / 2.0 ** (train_exp - 4)):
+                    exact += [len(llrs), len(llrs) + 1]
+                llrs += expected_equalized(tracked[j][k], abs(h[k]) ** 2)
+            else:
+                if k in directed and mod == 0 and len(set(exps)) == 1:
+                    exact.append(len(llrs))
+                llrs += expected_llrs(mod, shift, tracked[j][k], abs(h[k]) ** 2)
+        job["type"] = TYPE_PAYLOAD
+        job["train_index"] = 0
+        job["eq_capture"] = capture
+        job["last"] = int(j == len(symbols) - 1)
+        job["zero_h"] = zero
+        job["beats"] = len(data) // 2 if capture else (len(llrs) + 7) // 8
+        job["llrs"] = llrs
+        job["exact"] = exact
+        job["drift"] = (-m * slopes[j] * 256.0, cfg["drift"] * (j - 1), cfg.get("drift_tolerance", 0.0))
         jobs.append(job)
     return jobs
 
@@ -551,6 +610,30 @@ def timing_cases():
     ]
 
 
+def second_pair_cases():
+    # Four training jobs per channel. The first pair keeps up to 0.35 subcarrier of residual
+    # offset and exponents of its own, and the second pair, at the corrected frequency, little
+    # or none, so H and psi of the first pair are far from those of the second.
+    pair = {"noise": 0.01, "fine_tolerance": 2.0 ** -9}
+    yield "second_pair", 80, 80, 40, [
+        config(0, 64, 1, exps=[4, 4, 4], first_exps=[6, 5], first_offset=0.3, cfo=0.0, **pair),
+        config(1, 128, 2, exps=[5, 6, 5], first_exps=[4, 4], first_offset=-0.2, cfo=0.004,
+               capture_symbols=[1], **pair),
+        config(2, 256, 0, exps=[6, 6, 7], first_exps=[7, 6], first_offset=0.12, cfo=-0.003, **pair),
+        config(3, 64, 2, exps=[5, 4, 4], first_exps=[4, 5], first_offset=-0.35, cfo=0.0,
+               capture_symbols=[0], **pair),
+        config(4, 256, 1, exps=[6, 6, 6], first_exps=[6, 6], first_offset=0.05, cfo=0.001,
+               zero_bins=[7, -90], **pair),
+    ]
+    # Two channels taking turns job by job through all four training jobs and their payload,
+    # while the peak side keeps the reciprocal busy
+    yield "second_pair_turns", 90, 90, 0, [
+        config(5, 128, 1, exps=[5, 5, 5], first_exps=[6, 4], first_offset=0.25, cfo=-0.002, **pair),
+        config(6, 128, 2, exps=[4, 5, 5], first_exps=[5, 5], first_offset=-0.3, cfo=0.0,
+               capture_symbols=[2], **pair),
+    ]
+
+
 def estimate_cases():
     # Residual offsets of both signs up to near 4/9 subcarrier, where psi approaches a half turn,
     # and training exponents apart in both directions
@@ -577,7 +660,7 @@ def estimate_cases():
 
 
 # Peak-side reciprocal requests, in percent per idle cycle
-PEAK_PCT = {"retrain": 100, "exponents": 50, "contention": 100, "track_drift": 30, "cycles": 0}
+PEAK_PCT = {"retrain": 100, "second_pair_turns": 100, "exponents": 50, "contention": 100, "track_drift": 30, "cycles": 0}
 PEAK_PCT_DEFAULT = 5
 
 
@@ -622,6 +705,15 @@ def main():
     for name, ready_pct, record_pct, stall_max, configs in estimate_cases():
         packets = [build_packet(rng, cfg) for cfg in configs]
         built.append((name, ready_pct, record_pct, stall_max, interleave(rng, packets)))
+
+    rng = np.random.default_rng(20261221)
+    for name, ready_pct, record_pct, stall_max, configs in second_pair_cases():
+        packets = [build_packet(rng, cfg) for cfg in configs]
+        if name == "second_pair_turns":
+            jobs = [job for group in zip(*packets) for job in group]
+        else:
+            jobs = interleave(rng, packets)
+        built.append((name, ready_pct, record_pct, stall_max, jobs))
 
     for name, ready_pct, record_pct, stall_max, jobs in built:
         write_case(outdir, name, ready_pct, record_pct, stall_max, jobs, PEAK_PCT.get(name, PEAK_PCT_DEFAULT))

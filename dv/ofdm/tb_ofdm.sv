@@ -151,6 +151,11 @@ module tb_ofdm;
     return job_type[job] == int'(`VRX_TYPE_PAYLOAD) && job_capture[job] != 0;
   endfunction
 
+  // TRAIN_INDEX 1 and 3 form H and psi, 0 and 2 only keep Y1
+  function automatic bit is_estimate(input int job);
+    return job_type[job] == int'(`VRX_TYPE_TRAINING) && job_train_index[job] % 2 == 1;
+  endfunction
+
   // Reads the case file written by gen_ofdm.py
   task automatic load_case(input string path);
     int fd;
@@ -179,7 +184,8 @@ module tb_ofdm;
                     job_gen[job], job_log2n[job], job_mod[job], job_train_index[job],
                     job_shift[job], job_capture[job], job_last[job], job_exp[job],
                     job_zero_h[job], job_beats[job], job_llr_count[job]);
-        if (n != 13) begin
+        if (n != 13 || job_train_index[job] < 0 || job_train_index[job] > 3 ||
+            (job_type[job] != int'(`VRX_TYPE_TRAINING) && job_train_index[job] != 0)) begin
           $display("TEST FAILED %s: bad job line %0d", case_name, job);
           $fatal(1);
         end
@@ -261,7 +267,7 @@ module tb_ofdm;
     aux[`VRX_AUX_MOD] = job_mod[job][1:0];
     aux[`VRX_AUX_LAST] = job_last[job][0];
     aux[`VRX_AUX_EQ_CAPTURE] = job_capture[job][0];
-    aux[`VRX_AUX_TRAIN_INDEX] = job_train_index[job][0];
+    aux[`VRX_AUX_TRAIN_INDEX] = job_train_index[job][1:0];
     aux[`VRX_AUX_LLR_SHIFT] = job_shift[job][4:0];
     return aux;
   endfunction
@@ -494,7 +500,7 @@ module tb_ofdm;
   real peak_worst = 0.0;
   logic estimate_job;
 
-  assign estimate_job = handed && job_type[hand_job] == int'(`VRX_TYPE_TRAINING) && job_train_index[hand_job] == 1;
+  assign estimate_job = handed && is_estimate(hand_job);
 
   function automatic logic [`VRX_RECIP_IN_W-1:0] peak_value();
     logic [`VRX_RECIP_IN_W-1:0] value;
@@ -666,6 +672,8 @@ module tb_ofdm;
   longint fine_z_im[MAX_JOBS];
   int fine_starts[MAX_JOBS];
   int fines_checked = 0;
+  int fines_second_pair = 0;
+  int estimate_jobs = 0;
   int drifts_checked = 0;
   int drift_ties[2] = '{0, 0};
   int drift_slips = 0;
@@ -683,7 +691,7 @@ module tb_ofdm;
       return;
     end
     job = record_job_queue[0];
-    if (!(job_type[job] == int'(`VRX_TYPE_TRAINING) && job_train_index[job] == 1)) begin
+    if (!is_estimate(job)) begin
       fail("CORDIC start for psi outside an estimate job");
       return;
     end
@@ -709,7 +717,7 @@ module tb_ofdm;
     real got;
     real expect_value;
     real error;
-    if (!(job_type[job] == int'(`VRX_TYPE_TRAINING) && job_train_index[job] == 1)) begin
+    if (!is_estimate(job)) begin
       if (of_record[`VRX_OF_FINE] != 16'd0) fail($sformatf("job %0d: FINE %04x outside an estimate job", job, of_record[`VRX_OF_FINE]));
       return;
     end
@@ -726,6 +734,7 @@ module tb_ofdm;
     expect_value = $atan2(real'(job_z_im[job]), real'(job_z_re[job])) / (2.0 * 3.14159265358979323846);
     error = magnitude(turn_distance(got, expect_value)) * 65536.0;
     fines_checked++;
+    if (job_train_index[job] == 3) fines_second_pair++;
     if (error > fine_worst) fine_worst = error;
     if (error > 2.0) fail($sformatf("job %0d: FINE %0d, expected %.2f in 2^-16 turn", job, $signed(of_record[`VRX_OF_FINE]), expect_value * 65536.0));
     if (job_psi_tolerance[job] > 0.0) begin
@@ -827,7 +836,7 @@ module tb_ofdm;
         record_shortest[k][m] = 1 << 30;
       end
     for (int job = 0; job < job_count; job++) begin
-      kind = is_capture(job) ? 3 : (job_type[job] == int'(`VRX_TYPE_PAYLOAD)) ? 2 : job_train_index[job];
+      kind = is_capture(job) ? 3 : (job_type[job] == int'(`VRX_TYPE_PAYLOAD)) ? 2 : int'(is_estimate(job));
       if (hand_cycles[job] > longest[kind][job_log2n[job]-6]) longest[kind][job_log2n[job]-6] = hand_cycles[job];
       if (hand_cycles[job] < shortest[kind][job_log2n[job]-6]) shortest[kind][job_log2n[job]-6] = hand_cycles[job];
       if (record_cycles[job] > record_longest[kind][job_log2n[job]-6])
@@ -896,6 +905,7 @@ module tb_ofdm;
     end
     for (int j = 0; j < job_count; j++) if (job_type[j] == int'(`VRX_TYPE_PAYLOAD)) payload_jobs++;
     for (int j = 0; j < job_count; j++) if (is_capture(j)) eq_capture_jobs++;
+    for (int j = 0; j < job_count; j++) if (is_estimate(j)) estimate_jobs++;
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -913,6 +923,7 @@ module tb_ofdm;
     if (rotation_queue.size() != 0) fail($sformatf("%0d rotations without a result", rotation_queue.size()));
     if (payload_jobs != 0 && rotations_checked == 0) fail("payload symbols but no rotation checked");
     if (eq_capture_jobs != 0 && eq_checked == 0) fail("capture jobs but no z component checked");
+    if (fines_checked != estimate_jobs) fail($sformatf("%0d of %0d FINE values checked", fines_checked, estimate_jobs));
     if (payload_jobs != 0 && drifts_checked != payload_jobs) fail($sformatf("%0d of %0d DRIFT values checked", drifts_checked, payload_jobs));
     if (peak_recip_req) fail("peak request still waiting at the end");
     if (peak_queue.size() != 0) fail($sformatf("%0d peak reciprocals without a result", peak_queue.size()));
@@ -924,8 +935,8 @@ module tb_ofdm;
     $display("%s: %0d jobs, %0d LLRs checked, largest error %0d, %0d off by more than one, %0d context words, %0d cycles",
              case_name, job_count, llrs_checked, llr_max_error, llr_off_by_more_than_one, words_checked, cycle);
     $display("%s: %0d rotations checked, worst error %.3f of 2^-12 |p| + 2", case_name, rotations_checked, rotation_worst);
-    $display("%s: %0d FINE checked, worst %.2f LSB from arg Z, %0d against the applied offset, worst %.5f turn",
-             case_name, fines_checked, fine_worst, fines_applied, fine_applied_worst);
+    $display("%s: %0d FINE checked (%0d of a second pair), worst %.2f LSB from arg Z, %0d against the applied offset, worst %.5f turn",
+             case_name, fines_checked, fines_second_pair, fine_worst, fines_applied, fine_applied_worst);
     $display("%s: %0d DRIFT checked, worst %.2f LSB from the tracked slope, %0d against the applied shift, worst %.4f sample, %0d over half a sample, %0d + %0d ties",
              case_name, drifts_checked, drift_worst, drifts_applied, drift_applied_worst, drift_slips, drift_ties[0],
              drift_ties[1]);

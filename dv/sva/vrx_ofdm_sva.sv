@@ -88,7 +88,7 @@ module vrx_ofdm_sva #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign res_aux = res_desc[`VRX_JOB_AUX];
-  assign estimate_job = job_type == `VRX_TYPE_TRAINING && job_aux[`VRX_AUX_TRAIN_INDEX];
+  assign estimate_job = job_type == `VRX_TYPE_TRAINING && job_aux[`VRX_AUX_TRAIN_ODD];
   assign record_fine = of_record[`VRX_OF_FINE];
   assign record_drift = of_record[`VRX_OF_DRIFT];
 
@@ -327,6 +327,8 @@ module vrx_ofdm_sva #(
   cover property (of_valid && of_ready && estimate_job && $signed(record_fine) < -16'sd8192);
   c_fine_positive :
   cover property (of_valid && of_ready && estimate_job && $signed(record_fine) > 16'sd8192);
+  c_fine_second_pair :
+  cover property (of_valid && of_ready && estimate_job && job_aux[`VRX_AUX_TRAIN_INDEX] == 2'd3);
   c_drift_slip :
   cover property (of_valid && of_ready && $signed(record_drift) > 16'sd128);
   c_drift_repeat :
