@@ -120,14 +120,21 @@ module vrx_sync #(
   reg [2:0] sel_reg;
   reg [2:0] sel_next;
 
-  // Peak record being processed: FRAC, BIN, PAR, EXP, P_PEAK and TOTAL
-  localparam REC_W = FRAC_W + BIN_W + 1 + EXP_W + POWER_W + TOTAL_W;
+  // Peak record being processed: EARLY, FRAC, BIN, PAR, EXP, P_PEAK and TOTAL
+  localparam EARLY_W = `VRX_PK_EARLY_W;
+  localparam REC_W = EARLY_W + FRAC_W + BIN_W + 1 + EXP_W + POWER_W + TOTAL_W;
   reg [REC_W-1:0] rec_reg;
   reg [REC_W-1:0] rec_next;
   reg rec_gen_reg;
   reg rec_gen_next;
   reg [1:0] rec_cause_reg;
   reg [1:0] rec_cause_next;
+
+  // Symbol record being processed: FINE and DRIFT
+  reg [15:0] rec_fine_reg;
+  reg [15:0] rec_fine_next;
+  reg [15:0] rec_drift_reg;
+  reg [15:0] rec_drift_next;
 
   // Working copy of the channel
   reg [CTX_W-1:0] work_reg;
@@ -173,6 +180,7 @@ module vrx_sync #(
   // record type, mode and size repeat what the channel context already holds.
   wire [2:0] pk_ch = pk_record[`VRX_PK_CH];
   wire [REC_W-1:0] pk_fields = {
+    pk_record[`VRX_PK_EARLY],
     pk_record[`VRX_PK_FRAC],
     pk_record[`VRX_PK_BIN],
     pk_record[`VRX_PK_PAR],
@@ -180,13 +188,14 @@ module vrx_sync #(
     pk_record[`VRX_PK_P_PEAK],
     pk_record[`VRX_PK_TOTAL]
   };
+  wire [EARLY_W-1:0] rec_early;
   wire [FRAC_W-1:0] rec_frac;
   wire [BIN_W-1:0] rec_bin;
   wire rec_par;
   wire [EXP_W-1:0] rec_exp;
   wire [POWER_W-1:0] rec_peak;
   wire [TOTAL_W-1:0] rec_total;
-  assign {rec_frac, rec_bin, rec_par, rec_exp, rec_peak, rec_total} = rec_reg;
+  assign {rec_early, rec_frac, rec_bin, rec_par, rec_exp, rec_peak, rec_total} = rec_reg;
   wire [2:0] of_ch = of_record[`VRX_OF_CH];
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`VRX_PK_W-1:0] pk_unused = pk_record;
@@ -309,7 +318,14 @@ module vrx_sync #(
   // Window advance, index modulo INDEX_MOD and slot modulo RING_LEN
   wire [SLOT_W+2:0] slot_less_one = sum_slot_reg - RING_LEN;
   wire [SLOT_W+2:0] slot_less_two = sum_slot_reg - {RING_LEN[SLOT_W+1:0], 1'b0};
+  wire [SLOT_W-1:0] slot_plus_one = sum_slot_reg[SLOT_W-1:0] + RING_LEN[SLOT_W-1:0];
   wire index_wraps = sum_index_reg[IDX_W-1] & sum_index_reg[IDX_W-2];
+
+  // A backward step of less than 2^30 borrows from 11 in the top two bits, and
+  // adding INDEX_MOD turns them into 10
+  wire plan_back = plan_reg[`VRX_PLAN_BACK];
+  wire index_borrows = plan_back & sum_index_reg[IDX_W];
+  wire slot_borrows = plan_back & sum_slot_reg[SLOT_W+2];
 
   // Step units
   wire step_write;
@@ -325,6 +341,7 @@ module vrx_sync #(
       .work_in      (work_reg),
       .rec_bin      (rec_bin),
       .rec_frac     (rec_frac),
+      .rec_early    (rec_early),
       .rec_par      (rec_par),
       .rec_exp      (rec_exp),
       .rec_peak     (rec_peak),
@@ -334,6 +351,8 @@ module vrx_sync #(
       .cfg_cap_k    (sel_cap_k),
       .cfg_cap_thr  (sel_cap_thr),
       .nu           (nu),
+      .rec_fine     (rec_fine_reg),
+      .rec_drift    (rec_drift_reg),
       .work_write   (step_write),
       .work_out     (step_work),
       .done         (step_done),
@@ -371,6 +390,8 @@ module vrx_sync #(
     rec_next = rec_reg;
     rec_gen_next = rec_gen_reg;
     rec_cause_next = rec_cause_reg;
+    rec_fine_next = rec_fine_reg;
+    rec_drift_next = rec_drift_reg;
     work_next = work_reg;
     cur_active_next = cur_active_reg;
     cur_cancel_next = cur_cancel_reg;
@@ -414,6 +435,8 @@ module vrx_sync #(
           sel_next = of_ch;
           event_next = EV_SYMBOL;
           rec_gen_next = of_record[`VRX_OF_GEN];
+          rec_fine_next = of_record[`VRX_OF_FINE];
+          rec_drift_next = of_record[`VRX_OF_DRIFT];
           if ({1'b0, of_ch} < NC_LIMIT) proc_next = P_LOAD;
         end
       end
@@ -537,16 +560,23 @@ module vrx_sync #(
       end
 
       P_ADV_SUM: begin
-        sum_index_next = {1'b0, cur_start} + {{(IDX_W + 1 - DIST_W) {1'b0}}, plan_dist};
-        sum_slot_next = {3'd0, cur_slot} + {1'b0, plan_dist};
+        if (plan_back) begin
+          sum_index_next = {1'b0, cur_start} - {{(IDX_W + 1 - DIST_W) {1'b0}}, plan_dist};
+          sum_slot_next  = {3'd0, cur_slot} - {1'b0, plan_dist};
+        end else begin
+          sum_index_next = {1'b0, cur_start} + {{(IDX_W + 1 - DIST_W) {1'b0}}, plan_dist};
+          sum_slot_next  = {3'd0, cur_slot} + {1'b0, plan_dist};
+        end
         has_job_next = 1'b1;
         proc_next = P_ADV_WRAP;
       end
 
       P_ADV_WRAP: begin
-        work_next[`VRX_CTX_START] = index_wraps ? {2'b00, sum_index_reg[IDX_W-3:0]} :
-            sum_index_reg[IDX_W-1:0];
-        if (!slot_less_two[SLOT_W+2]) work_next[`VRX_CTX_SLOT] = slot_less_two[SLOT_W-1:0];
+        if (index_borrows) work_next[`VRX_CTX_START] = {2'b10, sum_index_reg[IDX_W-3:0]};
+        else if (index_wraps) work_next[`VRX_CTX_START] = {2'b00, sum_index_reg[IDX_W-3:0]};
+        else work_next[`VRX_CTX_START] = sum_index_reg[IDX_W-1:0];
+        if (slot_borrows) work_next[`VRX_CTX_SLOT] = slot_plus_one;
+        else if (!slot_less_two[SLOT_W+2]) work_next[`VRX_CTX_SLOT] = slot_less_two[SLOT_W-1:0];
         else if (!slot_less_one[SLOT_W+2]) work_next[`VRX_CTX_SLOT] = slot_less_one[SLOT_W-1:0];
         else work_next[`VRX_CTX_SLOT] = sum_slot_reg[SLOT_W-1:0];
         proc_next = P_BURST;
@@ -591,6 +621,8 @@ module vrx_sync #(
       rec_reg <= {REC_W{1'b0}};
       rec_gen_reg <= 1'b0;
       rec_cause_reg <= 2'd0;
+      rec_fine_reg <= 16'd0;
+      rec_drift_reg <= 16'd0;
       work_reg <= {CTX_W{1'b0}};
       cur_active_reg <= 1'b0;
       cur_cancel_reg <= 1'b0;
@@ -608,6 +640,8 @@ module vrx_sync #(
       rec_reg <= rec_next;
       rec_gen_reg <= rec_gen_next;
       rec_cause_reg <= rec_cause_next;
+      rec_fine_reg <= rec_fine_next;
+      rec_drift_reg <= rec_drift_next;
       work_reg <= work_next;
       cur_active_reg <= cur_active_next;
       cur_cancel_reg <= cur_cancel_next;

@@ -20,10 +20,15 @@
 `define VRX_CTX_RSSI 238:223
 `define VRX_CTX_T 258:239
 `define VRX_CTX_F 278:259
-`define VRX_CTX_T_ROUND 291:279
+`define VRX_CTX_T_FLOOR 291:279
 `define VRX_CTX_E1_EXP 295:292
 `define VRX_CTX_E1_POWER 327:296
 `define VRX_CTX_E1_PEAK 349:328
+// The OFDM frequency nu and the slip count sigma reuse the E1 fields, which
+// are dead from DF or E2 until the next E1. Each is written before it is read:
+// nu on the record of TRAIN_INDEX 1, sigma on the record of TRAIN_INDEX 3.
+`define VRX_CTX_NU 327:296
+`define VRX_CTX_SIGMA 335:328
 `define VRX_CTX_FC 373:350
 `define VRX_CTX_T_C 386:374
 `define VRX_CTX_EDGE 387
@@ -31,11 +36,16 @@
 `define VRX_CTX_SUM_EXP 417:414
 `define VRX_CTX_SUM_PEAK 453:418
 `define VRX_CTX_SUM_TOTAL 501:454
+// EARLY of D1 reuses SUM_TOTAL, which is dead from the end of a detection or
+// capture until the next search run starts afresh. A capture rewrites it, but
+// then a new D1 comes before the next header check.
+`define VRX_CTX_EARLY 484:454
 `define VRX_CTX_RUN_SUM 515:502
 `define VRX_CTX_B0 527:516
 `define VRX_CTX_UPRIME 549:528
 `define VRX_CTX_REF 561:550
 `define VRX_CTX_COUNT 565:562
+`define VRX_CTX_COUNT_LSB 562
 `define VRX_CTX_SLOT 578:566
 `define VRX_CTX_START 610:579
 `define VRX_CTX_START_LSB 579
@@ -65,19 +75,21 @@
 `define VRX_CTX_DOWN_SUM_W 26
 
 // Next job and side effects decided by a step unit
+// BACK moves the window DIST samples behind the current one instead of ahead.
 `define VRX_PLAN_DIST 14:0
 `define VRX_PLAN_TYPE 17:15
 `define VRX_PLAN_MODE 19:18
 `define VRX_PLAN_LAST 20
-`define VRX_PLAN_TRAIN 21
-`define VRX_PLAN_RESERVE 29:22
-`define VRX_PLAN_BURST 30
-`define VRX_PLAN_BURST_TYPE 32:31
-`define VRX_PLAN_END_STATUS 40:33
-`define VRX_PLAN_RELEASE 41
-`define VRX_PLAN_NOTE 49:42
-`define VRX_PLAN_NOTE_LSB 42
-`define VRX_PLAN_W 50
+`define VRX_PLAN_TRAIN 22:21
+`define VRX_PLAN_BACK 23
+`define VRX_PLAN_RESERVE 31:24
+`define VRX_PLAN_BURST 32
+`define VRX_PLAN_BURST_TYPE 34:33
+`define VRX_PLAN_END_STATUS 42:35
+`define VRX_PLAN_RELEASE 43
+`define VRX_PLAN_NOTE 51:44
+`define VRX_PLAN_NOTE_LSB 44
+`define VRX_PLAN_W 52
 
 // Notes, one bit each, turned into event pulses at the store step
 `define VRX_NOTE_DETECT 0

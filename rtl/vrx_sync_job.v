@@ -31,16 +31,20 @@ module vrx_sync_job (
   // Header windows remove f_c rounded half up from 2^-11 to 2^-8 bin, and OFDM
   // windows F. The choice follows the channel state, because the OFDM step
   // forms its phase step from nu before it has a plan.
-  wire state_ofdm = (work[`VRX_CTX_STATE] == `VRX_STATE_TRAINING) |
-      (work[`VRX_CTX_STATE] == `VRX_STATE_PAYLOAD);
+  wire state_training = (work[`VRX_CTX_STATE] == `VRX_STATE_TRAINING);
+  wire state_payload = (work[`VRX_CTX_STATE] == `VRX_STATE_PAYLOAD);
+  wire state_ofdm = state_training | state_payload;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [FC_W-1:0] coarse_biased = f_coarse + {{(FC_W - 3) {1'b0}}, 3'd4};
   /* verilator lint_on UNUSEDSIGNAL */
   wire [OFF_W-1:0] f = state_ofdm ? f_fine : coarse_biased[OFF_W+2:3];
 
-  // nu = -f 2^32 / N with f in 2^-8 bin
+  // nu = -f 2^32 / N with f in 2^-8 bin. From the record of TRAIN_INDEX 1 on,
+  // the corrected nu in the context serves the packet.
   wire [OFF_W-1:0] f_negated = {OFF_W{1'b0}} - f;
-  assign nu = {{(32 - OFF_W) {f_negated[OFF_W-1]}}, f_negated} << (5'd24 - {1'b0, sf});
+  wire [31:0] nu_offset = {{(32 - OFF_W) {f_negated[OFF_W-1]}}, f_negated} << (5'd24 - {1'b0, sf});
+  wire corrected = state_payload | (state_training & work[`VRX_CTX_COUNT_LSB+1]);
+  assign nu = corrected ? work[`VRX_CTX_NU] : nu_offset;
 
   reg [15:0] aux;
   always @(*) begin

@@ -1,25 +1,27 @@
 // Down-chirp steps of the offset solution. E1 and D1 follow the sync word, and
 // D1 with U' gives s and the coarse frequency f_c. Near the B/4 edges E2 is
 // transformed and the stronger of E1 and E2 sets the sign of f_c, and
-// otherwise DF starts on the second down-chirp. The chosen window's peak, taken nearest its
-// expected value, is kept as F_D + f_c + c for the header step that ends the
-// solution, and the first header window is placed at A_{j+2} - T_c.
+// otherwise DF starts on the second down-chirp. The chosen window's peak,
+// taken nearest its expected value, is kept as F_D + f_c + c for the header
+// step that ends the solution, and the first header window is placed at
+// A_{j+2} - T_c. D1's earliest-path map is kept for the OFDM windows.
 `include "vrx_defs.vh"
 `include "vrx_sync_ctx.vh"
 
 module vrx_sync_offset (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire                      start,
-    input  wire [    `VRX_CTX_W-1:0] work_in,
-    input  wire [   `VRX_FFT_AW-1:0] rec_bin,
-    input  wire [`VRX_PK_FRAC_W-1:0] rec_frac,
-    input  wire [`VRX_FFT_EXP_W-1:0] rec_exp,
-    input  wire [  `VRX_POWER_W-1:0] rec_peak,
-    output wire                      work_write,
-    output reg  [    `VRX_CTX_W-1:0] work_out,
-    output wire                      done,
-    output reg  [   `VRX_PLAN_W-1:0] plan_out
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       start,
+    input  wire [     `VRX_CTX_W-1:0] work_in,
+    input  wire [    `VRX_FFT_AW-1:0] rec_bin,
+    input  wire [ `VRX_PK_FRAC_W-1:0] rec_frac,
+    input  wire [`VRX_PK_EARLY_W-1:0] rec_early,
+    input  wire [ `VRX_FFT_EXP_W-1:0] rec_exp,
+    input  wire [   `VRX_POWER_W-1:0] rec_peak,
+    output wire                       work_write,
+    output reg  [     `VRX_CTX_W-1:0] work_out,
+    output wire                       done,
+    output reg  [    `VRX_PLAN_W-1:0] plan_out
 );
 
   localparam BIN_W = `VRX_FFT_AW;
@@ -93,7 +95,9 @@ module vrx_sync_offset (
   wire [DIST_W-1:0] three_quarter_dist = {1'b0, n_dist[DIST_W-1:1]} + quarter_dist;
 
   // N/2 and one bin in 2^-10, N/4, N/2 and the mask of N in 2^-11
-  wire [VAL_W-1:0] half_fine = {{(VAL_W - FRAC_BITS - 12) {1'b0}}, n_value[12:1], {FRAC_BITS{1'b0}}};
+  wire [VAL_W-1:0] half_fine = {
+    {(VAL_W - FRAC_BITS - 12) {1'b0}}, n_value[12:1], {FRAC_BITS{1'b0}}
+  };
   wire [VAL_W-1:0] one_bin = {{(VAL_W - FRAC_BITS - 1) {1'b0}}, 1'b1, {FRAC_BITS{1'b0}}};
   wire [VAL_W-1:0] quarter_n = half_fine;
   wire [VAL_W-1:0] half_n = {half_fine[VAL_W-2:0], 1'b0};
@@ -109,8 +113,9 @@ module vrx_sync_offset (
   wire [VAL_W-1:0] peak_double = {{(VAL_W - PEAK_W - 1) {1'b0}}, peak_reg, 1'b0};
   wire [VAL_W-1:0] sum_wide = {{(VAL_W - PEAK_W) {1'b0}}, sum_reg};
   wire [VAL_W-1:0] fc_wide = {{(VAL_W - FC_W) {fc_saved[FC_W-1]}}, fc_saved};
-  wire [VAL_W-1:0] rounded_wide = {{(VAL_W - ROUND_W - 11) {rounded_reg[ROUND_W-1]}}, rounded_reg,
-                                   11'd0};
+  wire [VAL_W-1:0] rounded_wide = {
+    {(VAL_W - ROUND_W - 11) {rounded_reg[ROUND_W-1]}}, rounded_reg, 11'd0
+  };
 
   // E2 against E1, mantissa and exponent together. The power of the larger
   // exponent is shifted up, and anything past 32 bits collapses into one bit
@@ -189,6 +194,7 @@ module vrx_sync_offset (
           done_flag = 1'b1;
           step_next = O_IDLE;
         end else if (count == 4'd1) begin
+          work_out[`VRX_CTX_EARLY] = rec_early;
           step_next = O_COARSE;
         end else begin
           step_next = O_SIGN;
@@ -215,7 +221,7 @@ module vrx_sync_offset (
       // A tie counts as E1, and the stronger E window gives F_D
       O_SIGN: begin
         positive_next = ~edge_saved | e2_stronger;
-        coarse_next = (~edge_saved | e2_stronger) ? fc_wide : fc_wide - half_n;
+        coarse_next   = (~edge_saved | e2_stronger) ? fc_wide : fc_wide - half_n;
         if (edge_saved && !e2_stronger) peak_next = e1_peak;
         step_next = O_TIME;
       end

@@ -1,7 +1,9 @@
 // Header decode, fine offset solution and capture steps of the shared receive
 // machine. Each header record adds its word to the header, and after the
-// eighth the header is checked. Symbol h_p, made of padding bits, gives F_U and
-// ends the offset solution with f, t', t, the header start and the capture.
+// eighth the header is checked and the first training window is placed e
+// samples ahead of the strongest path, e from D1's earliest-path map. Symbol
+// h_p, made of padding bits, gives F_U and ends the offset solution with f,
+// t', t, the header start and the capture.
 // Every header record is also compared with the preamble peak, and CAP_K
 // stronger windows at one bin drop the packet and realign the channel on the
 // new preamble, whose fractional peak is taken back to the aligned grid.
@@ -69,8 +71,9 @@ module vrx_sync_solve (
   localparam [4:0] S_FINE_TIME = 5'd13;
   localparam [4:0] S_FINE_ROUND = 5'd14;
   localparam [4:0] S_FINE_REPORT = 5'd15;
-  localparam [4:0] S_FINE_BOUNDARY = 5'd16;
-  localparam [4:0] S_FINE_START = 5'd17;
+  localparam [4:0] S_HDR_EARLY = 5'd16;
+  localparam [4:0] S_FINE_BOUNDARY = 5'd17;
+  localparam [4:0] S_FINE_START = 5'd18;
 
   reg [4:0] step_reg;
   reg [4:0] step_next;
@@ -118,6 +121,8 @@ module vrx_sync_solve (
   reg [HEAD_W-1:0] boundary_next;
   reg [31:0] header_start_reg;
   reg [31:0] header_start_next;
+  reg [DIST_W-1:0] ofdm_lead_reg;
+  reg [DIST_W-1:0] ofdm_lead_next;
   reg done_flag;
   reg acc_start;
   reg conv_start;
@@ -125,12 +130,13 @@ module vrx_sync_solve (
   // Context fields
   wire [3:0] sf = work_in[`VRX_CTX_SF];
   wire [3:0] count = work_in[`VRX_CTX_COUNT];
-  wire [ROUND_W-1:0] t_round = work_in[`VRX_CTX_T_ROUND];
+  wire [ROUND_W-1:0] t_floor = work_in[`VRX_CTX_T_FLOOR];
   wire [ROUND_W-1:0] t_coarse = work_in[`VRX_CTX_T_C];
   wire [FC_W-1:0] fc = work_in[`VRX_CTX_FC];
   wire [DOWN_W-1:0] down_sum = work_in[`VRX_CTX_DOWN_SUM];
   wire [BIN_W-1:0] grid_round = work_in[`VRX_CTX_B0];
   wire [GRID_W-1:0] window_start = work_in[`VRX_CTX_START_LSB+:GRID_W];
+  wire [`VRX_PK_EARLY_W-1:0] early = work_in[`VRX_CTX_EARLY];
   wire [25:0] hdr = work_in[`VRX_CTX_HDR];
   wire pad = work_in[`VRX_CTX_PAD];
   wire [6:0] pos = work_in[`VRX_CTX_POS];
@@ -146,8 +152,26 @@ module vrx_sync_solve (
   wire [DIST_W-1:0] n_dist = {{(DIST_W - 13) {1'b0}}, n_value};
   wire [BIN_W-1:0] bin_masked = rec_bin & n_mask;
   wire [5:0] prefix = 6'd8 << hdr[3:2];
+  // Earliest-path advance e, the largest i up to M/8 whose bit i - 2 is set, or 0
+  reg [`VRX_PK_EARLY_W-1:0] early_mask;
+  always @(*) begin
+    case (hdr[3:2])
+      2'd0: early_mask = 31'h0000_007F;
+      2'd1: early_mask = 31'h0000_7FFF;
+      default: early_mask = 31'h7FFF_FFFF;
+    endcase
+  end
+  wire [`VRX_PK_EARLY_W-1:0] early_used = early & early_mask;
+  reg [5:0] advance;
+  integer i;
+  always @(*) begin
+    advance = 6'd0;
+    for (i = 0; i < `VRX_PK_EARLY_W; i = i + 1) begin
+      if (early_used[i]) advance = i[5:0] + 6'd2;
+    end
+  end
   wire [DIST_W-1:0] tc_dist = {{(DIST_W - ROUND_W) {t_coarse[ROUND_W-1]}}, t_coarse};
-  wire [DIST_W-1:0] round_dist = {{(DIST_W - ROUND_W) {t_round[ROUND_W-1]}}, t_round};
+  wire [DIST_W-1:0] floor_dist = {{(DIST_W - ROUND_W) {t_floor[ROUND_W-1]}}, t_floor};
 
   function near;
     input [BIN_W-1:0] diff;
@@ -214,7 +238,6 @@ module vrx_sync_solve (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [VAL_W-1:0] freq_biased = freq_reg + {{(VAL_W - 3) {1'b0}}, 3'd4};
   wire [VAL_W-1:0] time_biased = time_grid_reg + {{(VAL_W - 3) {1'b0}}, 3'd4};
-  wire [VAL_W-1:0] time_round_sum = time_aligned_reg + {{(VAL_W - 11) {1'b0}}, 1'b1, 10'd0};
   wire [HEAD_W-1:0] boundary_biased = boundary_reg + {{(HEAD_W - 3) {1'b0}}, 3'd4};
   /* verilator lint_on UNUSEDSIGNAL */
   wire [15:0] pad_dist = {13'd0, pad_symbol} << sf;
@@ -269,6 +292,7 @@ module vrx_sync_solve (
     fraction_next = fraction_reg;
     grid_start_next = grid_start_reg;
     boundary_next = boundary_reg;
+    ofdm_lead_next = ofdm_lead_reg;
     work_out = work_in;
     plan_out = {`VRX_PLAN_W{1'b0}};
     plan_out[`VRX_PLAN_TYPE] = `VRX_TYPE_HEADER;
@@ -372,13 +396,13 @@ module vrx_sync_solve (
       end
 
       S_HDR_INSERT: begin
-        work_out[`VRX_CTX_HDR]   = header_inserted;
-        work_out[`VRX_CTX_PAD]   = pad_inserted;
-        work_out[`VRX_CTX_POS]   = pos + {3'd0, sf} - 7'd2;
+        work_out[`VRX_CTX_HDR] = header_inserted;
+        work_out[`VRX_CTX_PAD] = pad_inserted;
+        work_out[`VRX_CTX_POS] = pos + {3'd0, sf} - 7'd2;
         work_out[`VRX_CTX_COUNT] = count + 4'd1;
         fine_up_next = peak_negative ? (peak_double | ~fine_mask) : peak_double;
         if (count == 4'd7) begin
-          step_next = S_HDR_CHECK;
+          step_next = S_HDR_EARLY;
         end else if (fine_due) begin
           step_next = S_FINE_SUM;
         end else begin
@@ -387,8 +411,13 @@ module vrx_sync_solve (
         end
       end
 
-      // The earliest-path advance e is not built, so the first training window
-      // starts at P_0 + 8N + M/8 - 2
+      // The first training window starts at Q_0 - e + 8N + M/8 - b
+      S_HDR_EARLY: begin
+        ofdm_lead_next = {{(DIST_W - 6) {1'b0}}, prefix} - {{(DIST_W - 2) {1'b0}}, `VRX_OFDM_BACKOFF} -
+            {{(DIST_W - 6) {1'b0}}, advance};
+        step_next = S_HDR_CHECK;
+      end
+
       S_HDR_CHECK: begin
         work_out[`VRX_CTX_COUNT] = 4'd0;
         work_out[`VRX_CTX_RESERVED] = 1'b0;
@@ -397,8 +426,7 @@ module vrx_sync_solve (
           work_out[`VRX_CTX_SENT] = {11{1'b0}};
           work_out[`VRX_CTX_PHASE] = 32'd0;
           work_out[`VRX_CTX_STATE] = `VRX_STATE_TRAINING;
-          plan_out[`VRX_PLAN_DIST] = n_dist + {{(DIST_W - 6) {1'b0}}, prefix} -
-              {{(DIST_W - 2) {1'b0}}, 2'd2} + tc_dist - round_dist;
+          plan_out[`VRX_PLAN_DIST] = n_dist + ofdm_lead_reg + tc_dist - floor_dist;
           plan_out[`VRX_PLAN_TYPE] = `VRX_TYPE_TRAINING;
           plan_out[`VRX_PLAN_MODE] = `VRX_MODE_ROTATE;
           plan_out[`VRX_PLAN_BURST] = 1'b1;
@@ -454,7 +482,7 @@ module vrx_sync_solve (
       S_FINE_REPORT: begin
         work_out[`VRX_CTX_F] = freq_biased[OFF_W+2:3];
         work_out[`VRX_CTX_T] = time_reduced;
-        work_out[`VRX_CTX_T_ROUND] = time_round_sum[ROUND_W+10:11];
+        work_out[`VRX_CTX_T_FLOOR] = time_aligned_reg[ROUND_W+10:11];
         work_out[`VRX_CTX_OFFSET] = offset;
         work_out[`VRX_CTX_CAP_TS] = cap_timestamp;
         done_flag = 1'b1;
@@ -490,6 +518,7 @@ module vrx_sync_solve (
       fraction_reg <= {VAL_W{1'b0}};
       grid_start_reg <= {GRID_W{1'b0}};
       boundary_reg <= {HEAD_W{1'b0}};
+      ofdm_lead_reg <= {DIST_W{1'b0}};
     end else begin
       step_reg <= step_next;
       word_reg <= word_next;
@@ -514,6 +543,7 @@ module vrx_sync_solve (
       fraction_reg <= fraction_next;
       grid_start_reg <= grid_start_next;
       boundary_reg <= boundary_next;
+      ofdm_lead_reg <= ofdm_lead_next;
     end
   end
 

@@ -7,26 +7,29 @@
 `include "vrx_sync_ctx.vh"
 
 module vrx_sync_steps (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire                      start,
-    input  wire                      symbol,
-    input  wire [    `VRX_CTX_W-1:0] work_in,
-    input  wire [   `VRX_FFT_AW-1:0] rec_bin,
-    input  wire [`VRX_PK_FRAC_W-1:0] rec_frac,
-    input  wire                      rec_par,
-    input  wire [`VRX_FFT_EXP_W-1:0] rec_exp,
-    input  wire [  `VRX_POWER_W-1:0] rec_peak,
-    input  wire [  `VRX_TOTAL_W-1:0] rec_total,
-    input  wire [              63:0] cap_timestamp,
-    input  wire [              23:0] cap_index,
-    input  wire [               2:0] cfg_cap_k,
-    input  wire [              11:0] cfg_cap_thr,
-    input  wire [              31:0] nu,
-    output wire                      work_write,
-    output wire [    `VRX_CTX_W-1:0] work_out,
-    output wire                      done,
-    output wire [   `VRX_PLAN_W-1:0] plan_out
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       start,
+    input  wire                       symbol,
+    input  wire [     `VRX_CTX_W-1:0] work_in,
+    input  wire [    `VRX_FFT_AW-1:0] rec_bin,
+    input  wire [ `VRX_PK_FRAC_W-1:0] rec_frac,
+    input  wire [`VRX_PK_EARLY_W-1:0] rec_early,
+    input  wire                       rec_par,
+    input  wire [ `VRX_FFT_EXP_W-1:0] rec_exp,
+    input  wire [   `VRX_POWER_W-1:0] rec_peak,
+    input  wire [   `VRX_TOTAL_W-1:0] rec_total,
+    input  wire [               63:0] cap_timestamp,
+    input  wire [               23:0] cap_index,
+    input  wire [                2:0] cfg_cap_k,
+    input  wire [               11:0] cfg_cap_thr,
+    input  wire [               31:0] nu,
+    input  wire [               15:0] rec_fine,
+    input  wire [               15:0] rec_drift,
+    output wire                       work_write,
+    output wire [     `VRX_CTX_W-1:0] work_out,
+    output wire                       done,
+    output wire [    `VRX_PLAN_W-1:0] plan_out
 );
 
   localparam CTX_W = `VRX_CTX_W;
@@ -149,18 +152,19 @@ module vrx_sync_steps (
   );
 
   vrx_sync_offset u_offset (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start        (start_offset),
-      .work_in      (work_in),
-      .rec_bin      (rec_bin),
-      .rec_frac     (rec_frac),
-      .rec_exp      (rec_exp),
-      .rec_peak     (rec_peak),
-      .work_write   (offset_write),
-      .work_out     (offset_work),
-      .done         (offset_done),
-      .plan_out     (offset_plan)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (start_offset),
+      .work_in   (work_in),
+      .rec_bin   (rec_bin),
+      .rec_frac  (rec_frac),
+      .rec_early (rec_early),
+      .rec_exp   (rec_exp),
+      .rec_peak  (rec_peak),
+      .work_write(offset_write),
+      .work_out  (offset_work),
+      .done      (offset_done),
+      .plan_out  (offset_plan)
   );
 
   vrx_sync_solve u_solve (
@@ -196,6 +200,8 @@ module vrx_sync_steps (
       .start     (start_ofdm),
       .work_in   (work_in),
       .nu        (nu),
+      .rec_fine  (rec_fine),
+      .rec_drift (rec_drift),
       .work_write(ofdm_write),
       .work_out  (ofdm_work),
       .done      (ofdm_done),

@@ -1,4 +1,5 @@
 // Checker of vrx_sync
+`include "vrx_sync_ctx.vh"
 bind vrx_sync vrx_sync_sva #(
     .NUM_CHANNELS(NUM_CHANNELS),
     .MAX_SF      (MAX_SF),
@@ -40,5 +41,9 @@ bind vrx_sync vrx_sync_sva #(
     .burst_valid         (burst_valid),
     .burst_ready         (burst_ready),
     .burst_req_type      (burst_type),
-    .sel_reg             (sel_reg)
+    .sel_reg             (sel_reg),
+    .event_reg           (event_reg),
+    .work_state          (work_reg[`VRX_CTX_STATE]),
+    .work_count          (work_reg[`VRX_CTX_COUNT]),
+    .work_sigma          (work_reg[`VRX_CTX_SIGMA])
 );

@@ -42,7 +42,11 @@ module vrx_sync_sva #(
     input logic                      burst_valid,
     input logic                      burst_ready,
     input logic [               1:0] burst_req_type,
-    input logic [               2:0] sel_reg
+    input logic [               2:0] sel_reg,
+    input logic [               2:0] event_reg,
+    input logic [               2:0] work_state,
+    input logic [               3:0] work_count,
+    input logic [               7:0] work_sigma
 );
 
   localparam int NC = NUM_CHANNELS;
@@ -51,6 +55,9 @@ module vrx_sync_sva #(
   localparam longint INDEX_MOD = 64'hC000_0000;
   localparam int LAST_STEP = 11;
   localparam int ACTIVATION_LIMIT = 256;
+  localparam int CHECK_STEP = 2;
+  localparam int STORE_STEP = 11;
+  localparam int EVENT_SYMBOL = 4;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -120,6 +127,29 @@ module vrx_sync_sva #(
     end
   endgenerate
 
+  // The slip count moves by at most one per payload record, and the last
+  // training record clears it
+  logic [7:0] sigma_loaded;
+  logic [2:0] state_loaded;
+  logic [3:0] count_loaded;
+  always @(posedge clk) begin
+    if (proc_reg == CHECK_STEP) begin
+      sigma_loaded <= work_sigma;
+      state_loaded <= work_state;
+      count_loaded <= work_count;
+    end
+  end
+  wire [7:0] sigma_change = work_sigma - sigma_loaded;
+  wire symbol_store = proc_reg == STORE_STEP && event_reg == EVENT_SYMBOL;
+  a_sigma_step :
+  assert property (symbol_store && state_loaded == `VRX_STATE_PAYLOAD &&
+                   work_state == `VRX_STATE_PAYLOAD |->
+                   sigma_change == 8'd0 || sigma_change == 8'd1 || sigma_change == 8'hFF);
+  a_sigma_start :
+  assert property (symbol_store && state_loaded == `VRX_STATE_TRAINING &&
+                   work_state == `VRX_STATE_PAYLOAD |-> work_sigma == 8'd0 &&
+                   count_loaded == 4'd3);
+
   // Outstanding jobs, window positions and open packets per channel
   logic [NC-1:0] outstanding;
   logic [NC-1:0] outstanding_gen;
@@ -129,6 +159,8 @@ module vrx_sync_sva #(
   longint last_start[NC];
   logic [2:0] last_type[NC];
   logic [1:0] last_mode[NC];
+  logic [1:0] last_train[NC];
+  logic [NC-1:0] fine_seen;
   int down_count[NC];
   logic in_burst;
   logic [2:0] burst_ch;
@@ -155,6 +187,7 @@ module vrx_sync_sva #(
       open_packet <= '0;
       in_burst <= 1'b0;
       burst_beats <= 0;
+      fine_seen <= '0;
     end else begin
       logic [2:0] rc;
       logic rg;
@@ -164,6 +197,16 @@ module vrx_sync_sva #(
         rc = abort_take ? abort_ch : pk_take ? pk_record[`VRX_PK_CH] : of_record[`VRX_OF_CH];
         rg = abort_take ? abort_gen : pk_take ? pk_record[`VRX_PK_GEN] : of_record[`VRX_OF_GEN];
         if (rc < NC && outstanding[rc] && outstanding_gen[rc] == rg) outstanding[rc] <= 1'b0;
+      end
+
+      // FINE arrives in the record of TRAIN_INDEX 1
+      if (of_take && of_record[`VRX_OF_CH] < NC) begin
+        logic [15:0] aux;
+        aux = of_record[`VRX_OF_AUX];
+        if (of_record[`VRX_OF_TYPE] == `VRX_TYPE_TRAINING && aux[`VRX_AUX_TRAIN_INDEX] == 2'd1 &&
+            outstanding[of_record[`VRX_OF_CH]] &&
+            outstanding_gen[of_record[`VRX_OF_CH]] == of_record[`VRX_OF_GEN])
+          fine_seen[of_record[`VRX_OF_CH]] <= 1'b1;
       end
 
       if (job_take && job_ch < NC) begin
@@ -231,12 +274,58 @@ module vrx_sync_sva #(
               );
           end
           down_count[job_ch] <= down ? down_count[job_ch] + 1 : 0;
+
+          // OFDM windows: the second training pair goes back 9M/8 to the first
+          // window, and payload windows step 9M/8 with at most one sample of slip
+          if (job_desc[`VRX_JOB_TYPE] == `VRX_TYPE_TRAINING ||
+              job_desc[`VRX_JOB_TYPE] == `VRX_TYPE_PAYLOAD) begin
+            logic [15:0] aux;
+            logic [1:0] train;
+            logic last_training;
+            longint symbol;
+            aux = job_desc[`VRX_JOB_AUX];
+            train = aux[`VRX_AUX_TRAIN_INDEX];
+            symbol = 9 * n / 8;
+            last_training = last_type[job_ch] == `VRX_TYPE_TRAINING;
+            if (job_desc[`VRX_JOB_TYPE] == `VRX_TYPE_TRAINING) begin
+              a_training_order :
+              assert ((train == 2'd0) ? last_type[job_ch] == `VRX_TYPE_HEADER :
+                      (last_training && last_train[job_ch] == train - 2'd1 &&
+                       step == ((train == 2'd2) ? -symbol : symbol)))
+              else
+                $error(
+                    "vrx_sync: training job %0d of channel %0d at %0d after job %0d",
+                    train,
+                    job_ch,
+                    step,
+                    last_train[job_ch]
+                );
+              a_second_pair_after_fine :
+              assert (train != 2'd2 || fine_seen[job_ch])
+              else $error("vrx_sync: training job 2 of channel %0d without a FINE record", job_ch);
+            end else if (last_training) begin
+              a_payload_after_training :
+              assert (last_train[job_ch] == 2'd3 && step == symbol && train == 2'd0)
+              else $error("vrx_sync: first payload window of channel %0d at %0d", job_ch, step);
+            end else begin
+              a_payload_step :
+              assert (last_type[job_ch] == `VRX_TYPE_PAYLOAD && step >= symbol - 1 &&
+                      step <= symbol + 1 && train == 2'd0)
+              else $error("vrx_sync: payload window of channel %0d at %0d", job_ch, step);
+            end
+          end
         end else begin
           down_count[job_ch] <= 0;
         end
         last_start[job_ch] <= start;
         last_type[job_ch] <= job_desc[`VRX_JOB_TYPE];
         last_mode[job_ch] <= job_desc[`VRX_JOB_MODE];
+        begin
+          logic [15:0] job_aux;
+          job_aux = job_desc[`VRX_JOB_AUX];
+          last_train[job_ch] <= job_aux[`VRX_AUX_TRAIN_INDEX];
+        end
+        if (job_desc[`VRX_JOB_TYPE] != `VRX_TYPE_TRAINING) fine_seen[job_ch] <= 1'b0;
         outstanding[job_ch] <= 1'b1;
         outstanding_gen[job_ch] <= job_desc[`VRX_JOB_GEN];
         seen[job_ch] <= 1'b1;

@@ -22,7 +22,7 @@ task automatic packet(input int ch, input int sf, input int log2k, input longint
   sc[ch].mod = mod;
   sc[ch].mcode = mcode;
   sc[ch].nsym = nsym;
-  sc[ch].budget = int'(lead >> sf) + 36 + nsym;
+  sc[ch].budget = int'(lead >> sf) + 38 + nsym;
   want_packets[ch] = 1;
   want_ends[ch] = 1;
 endtask
@@ -41,6 +41,18 @@ task automatic expect_at_least(input string what, input int got, input int least
 endtask
 
 localparam longint N7 = 128;
+
+// Slip count in channel 0's context. Its field is not rewritten until the next
+// E1, so it still holds the packet's count while the search runs after it.
+function automatic int rtl_sigma();
+  bit [`VRX_CTX_W-1:0] word;
+  word = dut.u_store.g_channel[0].data_reg;
+  return int'($signed(word[`VRX_CTX_SIGMA]));
+endfunction
+
+task automatic check_sigma(input int expected);
+  if (rtl_sigma() != expected) fail($sformatf("context sigma %0d, expected %0d", rtl_sigma(), expected));
+endtask
 
 task automatic run_tests();
 
@@ -353,7 +365,7 @@ task automatic run_tests();
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
   sc[0].lead2 = sc[0].lead + packet_length(0) + 4 * N7 + 51;
-  sc[0].budget = 114;
+  sc[0].budget = 118;
   want_packets[0] = 2;
   want_ends[0] = 2;
   go();
@@ -476,7 +488,7 @@ task automatic run_tests();
   sc[0].trig_state = ST_HEADER;
   sc[0].trig_index = 2;
   sc[0].trig_kind = TRIG_REENABLE_CANCEL;
-  sc[0].budget = 90;
+  sc[0].budget = 92;
   go();
   if (got_credits != 5) fail($sformatf("%0d credits returned, expected 5", got_credits));
   done("disable_header_reenable_pending");
@@ -685,7 +697,7 @@ task automatic run_tests();
   begin_test();
   packet(0, 7, 1, 2600, 6, 1, 0, 2);
   sc[0].lead2 = sc[0].lead + packet_length(0) + 300;
-  sc[0].budget = 104;
+  sc[0].budget = 108;
   want_packets[0] = 2;
   want_ends[0] = 2;
   go();
@@ -932,10 +944,183 @@ task automatic run_tests();
   sc[0].f_frac = 900;
   sc[0].lead_frac = 50;
   sc[0].lead2 = sc[0].lead + packet_length(0) + 300;
-  sc[0].budget = 104;
+  sc[0].budget = 108;
   want_packets[0] = 2;
   want_ends[0] = 2;
   go();
   done("frac_two_packets_from_index_start");
 
+  // Earliest path: only D1's map counts (job 14), and only bits of i up to M/8.
+  // At M = 64 the bit of i = 6 wins over i = 3, and i = 9 and 12 lie past M/8.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  ov_early[13] = 31'h7FFF_FFFF;
+  ov_early[14] = (1 << 4) | (1 << 1) | (1 << 7) | (1 << 10);
+  ov_early[15] = 31'h7FFF_FFFF;
+  go();
+  if (r_advance[0] != 6) fail($sformatf("e = %0d, expected 6", r_advance[0]));
+  done("early_path_m64");
+
+  // At M = 128 the bit of i = 16 counts and i = 17 does not, at M = 256 i = 32 counts
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 1, 2);
+  ov_early[14] = (1 << 14) | (1 << 15);
+  go();
+  if (r_advance[0] != 16) fail($sformatf("e = %0d, expected 16", r_advance[0]));
+  done("early_path_m128");
+
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 2, 2);
+  ov_early[14] = (1 << 30) | (1 << 5);
+  go();
+  if (r_advance[0] != 32) fail($sformatf("e = %0d, expected 32", r_advance[0]));
+  done("early_path_m256");
+
+  // A clear D1 map leaves e = 0 whatever E1 holds
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 2, 2);
+  ov_early[13] = 31'h0000_0010;
+  ov_early[14] = 0;
+  go();
+  if (r_advance[0] != 0) fail($sformatf("e = %0d, expected 0", r_advance[0]));
+  done("early_path_clear");
+
+  // Strongest path first: at M = 64 only bits of i = 9 and above are set, so e = 0
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  ov_early[14] = 31'h7FFF_FF80;
+  go();
+  if (r_advance[0] != 0) fail($sformatf("e = %0d, expected 0", r_advance[0]));
+  done("early_path_above_m8_ignored");
+
+  // Second training pair: FINE of both signs and both ends of its range at every M.
+  // The job FREQ words of jobs 2 and on carry nu_c - psi 2^19 / (9M).
+  for (int mcode = 0; mcode < 3; mcode++) begin
+    int psis[6] = '{12345, -12345, 32767, -32768, 1, -1};
+    foreach (psis[i]) begin
+      begin_test();
+      packet(0, 7, 1, 3 * N7 + 37, 5, 1, mcode, 2);
+      sc[0].fine = psis[i];
+      sc[0].fine_given = 1;
+      go();
+      if (r_fine_used[0] != psis[i]) fail($sformatf("FINE %0d was not used", psis[i]));
+      done($sformatf("fine_m%0d_psi%0d", 64 << mcode, psis[i]));
+    end
+  end
+
+  // Two values worked by hand. At M = 64 and psi = -32768, x = -2^28 and every
+  // term is exact: -2^25 + 2^22 - 2^19 + 2^16 - 2^13 = -29827072. At M = 256
+  // and psi = 12345, x = 25282560 and the last two terms round down:
+  // 3160320 - 395040 + 49380 - 6172 + 771 = 2809259.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  sc[0].fine = -32768;
+  sc[0].fine_given = 1;
+  go();
+  if (r_nu[0] != 32'(freq_word(r_f[0], 7) + 32'd29827072))
+    fail($sformatf("nu %h, expected nu_c + 29827072", r_nu[0]));
+  done("fine_by_hand_m64");
+
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 2, 2);
+  sc[0].fine = 12345;
+  sc[0].fine_given = 1;
+  go();
+  if (r_nu[0] != 32'(freq_word(r_f[0], 7) - 32'd2809259))
+    fail($sformatf("nu %h, expected nu_c - 2809259", r_nu[0]));
+  done("fine_by_hand_m256");
+
+  // DRIFT around the limits: 161 slips, 160 and -160 do not, -161 repeats,
+  // and the record of the last symbol moves nothing
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 9);
+  begin
+    int drifts[9] = '{161, 0, -161, 160, -160, 32767, -32768, 159, 400};
+    foreach (drifts[j]) ov_drift[j] = drifts[j];
+  end
+  go();
+  if (r_slips[0] != 2 || r_repeats[0] != 2)
+    fail($sformatf("%0d slips and %0d repeats, expected 2 and 2", r_slips[0], r_repeats[0]));
+  check_sigma(0);
+  done("drift_limits_m64");
+
+  // A steady drift slips every symbol, so the grid after the packet moves by sigma
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, -3, 0, 1, 9);
+  for (int j = 0; j < 9; j++) ov_drift[j] = 200;
+  go();
+  if (r_sigma[0] != 8) fail($sformatf("sigma %0d, expected 8", r_sigma[0]));
+  check_sigma(8);
+  done("drift_slip_every_symbol_m128");
+
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 2, 2, 6);
+  for (int j = 0; j < 6; j++) ov_drift[j] = -161;
+  ov_early[14] = 1 << 20;
+  go();
+  if (r_sigma[0] != -5 || r_advance[0] != 22)
+    fail($sformatf("sigma %0d and e %0d, expected -5 and 22", r_sigma[0], r_advance[0]));
+  check_sigma(-5);
+  done("drift_repeat_every_symbol_m256_early");
+
+  // No drift moves nothing
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 5);
+  for (int j = 0; j < 5; j++) ov_drift[j] = 0;
+  go();
+  if (r_sigma[0] != 0 || r_slips[0] != 0 || r_repeats[0] != 0) fail("a window moved without drift");
+  done("drift_none");
+
+  // Capture mode takes the same path
+  begin_test();
+  packet(0, 8, 2, 2 * 256 + 100, 9, 0, 0, 5);
+  sc[0].eq = 1;
+  ov_drift[0] = 170;
+  ov_drift[1] = -300;
+  ov_drift[2] = -300;
+  ov_drift[3] = 161;
+  go();
+  if (r_slips[0] != 2 || r_repeats[0] != 2) fail("capture mode did not slip and repeat");
+  done("drift_eq_capture");
+
+  // Disable while training job 2 or 3 is queued (cancelled) or running (record)
+  for (int job = 2; job <= 3; job++) begin
+    begin_test();
+    packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 3);
+    sc[0].trig_state = ST_TRAINING;
+    sc[0].trig_index = job;
+    sc[0].trig_kind = TRIG_DISABLE_CANCEL;
+    go();
+    done($sformatf("disable_training%0d_queued", job));
+
+    begin_test();
+    packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 3);
+    sc[0].trig_state = ST_TRAINING;
+    sc[0].trig_index = job;
+    sc[0].trig_kind = TRIG_DISABLE_RECORD;
+    go();
+    done($sformatf("disable_training%0d_running", job));
+
+    // An overwritten window aborts the packet with OVERFLOW as any other
+    begin_test();
+    packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 3);
+    sc[0].trig_state = ST_TRAINING;
+    sc[0].trig_index = job;
+    sc[0].trig_cause = `VRX_ABORT_OVERWRITE;
+    go();
+    done($sformatf("abort_training%0d_overflow", job));
+  end
+
+  // Job 2 goes back across the ring's wrap: the second training window starts
+  // 10 samples past a slot (and, in the wrap build, index) boundary
+  begin_test();
+  begin
+    longint target;
+    target = 2700;
+    while (pmod(longint'(INDEX_START) + target, RING_LEN) != 0) target++;
+    packet(0, 7, 1, target + 10 - 2638, 5, 1, 0, 2);
+  end
+  ov_early[14] = 0;
+  go();
+  done("training_back_across_wrap");
 endtask

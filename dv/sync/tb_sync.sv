@@ -1,6 +1,7 @@
 // Unit testbench of vrx_sync
 `timescale 1ns / 1ps
 `include "vrx_defs.vh"
+`include "vrx_sync_ctx.vh"
 
 module tb_sync;
 
@@ -307,6 +308,9 @@ module tb_sync;
     int  trig_index;
     int  trig_kind;
     int  trig_cause;
+    int  fine;
+    bit  fine_given;
+    int  drift_span;
   } scen_t;
 
   localparam int TRIG_ABORT = 0;
@@ -334,6 +338,9 @@ module tb_sync;
   int ov_frac_add[int];
   int ov_frac[int];
   longint ov_peak[int];
+  int ov_early[int];
+  // DRIFT of payload symbol j, keyed by channel * 1000 + j
+  int ov_drift[int];
   int freeze_at[NC];
 
   // ---------------------------------------------------------------------------
@@ -371,6 +378,14 @@ module tb_sync;
   longint r_a_j[NC];
   bit r_edge[NC];
   bit r_positive[NC];
+  bit [30:0] r_early[NC];
+  int r_advance[NC];
+  bit [31:0] r_nu[NC];
+  bit [31:0] r_phase[NC];
+  int r_sigma[NC];
+  int r_fine_used[NC];
+  int r_slips[NC];
+  int r_repeats[NC];
   longint r_f[NC];
   longint r_t[NC];
   longint r_t_round[NC];
@@ -380,6 +395,7 @@ module tb_sync;
   bit [63:0] r_cap_ts[NC];
   longint r_cap_idx[NC];
   longint r_h0[NC];
+  longint r_q0[NC];
   bit [79:0] r_hdr[NC];
   int r_sent[NC];
   bit r_reserved[NC];
@@ -484,23 +500,44 @@ module tb_sync;
     r_start[ch] = start;
   endfunction
 
-  function automatic bit [15:0] ofdm_aux(input int ch, input bit last, input bit train);
+  function automatic bit [15:0] ofdm_aux(input int ch, input bit last, input int train);
     bit [15:0] a;
     a = '0;
     a[`VRX_AUX_MOD] = r_hdr[ch][1:0];
     a[`VRX_AUX_LAST] = last;
     a[`VRX_AUX_EQ_CAPTURE] = sc[ch].eq;
-    a[`VRX_AUX_TRAIN_INDEX] = train;
+    a[`VRX_AUX_TRAIN_INDEX] = 2'(train);
     a[`VRX_AUX_LLR_SHIFT] = 5'(sc[ch].llr_shift);
     return a;
   endfunction
 
-  // Generator start phase of OFDM window j, j nu 9M/8 modulo 2^32
-  function automatic bit [31:0] ofdm_phase(input int ch, input int j);
-    longint nu, step;
-    nu = longint'(freq_word(r_f[ch], r_sf(ch)));
-    step = pmod(nu * 9 * r_m(ch) / 8, 64'd1 << 32);
-    return 32'(pmod(step * j, 64'd1 << 32));
+  // Generator phase after a move of distance samples, phi0 + nu distance modulo 2^32
+  function automatic bit [31:0] phase_after(input int ch, input longint distance);
+    return 32'(pmod(longint'(r_phase[ch]) + longint'(r_nu[ch]) * distance, 64'd1 << 32));
+  endfunction
+
+  // Corrected OFDM frequency nu - psi 2^19 / (9M), the division by 9 written as
+  // x/8 - x/64 + x/512 - x/4096 + x/32768 with x = psi 2^19 / M and every term
+  // rounded toward minus infinity
+  function automatic longint fine_correction(input int psi, input int m);
+    longint x, sum;
+    x = longint'(psi) * ((64'd1 << 19) / m);
+    sum = floor_div(x, 8) - floor_div(x, 64) + floor_div(x, 512) - floor_div(x, 4096) +
+        floor_div(x, 32768);
+    return sum;
+  endfunction
+
+  function automatic bit [31:0] corrected_nu(input bit [31:0] nu, input int psi, input int m);
+    longint x, sum;
+    real exact;
+    x = longint'(psi) * ((64'd1 << 19) / m);
+    sum = fine_correction(psi, m);
+    // The series stops after x/32768, which leaves 2^-15 of x/9, and each
+    // floor adds less than one LSB
+    exact = real'(x) / 9.0;
+    if (rabs(real'(sum) - exact) > rabs(exact) / 32768.0 + 3.0)
+      fail($sformatf("reference correction %0d is not psi 2^19 / (9M) = %f", sum, exact));
+    return 32'(pmod(longint'(nu) - sum, 64'd1 << 32));
   endfunction
 
   function automatic void search_from(input int ch, input longint start);
@@ -569,6 +606,7 @@ module tb_sync;
     r_t[ch] = smod(t_q8, n * 256);
     r_t_round[ch] = round_half_up(r_t_prime[ch]);
     r_h0[ch] = r_a_j[ch] + 2 * n - r_t_round[ch];
+    r_q0[ch] = r_a_j[ch] + 2 * n - longint'($floor(r_t_prime[ch]));
     r_cap_ts[ch] = cap_timestamp[ch*64+:64];
     r_cap_idx[ch] = longint'(cap_index[ch*32+:32]);
     grid_offset = smod(r_a_j[ch] + 2 * n - r_cap_idx[ch], INDEX_MOD);
@@ -577,7 +615,8 @@ module tb_sync;
 
   // One record of the outstanding job, with its fractional peak bin + frac 2^-10
   function automatic void ref_peak(input int ch, input int bin, input int frac, input bit par,
-                                   input int e, input longint peak, input longint total);
+                                   input int e, input longint peak, input longint total,
+                                   input bit [30:0] early);
     int n, k;
     longint s, power;
     real scale, p;
@@ -655,6 +694,7 @@ module tb_sync;
           expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_DOWN, s + n / 4, 0, 0, 0, 0);
         end else if (r_count[ch] == 1) begin
           r_a_j[ch] = s;
+          r_early[ch] = early;
           r_s[ch] = rmod(r_u_prime[ch] + p, real'(n));
           r_edge[ch] = rabs(r_s[ch] - real'(n) / 2.0) <= 1.0;
           r_count[ch] = 2;
@@ -742,6 +782,9 @@ module tb_sync;
                      freq_word(round_half_up(r_fc[ch] * 256.0), r_sf(ch)), 0, 0, 0);
         end else if (header_passes(r_hdr[ch], r_sf(ch))) begin
           burst_t b;
+          // Earliest-path advance, the largest i up to M/8 whose bit i - 2 is set
+          r_advance[ch] = 0;
+          for (int i = 2; i <= r_m(ch) / 8; i++) if (r_early[ch][i-2]) r_advance[ch] = i;
           b.kind = `VRX_BURST_META;
           b.word[0] = r_cap_ts[ch];
           b.word[1] = {32'(r_seq[ch]), 32'(r_offset[ch])};
@@ -756,9 +799,12 @@ module tb_sync;
           r_sent[ch] = 0;
           r_state[ch] = ST_TRAINING;
           r_count[ch] = 0;
-          // The earliest-path advance e is not built in the design
-          expect_job(ch, `VRX_TYPE_TRAINING, `VRX_MODE_ROTATE, r_h0[ch] + 8 * n + r_m(ch) / 8 - 2,
-                     freq_word(r_f[ch], r_sf(ch)), 0, ofdm_aux(ch, 0, 0), 0);
+          r_nu[ch] = freq_word(r_f[ch], r_sf(ch));
+          r_phase[ch] = 0;
+          r_sigma[ch] = 0;
+          expect_job(ch, `VRX_TYPE_TRAINING, `VRX_MODE_ROTATE,
+                     r_q0[ch] - r_advance[ch] + 8 * n + r_m(ch) / 8 - 1, r_nu[ch], 0,
+                     ofdm_aux(ch, 0, 0), 0);
         end else begin
           r_ev_header_error[ch]++;
           r_credits += 5;
@@ -770,31 +816,72 @@ module tb_sync;
     endcase
   endfunction
 
-  function automatic void ref_symbol(input int ch);
-    longint s, m, step;
-    int nsym;
+  // Training jobs 0 and 1 at nu_c, then 2 and 3 over the same two windows at the
+  // corrected nu, then payload windows 9M/8 apart, moved by the DRIFT limits
+  function automatic void ref_symbol(input int ch, input int fine, input int drift);
+    longint s, m, step, distance;
+    int nsym, payload;
     s = r_start[ch];
     m = r_m(ch);
     step = 9 * m / 8;
     nsym = int'(r_hdr[ch][13:4]) + 1;
-    if (r_state[ch] == ST_TRAINING && r_count[ch] == 0) begin
-      r_count[ch] = 1;
-      expect_job(ch, `VRX_TYPE_TRAINING, `VRX_MODE_ROTATE, s + step, freq_word(r_f[ch], r_sf(ch)),
-                 ofdm_phase(ch, 1), ofdm_aux(ch, 0, 1), 0);
-    end else if (r_state[ch] == ST_TRAINING) begin
-      r_state[ch] = ST_PAYLOAD;
-      expect_job(ch, `VRX_TYPE_PAYLOAD, `VRX_MODE_ROTATE, s + step, freq_word(r_f[ch], r_sf(ch)),
-                 ofdm_phase(ch, 2), ofdm_aux(ch, nsym == 1, 0),
-                 int'(payload_beats(r_hdr[ch][3:2], r_hdr[ch][1:0], sc[ch].eq)));
+    payload = int'(payload_beats(r_hdr[ch][3:2], r_hdr[ch][1:0], sc[ch].eq));
+    if (r_state[ch] == ST_TRAINING) begin
+      case (r_count[ch])
+        0: begin
+          r_count[ch] = 1;
+          r_phase[ch] = phase_after(ch, step);
+          expect_job(ch, `VRX_TYPE_TRAINING, `VRX_MODE_ROTATE, s + step, r_nu[ch], r_phase[ch],
+                     ofdm_aux(ch, 0, 1), 0);
+        end
+        1: begin
+          r_count[ch] = 2;
+          r_fine_used[ch] = fine;
+          r_nu[ch] = corrected_nu(r_nu[ch], fine, int'(m));
+          r_phase[ch] = 0;
+          expect_job(ch, `VRX_TYPE_TRAINING, `VRX_MODE_ROTATE, s - step, r_nu[ch], 0,
+                     ofdm_aux(ch, 0, 2), 0);
+        end
+        2: begin
+          r_count[ch] = 3;
+          r_phase[ch] = phase_after(ch, step);
+          expect_job(ch, `VRX_TYPE_TRAINING, `VRX_MODE_ROTATE, s + step, r_nu[ch], r_phase[ch],
+                     ofdm_aux(ch, 0, 3), 0);
+        end
+        default: begin
+          r_state[ch] = ST_PAYLOAD;
+          r_count[ch] = 0;
+          r_sigma[ch] = 0;
+          r_phase[ch] = phase_after(ch, step);
+          expect_job(ch, `VRX_TYPE_PAYLOAD, `VRX_MODE_ROTATE, s + step, r_nu[ch], r_phase[ch],
+                     ofdm_aux(ch, nsym == 1, 0), payload);
+        end
+      endcase
     end else begin
       r_sent[ch]++;
       if (r_sent[ch] == nsym) begin
+        // The grid after the packet, Q_0 - e + 8N + (n + 2) 9M/8 + sigma
+        longint grid;
+        grid = r_q0[ch] - r_advance[ch] + 8 * n_of(ch) + longint'(nsym + 2) * step + r_sigma[ch];
+        if (grid != s + m + 1)
+          fail($sformatf("ch%0d reference grid %0d after the packet, the last window gives %0d",
+                         ch, grid, s + m + 1));
         expect_end(ch, 0);
-        search_from(ch, s + m + 2);
+        search_from(ch, s + m + 1);
       end else begin
-        expect_job(ch, `VRX_TYPE_PAYLOAD, `VRX_MODE_ROTATE, s + step, freq_word(r_f[ch], r_sf(ch)),
-                   ofdm_phase(ch, r_sent[ch] + 2), ofdm_aux(ch, r_sent[ch] == nsym - 1, 0),
-                   int'(payload_beats(r_hdr[ch][3:2], r_hdr[ch][1:0], sc[ch].eq)));
+        distance = step;
+        if (drift > 160) begin
+          distance++;
+          r_sigma[ch]++;
+          r_slips[ch]++;
+        end else if (drift < -160) begin
+          distance--;
+          r_sigma[ch]--;
+          r_repeats[ch]++;
+        end
+        r_phase[ch] = phase_after(ch, distance);
+        expect_job(ch, `VRX_TYPE_PAYLOAD, `VRX_MODE_ROTATE, s + distance, r_nu[ch], r_phase[ch],
+                   ofdm_aux(ch, r_sent[ch] == nsym - 1, 0), payload);
       end
     end
   endfunction
@@ -817,6 +904,7 @@ module tb_sync;
   typedef struct {
     int bin;
     int frac;
+    bit [30:0] early;
     bit par;
     int e;
     longint peak;
@@ -931,6 +1019,9 @@ module tb_sync;
                   sc[ch].cap_f * 1024 + sc[ch].cap_f_frac, sc[ch].cap_amp, matched2, bin2, frac2,
                   truth_peak2);
     r.e = 2 + int'($urandom_range(0, 3));
+    // Down-dechirped windows carry a random earliest-path map, half of them clear
+    r.early = '0;
+    if (d[`VRX_JOB_MODE] == `VRX_MODE_DOWN && $urandom_range(0, 1) == 1) r.early = 31'($urandom);
     if (matched || matched2) begin
       r.par = 1;
       truth_total = (truth_peak + truth_peak2) * 1.02 +
@@ -1037,6 +1128,7 @@ module tb_sync;
     rec[`VRX_PK_BIN] = 12'(p.bin);
     rec[`VRX_PK_FRAC] = 11'(p.frac);
     rec[`VRX_PK_PAR] = p.par;
+    rec[`VRX_PK_EARLY] = p.early;
     rec[`VRX_PK_P_PEAK] = 32'(p.peak);
     rec[`VRX_PK_P_LEFT] = 32'(p.peak / 3);
     rec[`VRX_PK_P_RIGHT] = 32'(p.peak / 5);
@@ -1049,7 +1141,8 @@ module tb_sync;
     pk_valid <= 1'b0;
   endtask
 
-  task automatic send_symbol(input int ch, input bit gen, input bit [`VRX_JOB_W-1:0] d);
+  task automatic send_symbol(input int ch, input bit gen, input bit [`VRX_JOB_W-1:0] d,
+                             input int fine, input int drift);
     bit [`VRX_OF_W-1:0] rec;
     rec = '0;
     rec[`VRX_OF_CH] = 3'(ch);
@@ -1057,6 +1150,8 @@ module tb_sync;
     rec[`VRX_OF_TYPE] = d[`VRX_JOB_TYPE];
     rec[`VRX_OF_AUX] = d[`VRX_JOB_AUX];
     rec[`VRX_OF_BEATS] = d[`VRX_JOB_RESERVE];
+    rec[`VRX_OF_FINE] = 16'(fine);
+    rec[`VRX_OF_DRIFT] = 16'(drift);
     @(negedge clk);
     of_valid <= 1'b1;
     of_record <= rec;
@@ -1086,14 +1181,16 @@ module tb_sync;
         smod(h0 * 1024 - boundary, INDEX_MOD * 1024) <= 520;
   endfunction
 
-  // OFDM window j sits at H_0 + 8N + j 9M/8 + M/8 - 2 of the packet on air
+  // OFDM window j sits at Q_0 - e + 8N + j 9M/8 + M/8 - 1 + sigma_j of the
+  // packet on air, and training jobs 2 and 3 repeat windows 0 and 1
   function automatic void check_ofdm_truth(input int ch, input longint start);
     longint n, m, j, truth;
     if (!sc[ch].packet || !sc[ch].truth_geometry) return;
     n = n_of(ch);
     m = r_m(ch);
-    j = (r_state[ch] == ST_TRAINING) ? r_count[ch] : r_sent[ch] + 2;
-    truth = r_h0[ch] + 8 * n + j * 9 * m / 8 + m / 8 - 2;
+    j = (r_state[ch] == ST_TRAINING) ? r_count[ch] % 2 : r_sent[ch] + 2;
+    truth = r_q0[ch] - r_advance[ch] + 8 * n + j * 9 * m / 8 + m / 8 - 1;
+    if (r_state[ch] == ST_PAYLOAD) truth += r_sigma[ch];
     if (!header_on_air(ch, r_h0[ch], sc[ch].lead, sc[ch].lead_frac) &&
         !header_on_air(ch, r_h0[ch], sc[ch].lead2, sc[ch].lead_frac) &&
         !header_on_air(ch, r_h0[ch], sc[ch].cap_lead, 0))
@@ -1121,7 +1218,8 @@ module tb_sync;
       junk.e = 2;
       junk.peak = 1000;
       junk.total = 2000;
-      if (kind >= `VRX_TYPE_TRAINING) send_symbol(ch, ~gen, d);
+      junk.early = '1;
+      if (kind >= `VRX_TYPE_TRAINING) send_symbol(ch, ~gen, d, 9000, 1000);
       else send_peak(ch, ~gen, junk, d);
       repeat (40) @(posedge clk);
       if (job_valid && int'(job_desc[`VRX_JOB_CH]) == ch)
@@ -1135,16 +1233,32 @@ module tb_sync;
       else ref_abort(ch, abort_cause_in);
     end else if (kind >= `VRX_TYPE_TRAINING) begin
       longint m;
+      int fine, drift, train;
       m = 64 << (int'(d[`VRX_JOB_LOG2N]) - 6);
       check_ofdm_truth(ch, start);
       set_capture(ch, start + m);
-      send_symbol(ch, gen, d);
+      // FINE in the records of TRAIN_INDEX 1 and 3, DRIFT in every payload record
+      begin
+        bit [15:0] aux;
+        aux = d[`VRX_JOB_AUX];
+        train = int'(aux[`VRX_AUX_TRAIN_INDEX]);
+      end
+      fine = 0;
+      drift = 0;
+      if (kind == `VRX_TYPE_TRAINING && (train == 1 || train == 3))
+        fine = sc[ch].fine_given && train == 1 ? sc[ch].fine : int'($urandom_range(0, 65535)) - 32768;
+      if (kind == `VRX_TYPE_PAYLOAD) begin
+        key = ch * 1000 + r_sent[ch];
+        drift = ov_drift.exists(key) ? ov_drift[key] :
+            int'($urandom_range(0, 2 * sc[ch].drift_span)) - sc[ch].drift_span;
+      end
+      send_symbol(ch, gen, d, fine, drift);
       r_out[ch] = 0;
       if (r_cancel[ch]) begin
         if (r_state[ch] == ST_PAYLOAD) r_sent[ch]++;
         ref_close(ch);
       end else begin
-        ref_symbol(ch);
+        ref_symbol(ch, fine, drift);
       end
     end else begin
       peak_t p;
@@ -1164,6 +1278,7 @@ module tb_sync;
         p.e = ov_exp[key];
       end
       if (ov_peak.exists(key)) p.peak = ov_peak[key];
+      if (ov_early.exists(key)) p.early = 31'(ov_early[key]);
       p.bin = int'(pmod(p.bin, 1 << int'(d[`VRX_JOB_LOG2N])));
       set_capture(ch, start + (1 << int'(d[`VRX_JOB_LOG2N])));
       send_peak(ch, gen, p, d);
@@ -1172,7 +1287,7 @@ module tb_sync;
         if (r_state[ch] == ST_HEADER) r_reserved[ch] = 1;
         ref_close(ch);
       end else begin
-        ref_peak(ch, p.bin, p.frac, p.par, p.e, p.peak, p.total);
+        ref_peak(ch, p.bin, p.frac, p.par, p.e, p.peak, p.total, p.early);
       end
     end
   endtask
@@ -1464,6 +1579,9 @@ module tb_sync;
     s.trig_index = 0;
     s.trig_kind = TRIG_ABORT;
     s.trig_cause = 0;
+    s.fine = 0;
+    s.fine_given = 0;
+    s.drift_span = 320;
     return s;
   endfunction
 
@@ -1503,6 +1621,8 @@ module tb_sync;
     ov_frac_add.delete();
     ov_frac.delete();
     ov_peak.delete();
+    ov_early.delete();
+    ov_drift.delete();
     r_credits = 0;
     got_credits = 0;
     job_ready_pct = 70;
@@ -1521,6 +1641,10 @@ module tb_sync;
       r_seq[c] = 0;
       r_open[c] = 0;
       r_reserved[c] = 0;
+      r_advance[c] = 0;
+      r_sigma[c] = 0;
+      r_slips[c] = 0;
+      r_repeats[c] = 0;
       exp_job_valid[c] = 0;
       exp_bursts[c].delete();
       held[c] = 0;
