@@ -440,8 +440,7 @@ and H with ``1/|H|^2`` after the second. The unit is split as follows.
    * - vrx_ofdm_estimate
      - ``H = X (Y1 + Y2) / 2`` at the larger exponent, rounded half away from zero
    * - vrx_ofdm_track
-     - both pilot passes, C and S, the CORDIC and the phase ramp of the data pass, Z with psi,
-       and tau
+     - the three pilot passes with S and C, the CORDIC and its phase ramps, Z with psi, and tau
    * - vrx_ofdm_recip
      - vrx_recip behind the two-way arbiter shared with vrx_peak
    * - vrx_ofdm_llr
@@ -467,14 +466,19 @@ data pass, and sends it with the record.
 
 The unit test checks every FINE and DRIFT field. Z must equal, bit for bit,
 the sum that the testbench forms from the buffer words, and DRIFT must be the
-unit's own alpha rounded as specified, which 15 ties (4 with tau negative)
-exercise. The case fine applies residual offsets of 0.05, 0.2, 0.35 and 0.44
-subcarrier of both signs, and the case drift applies timing shifts growing to
+unit's own alpha rounded as specified, which 19 ties (6 with tau negative)
+exercise. Every payload record is also held against theta, which the generator
+forms as ``arg C`` from the pilots with H as stored. The case fine applies
+residual offsets of 0.05, 0.2, 0.35 and 0.44 subcarrier of both signs, and the
+case drift applies timing shifts growing to
 1.8 samples at M = 64 and 2.25 samples at M = 256 in both directions. The
 cases second_pair and second_pair_turns send all four training jobs, the first
 pair turned by an extra residual of up to 0.35 subcarrier, and check that H,
 the LLRs and the equalized values after job 3 come from jobs 2 and 3 alone,
-with two channels alternating job by job in the second.
+with two channels alternating job by job in the second. The case track_skew
+sends two taps, one of 0.7 and one of 1.0j or -1.0j, six samples apart at
+M = 64 and 30 at M = 256, so ``|H_k|`` slopes across the band, with timing
+shifts of 0.5 to 0.6 sample per symbol.
 
 .. list-table::
    :header-rows: 1
@@ -482,12 +486,15 @@ with two channels alternating job by job in the second.
    * - Figure (``make test-ofdm``)
      - Measured
      - Bound
-   * - FINE against ``arg Z``, worst over 95 estimate jobs
+   * - FINE against ``arg Z``, worst over 99 estimate jobs
      - 0.82 LSB
      - 2 LSB
-   * - DRIFT against ``-M alpha`` with H as stored, worst over 252 payload symbols
+   * - DRIFT against ``-M alpha`` with H as stored, worst over 266 payload symbols
      - 0.58 LSB
      - 1 LSB
+   * - theta against ``arg C`` with H as stored, worst over 266 payload symbols
+     - 8.6 LSB of 2^-16 turn
+     - 16 LSB, the testbench's own limit
    * - psi against 9/8 of the applied offset (case fine)
      - 5.6e-4 turn
      - 2^-9 turn, the testbench's own limit
@@ -495,20 +502,25 @@ with two channels alternating job by job in the second.
      - 0.0059 sample
      - 0.05 sample, the testbench's own limit
 
-A payload job makes three passes over the buffer. The first pass reads the
-pilots six cycles apart and sums ``C = sum c_k`` while it finds the shift that
-brings every component of the pilot products below 2^14 in magnitude, which
-leaves them within 16 bits after rounding. The second reads them again eight
-cycles apart, rounds each c_k with that shift and sums the pair products of S
-on the multiplier in the cycles that no other age uses. The CORDIC then gives
-theta from C and 8 alpha from S, and the data pass issues one data subcarrier
-every 17 cycles. vrx_ofdm_track keeps the phase ``-(theta + k alpha)`` in
-2^-19 turn and steps it by alpha at every k, pilots and DC included, and each
-data product is rotated by that phase rounded to 2^-16 turn. The rotated
-product and ``|H|^2`` then go to vrx_ofdm_llr. The unit test compares every rotated
-product with the exact rotation by the unit's own theta and alpha, and the
-worst error over all cases of ``make test-ofdm`` is 0.41 of the specification's
-bound ``2^-12 |p| + 2``. In capture mode the data pass
+A payload job makes four passes over the buffer. The first pass reads the
+pilots six cycles apart and finds the shift that brings every component of
+the pilot products below 2^14 in magnitude, which leaves them within 16 bits
+after rounding. The second reads them again eight cycles apart, rounds each
+c_k with that shift and sums the pair products of S on the multiplier in the
+cycles that no other age uses. The CORDIC gives 8 alpha from S, and the third
+pass reads the pilots once more, 17 cycles apart, forms the same rounded c_k
+and rotates each on the CORDIC by ``-k alpha``, starting at
+``(3M/8 - 4) alpha`` and stepping by ``-8 alpha``. The rotated pilots are summed
+into C, and the CORDIC gives theta from C once the last rotation is in. We
+re-read the pilots rather than keep the rounded c_k, because the third pass
+needs only a pass code and a pace, while a buffer would take 24 words of 32
+bits. The data pass then issues one data subcarrier every 17 cycles.
+vrx_ofdm_track keeps the phase ``-(theta + k alpha)`` in 2^-19 turn and steps it
+by alpha at every k, pilots and DC included, and each data product is rotated
+by that phase rounded to 2^-16 turn. The rotated product and ``|H|^2`` then go
+to vrx_ofdm_llr. The unit test compares every rotated product with the exact
+rotation by the unit's own theta and alpha, and the worst error over all cases
+of ``make test-ofdm`` is 0.43 of the specification's bound ``2^-12 |p| + 2``. In capture mode the data pass
 slows to 33 cycles per subcarrier, because the equalized values borrow the
 multiplier for the stored reciprocal.
 
@@ -597,14 +609,14 @@ LLR beat.
      - 42
      - 168
    * - Hand-off
-     - 842 cycles
-     - 3,236 cycles
+     - 986 cycles
+     - 3,711 cycles
    * - Record after res_valid
-     - 886 cycles
-     - 3,279 cycles
+     - 1,030 cycles
+     - 3,754 cycles
    * - Hand-off per data subcarrier
-     - 20.05 cycles
-     - 19.26 cycles
+     - 23.48 cycles
+     - 22.09 cycles
    * - Data pass per data subcarrier
      - 17.00 cycles
      - 17.00 cycles
@@ -612,9 +624,10 @@ LLR beat.
      - 10,800 cycles
      - 43,200 cycles
 
-At M = 64 a symbol thus takes 8.2% of its budget. The data pass takes 17
-cycles per data subcarrier, and the rest of the hand-off (about 130 cycles at
-M = 64) goes to the pilot passes, the two vectorings and the pipeline drain.
+At M = 64 a symbol thus takes 9.5% of its budget. The data pass takes 17
+cycles per data subcarrier, and the rest of the hand-off (about 270 cycles at
+M = 64, 850 at M = 256) goes to the three pilot passes, the pilot rotations,
+the two vectorings and the pipeline drains.
 
 Output path
 -----------

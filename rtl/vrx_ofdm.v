@@ -2,9 +2,9 @@
 // subcarriers in increasing k and issues one at a fixed pace, and each issued subcarrier runs down
 // a fixed-latency pipeline keyed by its age. An even training job (TRAIN_INDEX 0 or 2) stores Y1,
 // and the odd one after it forms H and 1/|H|^2 over it in the context RAM and sums Y2 conj(Y1) for
-// the residual frequency offset of its record. A payload job walks its pilots twice for the
-// tracking angles and then rotates rho = Y conj(H) of each data subcarrier before handing it with
-// |H|^2 to vrx_ofdm_llr. In capture mode the payload job skips |H|^2 and lends the multiplier to
+// the residual frequency offset of its record. A payload job walks its pilots three times for
+// the tracking angles and then rotates rho = Y conj(H) of each data subcarrier before handing it
+// with |H|^2 to vrx_ofdm_llr. In capture mode the payload job skips |H|^2 and lends the multiplier to
 // the equalized-symbol path instead.
 `include "vrx_defs.vh"
 
@@ -67,13 +67,15 @@ module vrx_ofdm #(
   localparam [K_W-1:0] PILOT_OFFSET = 9'd4;
 
   // Issue spacing less one. Y and H are held from age 2 to the last product at age 8, so
-  // pilots are six cycles apart. Data subcarriers follow the CORDIC, which takes a rotation
-  // every 17 cycles. In capture mode the equalized-symbol products end at age 37, after the
-  // rotation, so the next subcarrier's products may start at age 5 of a 33-cycle spacing.
+  // pilots are six cycles apart. Data subcarriers and the pilots of the third pass follow the
+  // CORDIC, which takes a rotation every 17 cycles. In capture mode the equalized-symbol
+  // products end at age 37, after the rotation, so the next subcarrier's products may start at
+  // age 5 of a 33-cycle spacing.
   localparam [PACE_W-1:0] PACE_DATA = 6'd16;
   localparam [PACE_W-1:0] PACE_CAPTURE = 6'd32;
   localparam [PACE_W-1:0] PACE_PILOT_SUM = 6'd5;
   localparam [PACE_W-1:0] PACE_PILOT_PAIR = 6'd7;
+  localparam [PACE_W-1:0] PACE_PILOT_ROTATE = 6'd16;
   localparam [PACE_W-1:0] PACE_STORE = 6'd0;
   localparam [PACE_W-1:0] PACE_ESTIMATE = RECIP_LATENCY;
 
@@ -96,10 +98,11 @@ module vrx_ofdm #(
   localparam [1:0] MODE_PAYLOAD = 2'd2;
 
   // Passes of a payload job
-  localparam [1:0] PASS_SUM = 2'd0;
-  localparam [1:0] PASS_PAIR = 2'd1;
-  localparam [1:0] PASS_SLOPE = 2'd2;
-  localparam [1:0] PASS_DATA = 2'd3;
+  localparam [2:0] PASS_SUM = 3'd0;
+  localparam [2:0] PASS_PAIR = 3'd1;
+  localparam [2:0] PASS_SLOPE = 3'd2;
+  localparam [2:0] PASS_COMMON = 3'd3;
+  localparam [2:0] PASS_DATA = 3'd4;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_RUN = 3'd1;
@@ -110,7 +113,7 @@ module vrx_ofdm #(
   // Control state
   reg     [                   2:0] state_reg;
   reg     [                   2:0] state_next;
-  reg     [                   1:0] pass_reg;
+  reg     [                   2:0] pass_reg;
   reg                              release_wait_reg;
   reg                              done_pulse_reg;
   reg     [                   1:0] mode_reg;
@@ -166,7 +169,9 @@ module vrx_ofdm #(
   wire                             pipe_empty;
   wire                             pair_begin;
   wire                             slope_begin;
+  wire                             common_begin;
   wire                             data_begin;
+  wire                             slope_ready;
   wire                             angles_ready;
   wire    [               K_W-1:0] k_step;
   wire                             is_target;
@@ -230,7 +235,7 @@ module vrx_ofdm #(
   assign mode_store = (mode_reg == MODE_STORE);
   assign mode_estimate = (mode_reg == MODE_ESTIMATE);
   assign mode_payload = (mode_reg == MODE_PAYLOAD);
-  assign pilot_pass = mode_payload & ~pass_reg[1];
+  assign pilot_pass = mode_payload & (pass_reg != PASS_SLOPE) & (pass_reg != PASS_DATA);
   assign data_pass = mode_payload & (pass_reg == PASS_DATA);
   assign pipe_empty = ~|pipe_reg;
 
@@ -302,18 +307,20 @@ module vrx_ofdm #(
   assign job_end = (store_write & tag_reg[AT_STORE][TAG_LAST]) |
       (estimate_write & recip_done_tag[RECIP_TAG_W-1]) | (mode_payload & llr_burst_done);
 
-  // Between passes: C goes to the CORDIC once the first pilot pass has drained, S once the
-  // second has, and the data pass starts when both angles are known
+  // Between passes: the second pilot pass starts once the first has drained, S goes to the
+  // CORDIC once the second has, the third starts when alpha is known, and the data pass when
+  // theta is
   assign pair_begin = (state_reg == ST_SETTLE) & (pass_reg == PASS_SUM) & pipe_empty;
   assign slope_begin = (state_reg == ST_SETTLE) & (pass_reg == PASS_PAIR) & pipe_empty;
-  assign data_begin = (state_reg == ST_SETTLE) & (pass_reg == PASS_SLOPE) & angles_ready;
+  assign common_begin = (state_reg == ST_SETTLE) & (pass_reg == PASS_SLOPE) & slope_ready;
+  assign data_begin = (state_reg == ST_SETTLE) & (pass_reg == PASS_COMMON) & angles_ready;
 
   always @* begin
     state_next = state_reg;
     case (state_reg)
       ST_IDLE:   if (accept) state_next = ST_RUN;
       ST_RUN:    if (issue & k_at_end) state_next = pilot_pass ? ST_SETTLE : ST_DRAIN;
-      ST_SETTLE: if (pair_begin | data_begin) state_next = ST_RUN;
+      ST_SETTLE: if (pair_begin | common_begin | data_begin) state_next = ST_RUN;
       ST_DRAIN:  if (job_end) state_next = ST_RECORD;
       ST_RECORD: if (of_valid & of_ready) state_next = ST_IDLE;
       default:   state_next = ST_IDLE;
@@ -406,6 +413,10 @@ module vrx_ofdm #(
         pace_reload_reg <= PACE_PILOT_PAIR;
       end else if (slope_begin) begin
         pass_reg <= PASS_SLOPE;
+      end else if (common_begin) begin
+        pass_reg <= PASS_COMMON;
+        k_reg <= PILOT_OFFSET - k_edge_reg;
+        pace_reload_reg <= PACE_PILOT_ROTATE;
       end else if (data_begin) begin
         pass_reg <= PASS_DATA;
         k_reg <= {K_W{1'b0}} - k_edge_reg;
@@ -528,6 +539,7 @@ module vrx_ofdm #(
       .job_log2n      (res_desc[`VRX_JOB_LOG2N]),
       .pass_sum       (mode_payload & (pass_reg == PASS_SUM)),
       .pass_pair      (mode_payload & (pass_reg == PASS_PAIR)),
+      .pass_common    (mode_payload & (pass_reg == PASS_COMMON)),
       .pass_data      (data_pass),
       .pass_fine      (mode_estimate),
       .ages           (pipe_reg),
@@ -538,6 +550,7 @@ module vrx_ofdm #(
       .fine_last      (tag_reg[AT_FINE_START][TAG_LAST]),
       .pair_begin     (pair_begin),
       .slope_begin    (slope_begin),
+      .slope_ready    (slope_ready),
       .angles_ready   (angles_ready),
       .advance        (advance),
       .issue          (issue),

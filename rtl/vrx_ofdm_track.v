@@ -1,10 +1,10 @@
-// Pilot tracking of one payload symbol. The first pilot pass sums c = Y conj(H) into C and
-// finds the shift that leaves every component of c at most 2^14 in magnitude. The second pass
-// shifts and rounds every c, multiplies it by the conjugate of the previous pilot's on the
-// unit's multiplier and sums S. The CORDIC gives theta = arg C and 8 alpha = arg S, and then rotates each data
-// product by -(theta + k alpha), stepping the angle by alpha per subcarrier. An odd training
-// job sums Z = Y2 conj(Y1) in the registers of S, and the CORDIC gives psi = arg Z after its
-// last subcarrier.
+// Pilot tracking of one payload symbol. The first pilot pass finds the shift that leaves every
+// component of c = Y conj(H) at most 2^14 in magnitude. The second shifts and rounds every c,
+// multiplies it by the conjugate of the previous pilot's on the unit's multiplier and sums S,
+// whose angle is 8 alpha. The third rotates every shifted c by -k alpha on the CORDIC and sums C,
+// whose angle is theta, and the data pass then rotates each data product by -(theta + k alpha).
+// An odd training job sums Z = Y2 conj(Y1) in the registers of S, and the CORDIC gives
+// psi = arg Z after its last subcarrier.
 module vrx_ofdm_track #(
     parameter PIPE_DEPTH = 22
 ) (
@@ -17,6 +17,7 @@ module vrx_ofdm_track #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                pass_sum,
     input  wire                pass_pair,
+    input  wire                pass_common,
     input  wire                pass_data,
     input  wire                pass_fine,
     input  wire [PIPE_DEPTH:1] ages,
@@ -27,6 +28,7 @@ module vrx_ofdm_track #(
     input  wire                fine_last,
     input  wire                pair_begin,
     input  wire                slope_begin,
+    output wire                slope_ready,
     output wire                angles_ready,
     input  wire                advance,
     input  wire                issue,
@@ -65,6 +67,7 @@ module vrx_ofdm_track #(
   localparam AT_PAIR = 17;
   localparam AT_PAIR_SUM = 19;
   localparam AT_ROTATE = 11;
+  localparam AT_PILOT_ROTATE = 13;
 
   // Ages of an estimate subcarrier: Re and Im of Y2 conj(Y1), and the CORDIC start after the last
   localparam AT_FINE_RE = 7;
@@ -97,6 +100,12 @@ module vrx_ofdm_track #(
   // Angles
   reg                   theta_wait_reg;
   reg                   slope_wait_reg;
+  reg     [        1:0] pilot_count_reg;
+  reg                   pilot_last_reg;
+  reg                   pilot_final_reg;
+  reg                   theta_begin_reg;
+  reg                   pilot_load_reg;
+  reg                   slope_ready_reg;
   reg                   phase_load_reg;
   reg                   angles_ready_reg;
   reg     [ANGLE_W-1:0] theta_reg;
@@ -144,6 +153,8 @@ module vrx_ofdm_track #(
   wire    [PHASE_W-1:0] angle_rounded;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                  rotate_start;
+  wire                  pilot_rotate_start;
+  wire                  pilot_done;
   wire                  cordic_start;
   wire                  cordic_done;
   wire                  rotation_done;
@@ -154,22 +165,14 @@ module vrx_ofdm_track #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire    [ANGLE_W-1:0] cordic_angle;
 
-  // First pass: C and the largest magnitude, ones' complement like the CORDIC's own
+  // First pass: the largest magnitude, ones' complement like the CORDIC's own
   assign rho_select = ages[AT_PILOT_IM] ? rho_im : rho_re;
   assign rho_magnitude = rho_select ^ {RHO_W{rho_select[RHO_W-1]}};
 
   always @(posedge clk) begin
-    if (job_start) begin
-      common_re_reg <= {SUM_W{1'b0}};
-      common_im_reg <= {SUM_W{1'b0}};
-      magnitude_reg <= {RHO_W{1'b0}};
-    end else if (pass_sum) begin
-      if (ages[AT_PILOT_RE])
-        common_re_reg <= common_re_reg + {{(SUM_W - RHO_W) {rho_re[RHO_W-1]}}, rho_re};
-      if (ages[AT_PILOT_IM])
-        common_im_reg <= common_im_reg + {{(SUM_W - RHO_W) {rho_im[RHO_W-1]}}, rho_im};
-      if (ages[AT_PILOT_RE] | ages[AT_PILOT_IM]) magnitude_reg <= magnitude_reg | rho_magnitude;
-    end
+    if (job_start) magnitude_reg <= {RHO_W{1'b0}};
+    else if (pass_sum & (ages[AT_PILOT_RE] | ages[AT_PILOT_IM]))
+      magnitude_reg <= magnitude_reg | rho_magnitude;
   end
 
   always @* begin
@@ -188,7 +191,7 @@ module vrx_ofdm_track #(
     end
   end
 
-  // Second pass: round each c to 16 bits, keep it and the one before
+  // Second and third passes: round each c to 16 bits, and keep it and the one before for S
   assign shifted = $signed(biased_reg) >>> shift_reg;
 
   always @(posedge clk) begin
@@ -244,11 +247,13 @@ module vrx_ofdm_track #(
     end
   end
 
-  // CORDIC: C when the second pass begins, S after it, then one rotation per data subcarrier.
-  // An estimate job uses it once, for Z.
+  // CORDIC: S after the second pass, one rotation per pilot in the third, C after it, then one
+  // rotation per data subcarrier. An estimate job uses it once, for Z.
   assign rotate_start = pass_data & ages[AT_ROTATE];
-  assign fine_start   = pass_fine & ages[AT_FINE_START] & fine_last;
-  assign cordic_start = pair_begin | slope_begin | rotate_start | fine_start;
+  assign pilot_rotate_start = pass_common & ages[AT_PILOT_ROTATE];
+  assign fine_start = pass_fine & ages[AT_FINE_START] & fine_last;
+  assign cordic_start = slope_begin | pilot_rotate_start | theta_begin_reg | rotate_start |
+      fine_start;
 
   always @* begin
     cordic_vector = 1'b1;
@@ -257,6 +262,10 @@ module vrx_ofdm_track #(
     if (slope_begin | fine_start) begin
       cordic_x = slope_re_reg;
       cordic_y = slope_im_reg;
+    end else if (pilot_rotate_start) begin
+      cordic_vector = 1'b0;
+      cordic_x = {{(SUM_W - PILOT_W) {pilot_re_reg[PILOT_W-1]}}, pilot_re_reg};
+      cordic_y = {{(SUM_W - PILOT_W) {pilot_im_reg[PILOT_W-1]}}, pilot_im_reg};
     end else if (rotate_start) begin
       cordic_vector = 1'b0;
       cordic_x = {{(SUM_W - RHO_W) {rho_re[RHO_W-1]}}, rho_re};
@@ -280,10 +289,23 @@ module vrx_ofdm_track #(
       .out_angle(cordic_angle)
   );
 
-  // Angles: alpha in 2^-19 turn is arg S in 2^-16 turn, and the data pass starts at
-  // k = -3M/8 with the phase -theta + (3M/8) alpha
+  // C from the rotated pilots
+  always @(posedge clk) begin
+    if (job_start) begin
+      common_re_reg <= {SUM_W{1'b0}};
+      common_im_reg <= {SUM_W{1'b0}};
+    end else if (pilot_done) begin
+      common_re_reg <= common_re_reg + cordic_out_x;
+      common_im_reg <= common_im_reg + cordic_out_y;
+    end
+  end
+
+  // Angles: alpha in 2^-19 turn is arg S in 2^-16 turn. The third pass starts at the lowest
+  // pilot k = -(3M/8 - 4) with the phase (3M/8 - 4) alpha, and the data pass at k = -3M/8
+  // with -theta + (3M/8) alpha.
   assign alpha_wide = {{(PHASE_W - ANGLE_W) {alpha_reg[ANGLE_W-1]}}, alpha_reg};
-  assign rotation_done = cordic_done & ~theta_wait_reg & ~slope_wait_reg & ~fine_wait_reg;
+  assign pilot_done = cordic_done & pass_common & ~theta_wait_reg;
+  assign rotation_done = cordic_done & pass_data;
 
   always @* begin
     case (edge_shift_reg)
@@ -293,30 +315,52 @@ module vrx_ofdm_track #(
     endcase
   end
 
+  // A vectoring has the CORDIC to itself, so its flag says whose result comes back. Pilot
+  // rotations overlap by four cycles, and C goes to the CORDIC the cycle after the last one is in.
   always @(posedge clk) begin
     if (!rst_n) begin
       theta_wait_reg   <= 1'b0;
       slope_wait_reg   <= 1'b0;
+      pilot_count_reg  <= 2'd0;
+      pilot_final_reg  <= 1'b0;
+      theta_begin_reg  <= 1'b0;
       fine_wait_reg    <= 1'b0;
+      pilot_load_reg   <= 1'b0;
+      slope_ready_reg  <= 1'b0;
       phase_load_reg   <= 1'b0;
       angles_ready_reg <= 1'b0;
     end else begin
       if (fine_start) fine_wait_reg <= 1'b1;
       else if (cordic_done) fine_wait_reg <= 1'b0;
-      phase_load_reg <= cordic_done & slope_wait_reg & ~theta_wait_reg;
-      if (pair_begin) theta_wait_reg <= 1'b1;
-      else if (cordic_done) theta_wait_reg <= 1'b0;
       if (slope_begin) slope_wait_reg <= 1'b1;
-      else if (cordic_done & ~theta_wait_reg) slope_wait_reg <= 1'b0;
-      if (job_start) angles_ready_reg <= 1'b0;
-      else if (phase_load_reg) angles_ready_reg <= 1'b1;
+      else if (cordic_done) slope_wait_reg <= 1'b0;
+      pilot_load_reg <= cordic_done & slope_wait_reg;
+
+      if (job_start) pilot_final_reg <= 1'b0;
+      else if (pilot_rotate_start) pilot_final_reg <= pilot_last_reg;
+      pilot_count_reg <= pilot_count_reg + {1'b0, pilot_rotate_start} - {1'b0, pilot_done};
+      theta_begin_reg <= pilot_done & pilot_final_reg & (pilot_count_reg == 2'd1) &
+          ~pilot_rotate_start;
+
+      if (theta_begin_reg) theta_wait_reg <= 1'b1;
+      else if (cordic_done) theta_wait_reg <= 1'b0;
+      phase_load_reg <= cordic_done & theta_wait_reg;
+
+      if (job_start) begin
+        slope_ready_reg  <= 1'b0;
+        angles_ready_reg <= 1'b0;
+      end else begin
+        if (pilot_load_reg) slope_ready_reg <= 1'b1;
+        if (phase_load_reg) angles_ready_reg <= 1'b1;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (job_start) edge_shift_reg <= job_log2n[1:0] - 2'd2;
+    if (pass_common & ages[AT_ROTATE]) pilot_last_reg <= last;
     if (cordic_done & theta_wait_reg) theta_reg <= cordic_angle;
-    if (cordic_done & slope_wait_reg & ~theta_wait_reg) alpha_reg <= cordic_angle;
+    if (cordic_done & slope_wait_reg) alpha_reg <= cordic_angle;
     if (cordic_done & fine_wait_reg) fine_reg <= cordic_angle;
   end
 
@@ -332,13 +376,16 @@ module vrx_ofdm_track #(
     if (phase_load_reg) drift_reg <= drift_rounded[ANGLE_W-1:0];
   end
 
-  // The phase runs through every k, so it steps on every advance and not only on issue
+  // In the data pass the phase runs through every k, so it steps on every advance and not only
+  // on issue. The third pass steps from pilot to pilot.
   assign angle_rounded = phase_reg + 19'd4;
 
   always @(posedge clk) begin
-    if (phase_load_reg) phase_reg <= edge_phase - {theta_reg, 3'b000};
+    if (pilot_load_reg) phase_reg <= edge_phase - (alpha_wide << 2);
+    else if (phase_load_reg) phase_reg <= edge_phase - {theta_reg, 3'b000};
+    else if (pass_common & advance) phase_reg <= phase_reg - (alpha_wide << 3);
     else if (pass_data & advance) phase_reg <= phase_reg - alpha_wide;
-    if (pass_data & issue) angle_reg <= angle_rounded[PHASE_W-1:3];
+    if ((pass_common | pass_data) & issue) angle_reg <= angle_rounded[PHASE_W-1:3];
   end
 
   // |H|^2 and the last flag wait beside the rotation, at most two deep
@@ -370,6 +417,7 @@ module vrx_ofdm_track #(
     end
   end
 
+  assign slope_ready = slope_ready_reg;
   assign angles_ready = angles_ready_reg;
   assign rotated_valid = rotated_valid_reg;
   assign rotated_imag = imag_delay_reg[2];

@@ -16,7 +16,9 @@ The record of an odd training job carries psi = arg Z, with Z summed from
 the mantissas as the specification defines it, and every payload record
 carries tau = -M alpha from the tracked slope. Both come with the value that
 the channel applied (9/8 of the offset in subcarriers as a phase, and the
-timing shift in samples) and the distance from it that the case allows.
+timing shift in samples) and the distance from it that the case allows. Every
+payload job also gives the common phase theta = arg C, which the testbench
+compares with the unit's own.
 
 A packet whose configuration gives first_offset sends four training jobs, as
 vrx_sync queues them. Jobs 2 and 3 are the two training windows above, and
@@ -103,13 +105,13 @@ def round_away(x):
     return np.sign(x) * np.floor(np.abs(x) + 0.5)
 
 
-def tracking_angles(pilots):
-    """theta and alpha in turns from the pilot products c_k in increasing k.
+def tracking_angles(pilots, indices):
+    """theta and alpha in turns from the pilot products c_k at the subcarriers in indices.
 
-    Before the pair products every c_k is shifted right by the smallest amount that
-    leaves the largest rounded component within 16 bits, and rounded half up.
+    Every c_k is shifted right by the smallest amount that leaves the largest rounded
+    component within 16 bits, and rounded half up. S sums the pair products of the shifted
+    values, and C sums the shifted values turned back by k alpha.
     """
-    common = sum(pilots)
     largest = max(max(abs(c.real), abs(c.imag)) for c in pilots)
     shift = 0
     while math.floor(largest / 2.0 ** shift + 0.5) > PILOT_LIMIT:
@@ -119,7 +121,9 @@ def tracking_angles(pilots):
         return complex(math.floor(c.real / 2.0 ** shift + 0.5), math.floor(c.imag / 2.0 ** shift + 0.5))
 
     slope = sum(shifted(newer) * np.conj(shifted(older)) for older, newer in zip(pilots, pilots[1:]))
-    return np.angle(common) / (2.0 * math.pi), np.angle(slope) / (2.0 * math.pi) / 8.0
+    alpha = np.angle(slope) / (2.0 * math.pi) / 8.0
+    common = sum(shifted(c) * cmath.exp(-2j * math.pi * k * alpha) for c, k in zip(pilots, indices))
+    return np.angle(common) / (2.0 * math.pi), alpha
 
 
 def expected_llrs(mod, shift, p, g):
@@ -320,14 +324,16 @@ def build_packet(rng, cfg):
                 for k in pilot_bins}
     tracked = {}
     slopes = {}
+    commons = {}
     for j in range(2, len(symbols)):
         mantissa = [complex(mants[j][0][k % m], mants[j][1][k % m]) * np.conj(h[k] / 2.0 ** (train_exp - 4))
                     for k in pilot_bins]
-        theta, alpha = tracking_angles(mantissa)
-        # tau follows the slope from H as stored, rounded to its mantissas, because with a
-        # large offset between the training symbols the pilot pairs nearly cancel
+        theta, alpha = tracking_angles(mantissa, pilot_bins)
+        # tau and the checked theta follow the pilots with H as stored, rounded to its
+        # mantissas, because with a large offset between the training symbols the pilot pairs
+        # nearly cancel
         stored = [complex(mants[j][0][k % m], mants[j][1][k % m]) * np.conj(stored_h[k]) for k in pilot_bins]
-        slopes[j] = tracking_angles(stored)[1]
+        commons[j], slopes[j] = tracking_angles(stored, pilot_bins)
         tracked[j] = {k: true_value(j, k) * np.conj(h[k]) * cmath.exp(-2j * math.pi * (theta + k * alpha))
                       for k in data}
 
@@ -384,6 +390,7 @@ def build_packet(rng, cfg):
         job["llrs"] = llrs
         job["exact"] = exact
         job["drift"] = (-m * slopes[j] * 256.0, cfg["drift"] * (j - 1), cfg.get("drift_tolerance", 0.0))
+        job["theta"] = commons[j]
         jobs.append(job)
     return jobs
 
@@ -419,6 +426,8 @@ def write_case(outdir, name, ready_pct, record_pct, stall_max, jobs, peak_pct):
                 f.write("F %d %d %.9f %.6f\n" % job["fine"])
             if "drift" in job:
                 f.write("D %.6f %.6f %.6f\n" % job["drift"])
+            if "theta" in job:
+                f.write("T %.9f\n" % job["theta"])
             if "h" in job:
                 f.write("H %d" % len(job["h"]))
                 for b, re, im in job["h"]:
@@ -659,6 +668,19 @@ def estimate_cases():
     ]
 
 
+def skew_cases():
+    # Two complex taps make |H_k| slope across the band, so a plain sum of the pilot products
+    # would put theta off by alpha times the power-weighted mean pilot index
+    skew = {"noise": 0.01, "cfo": 0.0, "drift_tolerance": 0.05}
+    yield "track_skew", 80, 80, 40, [
+        config(0, 64, 2, exps=[4, 4, 4], nsym=4, drift=0.5, taps=[0.7, 0, 0, 0, 0, 0, 1.0j], **skew),
+        config(1, 64, 1, exps=[4, 4, 4], nsym=4, drift=-0.5, taps=[1.0j, 0, 0, 0, 0, 0, 0.7], **skew),
+        config(2, 256, 2, exps=[6, 6, 6], nsym=3, drift=0.5, taps=[0.7] + [0] * 29 + [1.0j], **skew),
+        config(3, 256, 1, exps=[6, 6, 6], nsym=3, drift=-0.6, taps=[0.7] + [0] * 29 + [-1.0j],
+               capture_symbols=[2], **skew),
+    ]
+
+
 # Peak-side reciprocal requests, in percent per idle cycle
 PEAK_PCT = {"retrain": 100, "second_pair_turns": 100, "exponents": 50, "contention": 100, "track_drift": 30, "cycles": 0}
 PEAK_PCT_DEFAULT = 5
@@ -714,6 +736,11 @@ def main():
         else:
             jobs = interleave(rng, packets)
         built.append((name, ready_pct, record_pct, stall_max, jobs))
+
+    rng = np.random.default_rng(20261222)
+    for name, ready_pct, record_pct, stall_max, configs in skew_cases():
+        packets = [build_packet(rng, cfg) for cfg in configs]
+        built.append((name, ready_pct, record_pct, stall_max, interleave(rng, packets)))
 
     for name, ready_pct, record_pct, stall_max, jobs in built:
         write_case(outdir, name, ready_pct, record_pct, stall_max, jobs, PEAK_PCT.get(name, PEAK_PCT_DEFAULT))

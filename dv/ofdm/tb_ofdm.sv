@@ -107,6 +107,8 @@ module tb_ofdm;
   real job_psi_applied[MAX_JOBS];
   real job_psi_tolerance[MAX_JOBS];
   bit job_has_drift[MAX_JOBS];
+  bit job_has_theta[MAX_JOBS];
+  real job_theta[MAX_JOBS];
   real job_tau_formula[MAX_JOBS];
   real job_tau_applied[MAX_JOBS];
   real job_tau_tolerance[MAX_JOBS];
@@ -192,6 +194,7 @@ module tb_ofdm;
         job_h_count[job] = 0;
         job_has_fine[job] = 1'b0;
         job_has_drift[job] = 1'b0;
+        job_has_theta[job] = 1'b0;
         for (int i = 0; i < MAX_LLRS; i++) job_exact[job][i] = 1'b0;
       end else if (tag == "B") begin
         for (int w = 0; w < (1 << job_log2n[job]); w++) begin
@@ -240,6 +243,14 @@ module tb_ofdm;
           $fatal(1);
         end
         job_has_drift[job] = 1'b1;
+      end else if (tag == "T") begin
+        // theta in turns from the pilots with H as stored
+        n = $fscanf(fd, "%f", job_theta[job]);
+        if (n != 1) begin
+          $display("TEST FAILED %s: bad T line in job %0d", case_name, job);
+          $fatal(1);
+        end
+        job_has_theta[job] = 1'b1;
       end else if (tag == "H") begin
         n = $fscanf(fd, "%d", job_h_count[job]);
         for (int i = 0; i < job_h_count[job]; i++) begin
@@ -664,6 +675,7 @@ module tb_ofdm;
     if (job_h_count[job] != 0) check_context(job);
     check_fine(job);
     check_drift(job);
+    check_theta(job);
   endtask
 
   // Z as the unit summed it, taken when its CORDIC starts. The buffer has gone back by then,
@@ -779,6 +791,29 @@ module tb_ofdm;
       if (error > job_tau_tolerance[job])
         fail($sformatf("job %0d: tau %f sample, applied %f", job, got / 256.0, job_tau_applied[job]));
     end
+  endtask
+
+  // theta as the unit's CORDIC gave it against arg C from the generator. The limit is the
+  // testbench's own: it takes the rounding of the pilots, of alpha and of the rotation angles,
+  // and a plain sum of the pilots misses it by far in the case track_skew.
+  localparam real THETA_LIMIT = 16.0;
+  int thetas_checked = 0;
+  real theta_worst = 0.0;
+
+  task automatic check_theta(input int job);
+    real error;
+    if (job_type[job] != int'(`VRX_TYPE_PAYLOAD)) return;
+    if (!job_has_theta[job]) begin
+      fail($sformatf("job %0d: payload job without an expected theta", job));
+      return;
+    end
+    error = real'($signed(dut.u_track.theta_reg)) / 65536.0 - job_theta[job];
+    error = (error - $floor(error + 0.5)) * 65536.0;
+    thetas_checked++;
+    if (magnitude(error) > theta_worst) theta_worst = magnitude(error);
+    if (magnitude(error) > THETA_LIMIT)
+      fail($sformatf("job %0d: theta %0d in 2^-16 turn, expected %.1f", job, $signed(dut.u_track.theta_reg),
+                     job_theta[job] * 65536.0));
   endtask
 
   // After the second training job: stored H within half an LSB, 1/|H|^2 within one fraction LSB
@@ -925,6 +960,7 @@ module tb_ofdm;
     if (eq_capture_jobs != 0 && eq_checked == 0) fail("capture jobs but no z component checked");
     if (fines_checked != estimate_jobs) fail($sformatf("%0d of %0d FINE values checked", fines_checked, estimate_jobs));
     if (payload_jobs != 0 && drifts_checked != payload_jobs) fail($sformatf("%0d of %0d DRIFT values checked", drifts_checked, payload_jobs));
+    if (thetas_checked != payload_jobs) fail($sformatf("%0d of %0d theta values checked", thetas_checked, payload_jobs));
     if (peak_recip_req) fail("peak request still waiting at the end");
     if (peak_queue.size() != 0) fail($sformatf("%0d peak reciprocals without a result", peak_queue.size()));
     if (peak_pct >= 100 && (ties[0] == 0 || ties[1] == 0))
@@ -940,6 +976,7 @@ module tb_ofdm;
     $display("%s: %0d DRIFT checked, worst %.2f LSB from the tracked slope, %0d against the applied shift, worst %.4f sample, %0d over half a sample, %0d + %0d ties",
              case_name, drifts_checked, drift_worst, drifts_applied, drift_applied_worst, drift_slips, drift_ties[0],
              drift_ties[1]);
+    $display("%s: %0d theta checked, worst %.2f LSB of 2^-16 turn from arg C", case_name, thetas_checked, theta_worst);
     if (eq_checked != 0)
       $display("%s: %0d z components checked in %0d capture jobs, largest error %0d", case_name, eq_checked,
                eq_capture_jobs, eq_max_error);

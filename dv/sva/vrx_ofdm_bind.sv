@@ -1,5 +1,5 @@
 // Checker of vrx_ofdm, with the back end's inputs, FIFO level, the rho product ages, the
-// reciprocal arbiter and the CORDIC with its start for psi
+// reciprocal arbiter and the CORDIC with its starts and the pilot rotations in flight
 bind vrx_ofdm vrx_ofdm_sva #(
     .NUM_CHANNELS(NUM_CHANNELS)
 ) u_vrx_ofdm_sva (
@@ -15,6 +15,9 @@ bind vrx_ofdm vrx_ofdm_sva #(
     .recip_din    (u_recip.din),
     .cordic_start (u_track.cordic_start),
     .theta_wait   (u_track.theta_wait_reg),
+    .theta_begin  (u_track.theta_begin_reg),
+    .slope_wait   (u_track.slope_wait_reg),
+    .pilot_count  (u_track.pilot_count_reg),
     .rotate_start (u_track.rotate_start),
     .rotation_done(u_track.rotation_done),
     .fine_start   (u_track.fine_start)

@@ -42,7 +42,11 @@ module vrx_ofdm_sva #(
     input logic                                cordic_start,
     input logic                                pair_mult_valid,
     input logic                                theta_wait,
+    input logic                                theta_begin,
+    input logic                                slope_wait,
+    input logic [                         1:0] pilot_count,
     input logic                                slope_begin,
+    input logic                                common_begin,
     input logic                                rotate_start,
     input logic                                rotation_done,
     input logic                                fine_start,
@@ -282,7 +286,8 @@ module vrx_ofdm_sva #(
   a_ofdm_done_owner :
   assert property (recip_done |-> $past(recip_start && !peak_recip_ack, RECIP_LATENCY));
 
-  // CORDIC: starts 17 cycles apart, C done before S starts, at most two rotations in flight
+  // CORDIC: starts 17 cycles apart, alpha known before the third pass, C complete before its
+  // vectoring, at most two rotations in flight
   always_ff @(posedge clk) begin
     if (!rst_n || accept) rotations_in_flight <= 3'd0;
     else rotations_in_flight <= rotations_in_flight + 3'(rotate_start) - 3'(rotation_done);
@@ -290,8 +295,14 @@ module vrx_ofdm_sva #(
 
   a_cordic_spacing :
   assert property (cordic_start |=> !cordic_start [* CORDIC_SPACING - 1]);
-  a_theta_before_slope :
-  assert property (slope_begin |-> !theta_wait);
+  a_slope_alone :
+  assert property (slope_begin |-> !theta_wait && pilot_count == 2'd0);
+  a_slope_before_common :
+  assert property (common_begin |-> !slope_wait && !theta_wait);
+  a_pilots_before_theta :
+  assert property (theta_begin |-> pilot_count == 2'd0 && !slope_wait);
+  a_pilots_in_flight :
+  assert property (pilot_count <= 2'd2);
   a_rotations_in_flight :
   assert property (rotations_in_flight <= 3'd2);
   a_pair_mult_free :
