@@ -3,7 +3,7 @@
 EVM_JOBS ?=
 EVM_FLAGS := $(if $(EVM_JOBS),--jobs $(EVM_JOBS))
 
-.PHONY: test-evm evm-full evm-model test-track
+.PHONY: test-evm evm-full evm-model test-track test-channel evm-study
 
 test-evm:
 	python3 dv/evm/run_evm.py $(EVM_FLAGS)
@@ -18,3 +18,13 @@ evm-model:
 # The model's pilot tracking against a fixed-point rendering of the specification
 test-track:
 	python3 dv/evm/test_track.py
+
+# The closed-form transmitter and the exact channel against the sampled packet
+test-channel:
+	python3 dv/evm/test_channel.py
+
+# Where the model's EVM floor comes from: the resampler against the closed-form channel,
+# and every EVM case under both channels at slip limits of 1/2 and 5/8
+evm-study:
+	python3 dv/evm/channel_study.py --resampler
+	python3 dv/evm/channel_study.py

@@ -70,6 +70,26 @@ def resample(x, delay=0.0, ppm=0.0):
     return y
 
 
+def sample_exact(waveform, length, taps=(), delay=0.0, ppm=0.0):
+    """Sample a continuous waveform through the taps at receiver instants
+    n (1 + ppm 1e-6) - delay, with as many samples as multipath and resample give.
+
+    waveform(t) evaluates the sent signal at real instants t. We use this rather than
+    resample for OFDM under a clock offset, because an OFDM stream changes abruptly at
+    every symbol boundary and the sinc kernel smears each boundary over its 48-sample
+    half length, through the prefix and into the FFT window.
+    """
+    taps = list(taps) or [(0, 1.0)]
+    longest = max(tap_delay for tap_delay, _ in taps)
+    rate = 1.0 + ppm * 1e-6
+    count = int(np.floor((length + max(longest, 0) + delay) / rate))
+    instants = np.arange(count, dtype=np.float64) * rate - delay
+    y = np.zeros(count, dtype=np.complex128)
+    for tap_delay, gain in taps:
+        y += gain * waveform(instants - tap_delay)
+    return y
+
+
 def awgn(rng, length, noise_power):
     scale = np.sqrt(noise_power / 2.0)
     return scale * (rng.standard_normal(length) + 1j * rng.standard_normal(length))

@@ -184,3 +184,60 @@ def packet(sf, s1, s2, mod, m, bits, header=None):
 
 def packet_length(sf, m, nsym):
     return 20 * (1 << sf) + (nsym + 2) * 9 * m // 8
+
+
+# Waveform at any instant
+
+def chirp_at(t, n_chips, shift=0):
+    """Up-chirp with a cyclic shift at real instants t within [0, N).
+
+    The frequency wraps from +B/2 to -B/2 where the shifted chirp does, with a
+    continuous phase, so integer t gives exactly the samples of up_chirp.
+    """
+    u = np.asarray(t, dtype=np.float64) + shift
+    u = np.where(u >= n_chips, u - n_chips, u)
+    phase = u * u / (2 * n_chips) - u / 2 + shift / 2 - shift * shift / (2 * n_chips)
+    return np.exp(2j * np.pi * phase)
+
+
+def ofdm_at(t, m, values):
+    """OFDM symbol with its prefix at real instants t within [0, 9M/8)."""
+    k = np.array(used_subcarriers(m), dtype=np.float64)
+    t = np.asarray(t, dtype=np.float64)
+    phasors = np.exp(2j * np.pi * np.outer(t - m // 8, k) / m)
+    return phasors @ np.asarray(values, dtype=np.complex128) / np.sqrt(len(k))
+
+
+def packet_at(t, sf, s1, s2, mod, m, bits, header):
+    """The packet of packet() as a continuous waveform, at real instants t in samples
+    from its first sample, and zero outside it.
+
+    Every chirp and OFDM symbol is its own closed form over its own span, so a clock
+    offset or a fractional delay needs no interpolation between the samples.
+    """
+    n_chips = 1 << sf
+    t = np.asarray(t, dtype=np.float64)
+    y = np.zeros(len(t), dtype=np.complex128)
+
+    # Preamble, sync word, down-chirps and header
+    shifts = [0] * 8 + [s1, s2, None, None] + [4 * v for v in header_values(header, sf)]
+    css = (t >= 0) & (t < 20 * n_chips)
+    index = np.floor(np.where(css, t, 0) / n_chips).astype(np.int64)
+    for number, shift in enumerate(shifts):
+        where = css & (index == number)
+        local = t[where] - number * n_chips
+        if shift is None:
+            y[where] = np.conj(chirp_at(local, n_chips))
+        else:
+            y[where] = chirp_at(local, n_chips, shift)
+
+    # Training pair and payload
+    span = 9 * m // 8
+    symbols = [training_values(m)] * 2 + [payload_values(m, mod, row) for row in bits]
+    start = 20 * n_chips
+    ofdm = (t >= start) & (t < start + len(symbols) * span)
+    index = np.floor(np.where(ofdm, t - start, 0) / span).astype(np.int64)
+    for number in np.unique(index[ofdm]):
+        where = ofdm & (index == number)
+        y[where] = ofdm_at(t[where] - start - number * span, m, symbols[number])
+    return y
