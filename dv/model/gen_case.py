@@ -105,8 +105,49 @@ class Session:
         self.n_chips = 1 << self.sf
         if self.reenable not in ("after", "immediate"):
             raise ValueError(f"unknown reenable {self.reenable!r}")
+        self.events = []
+        self.retrain = spec.get("disable_in_retrain")
+        if self.retrain is not None:
+            self.plan_retrain_disable()
+            return
         self.build_stream()
         self.receive()
+
+    def plan_retrain_disable(self):
+        """Disable the channel while the second training pair of its packet is queued or
+        running: the packet is first received whole to find its training windows.
+
+        FFT_BUSY is cleared when the last sample of the second training window arrives,
+        and read back just before the disable. More than the longest job at M means that
+        the first transform of that window has handed over, so job 2 has started, and less
+        than three of the shortest means that job 3 has not ended. The case must keep
+        other channels' windows out of this interval, which Case checks.
+        """
+        if self.disable_at is not None:
+            raise ValueError("disable_in_retrain replaces disable_at")
+        state = self.rng.bit_generator.state
+        self.build_stream()
+        self.receive()
+        cut = [got for sent, got in zip(self.sent, [p for p in self.receiver.packets
+                                                      if p["good"]])
+               if sent["expect"] == "disabled"]
+        if len(cut) != 1 or "training_windows" not in cut[0]:
+            raise ValueError("disable_in_retrain needs one received packet marked disabled")
+        m = cut[0]["m"]
+        last_training_sample = cut[0]["training_windows"][1] + m - 1
+        delay = -(-int(self.retrain["cycles"]) // self.plan.period)
+        self.disable_at = last_training_sample + 1 + delay
+        self.rng.bit_generator.state = state
+        self.build_stream()
+        self.receive()
+
+        log_m = m.bit_length() - 1
+        longest = 2 * m * (log_m + 2) + 24 * log_m + 64 + -(-4 * m // 7)
+        shortest = 4 * m + 2 * m * (log_m - 1)
+        self.retrain_interval = (last_training_sample, self.disable_at - 1)
+        self.events = [(last_training_sample, f"W {REG_FFT_BUSY:03x} 00000000"),
+                       (self.disable_at - 1, f"RR {REG_FFT_BUSY:03x} {longest + 1} "
+                                             f"{3 * shortest - 1}")]
 
     def build_stream(self):
         # Optional packet keys: taps, delay, ppm and slip_at (one sample dropped)
@@ -134,8 +175,17 @@ class Session:
             if "slip_at" in packet:
                 wave = np.delete(wave, packet["slip_at"])
             taps = [(delay, complex(re, im)) for delay, re, im in packet.get("taps", [])]
-            wave = channel.multipath(wave, taps)
-            wave = channel.resample(wave, packet.get("delay", 0.0), packet.get("ppm", 0.0))
+            # The exact channel samples the sent waveform in closed form at the drifted
+            # instants, which the sinc resampler cannot do across OFDM symbol boundaries.
+            exact = plan.exact_channel and "slip_at" not in packet
+            if exact:
+                sent_at = lambda t, sent=(self.sf, s1, s2, mod, m, bits, header): \
+                    tx.packet_at(t, *sent)
+                wave = channel.sample_exact(sent_at, nominal, taps, packet.get("delay", 0.0),
+                                            packet.get("ppm", 0.0))
+            else:
+                wave = channel.multipath(wave, taps)
+                wave = channel.resample(wave, packet.get("delay", 0.0), packet.get("ppm", 0.0))
             wave = channel.frequency_offset(wave, packet["foff"], self.n_chips,
                                             phase=self.rng.uniform())
             # ofdm_foff adds a residual offset to the OFDM part alone, as a CSS estimate
@@ -153,6 +203,7 @@ class Session:
                               "expect": packet.get("expect", "good"), "outcome": outcome,
                               "slip": "slip_at" in packet, "delay": packet.get("delay", 0.0),
                               "ppm": packet.get("ppm", 0.0),
+                              "channel": "exact" if exact else "resampled",
                               "strongest": max(taps, key=lambda tap: abs(tap[1]))[0]
                               if taps else 0,
                               "noise_free": plan.snr_db is None})
@@ -208,7 +259,7 @@ class Session:
             # A disable near the header end leaves the metadata to scheduling.
             symbols = len(receiver.open_context.get("llrs", [])) \
                 + len(receiver.open_context.get("equalized", []))
-            if symbols < 2:
+            if symbols < 2 and len(receiver.open_context.get("ofdm", [])) < 2:
                 raise ValueError(f"channel {plan.number}: disable at {self.disable_at} is too "
                                  "close to the header end")
         elif (receiver.final_state == model.STATE_HEADER
@@ -305,7 +356,10 @@ class ChannelPlan:
         self.cap_k = spec.get("cap_k", CAP_K)
         self.cap_thr = spec.get("cap_thr", CAP_THR)
         self.eq_capture = bool(spec.get("eq_capture", False))
-        self.complete_ofdm = bool(spec.get("complete_ofdm", False))
+        # Off only where a check compares with the receiver without the second training
+        # pair, earliest-path placement and sample slip
+        self.complete_ofdm = bool(spec.get("complete_ofdm", True))
+        self.exact_channel = bool(spec.get("exact_channel", False))
         # Statistics runs take the model's decisions as they fall, near thresholds too.
         self.model_strict = bool(spec.get("model_strict", True))
         session_specs = spec.get("sessions") or [
@@ -360,6 +414,9 @@ class ChannelPlan:
                         ("checkpoint", self, session, at, packets_before + offset))
             for event in session.spec.get("events", []):
                 add(first + event["sample"] * self.period, RANK_EVENT, ("line", event["line"]))
+            for sample, line in session.events:
+                add(first + sample * self.period, RANK_EVENT, ("line", line))
+            session.first_cycle = first
             packets_before += len(session.sent)
             if session.disable_at is None:
                 continue
@@ -391,7 +448,8 @@ class ChannelPlan:
         for session in self.sessions:
             groups = session.packet_groups()
             for outcome, record, bursts in groups:
-                lines += group_lines(self.number, outcome, bursts)
+                lines += group_lines(self.number, outcome, bursts,
+                                     set(record.get("uncertain", [])))
         return lines
 
     def summary(self):
@@ -538,7 +596,9 @@ def offset_read(address, value, tolerance):
     return [f"R {address:03x} {value % (1 << 32):08x} {mask:08x}"]
 
 
-def group_lines(number, outcome, bursts):
+def group_lines(number, outcome, bursts, uncertain=()):
+    """Expectation lines of one packet. A symbol whose window the hardware may place a
+    sample apart is only counted, with a D line."""
     if outcome == "any":
         return [f"D {number} {len(bursts)}"]
     lines = []
@@ -561,6 +621,16 @@ def group_lines(number, outcome, bursts):
                 f"{burst['t']} {OFFSET_TOLERANCE} {rssi} {rssi_tol} {snr} {snr_tol} "
                 f"{start} {OFFSET_TOLERANCE}")
             sequence = burst["sequence"]
+        elif burst["type"] in ("L", "Z") and burst["symbol"] in uncertain:
+            if status is not None:
+                raise ValueError(f"channel {number}: a cut packet cannot skip symbol "
+                                 f"{burst['symbol']}, move the cut")
+            last = lines[-1].split() if lines else []
+            if last[:2] == ["D", str(number)]:
+                lines[-1] = f"D {number} {int(last[2]) + 1}"
+            else:
+                lines.append(f"D {number} 1")
+            symbols += 1
         elif burst["type"] == "L":
             values = " ".join(str(int(v)) for v in burst["llrs"])
             lines.append(f"L {burst['channel']} {burst['symbol']} "
@@ -647,7 +717,31 @@ class Case:
         for plan in self.plans:
             plan.schedule(lambda time, rank, item: events.append((time, rank, len(events), item)))
         events.sort(key=lambda event: event[:3])
+        self.check_retrain_intervals()
         return events
+
+    def check_retrain_intervals(self):
+        """No other channel's window may become ready from two of its jobs before the
+        FFT_BUSY clear of a retrain disable up to the disable, so that the count holds
+        only the disabled channel's training jobs."""
+        for plan in self.plans:
+            for session in plan.sessions:
+                if getattr(session, "retrain_interval", None) is None:
+                    continue
+                first, last = [session.first_cycle + sample * plan.period
+                               for sample in session.retrain_interval]
+                for other in self.plans:
+                    if other is plan:
+                        continue
+                    guard = 2 * job_cycles(other.largest_sf()) + 2000
+                    for other_session in other.sessions:
+                        for end, _, _ in other_session.receiver.timeline:
+                            ready = other_session.first_cycle + (end - 1) * other.period
+                            if first - guard <= ready <= last:
+                                raise ValueError(
+                                    f"{self.name}: a window of channel {other.number} is ready "
+                                    f"at cycle {ready}, inside the retrain disable interval "
+                                    f"{first - guard} to {last} of channel {plan.number}")
 
     def stim_lines(self):
         job = max(job_cycles(plan.largest_sf()) for plan in self.plans)

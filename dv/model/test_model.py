@@ -17,6 +17,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import gen_case  # noqa: E402
 import vrx_channel as channel  # noqa: E402
 import vrx_model as model  # noqa: E402
+import vrx_track as track  # noqa: E402
 import vrx_tx as tx  # noqa: E402
 
 CASE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
@@ -485,7 +486,17 @@ def fractional_edge():
     for foff in (32, 31.75, 31.5, 31.25, 30.6, -32, -31.75, -31.5, -31.25, -30.6):
         for delay in (0.0, 0.3, 0.5, 0.85):
             lead_in = int(rng.integers(64, 192))
-            case = single_packet(7, foff, lead_in, seed=int(rng.integers(1000)), delay=delay)
+            seed = int(rng.integers(1000))
+            try:
+                case = single_packet(7, foff, lead_in, seed=seed, delay=delay)
+            except model.MarginalDecision as error:
+                # A D1 bin at the EARLY threshold refuses the packet, which has nothing to
+                # do with the offset solution, so the model takes that decision as it falls.
+                if "earliest path" not in str(error):
+                    raise
+                packet = {"lead_in": lead_in, "mod": "BPSK", "m": 64, "nsym": 1,
+                          "foff": foff, "delay": delay}
+                case = packet_case(7, [packet], seed, model_strict=False)
             boundary = lead_in + 12 * n_chips + delay
             double = model.Receiver(7, precision=model.PRECISION_DOUBLE, strict=False)
             double.run(case.ring)
@@ -737,6 +748,186 @@ def disable_cut():
     assert summary["totals"]["packet"] == 2 and summary["last_status"] == 0
 
 
+# OFDM placement, fine frequency and sample slip
+
+@check("slip and repeat only past 5/8 sample, DRIFT rounded half away from zero")
+def slip_limits():
+    lsb = 1.0 / 256
+    for code, step in ((160, 0), (160.49, 0), (160.5, 1), (161, 1), (-160.49, 0), (-160.5, -1),
+                       (0, 0), (128, 0), (-140, 0), (200, 1), (-200, -1)):
+        assert track.slip_step(code * lsb) == step, (code, step)
+    assert track.drift_code(-2.5 * lsb) == -3 and track.drift_code(2.5 * lsb) == 3
+    # One LSB for DRIFT against -M alpha, two for the band around the limit
+    for code, choices in ((156.9, {0}), (157, {0, 1}), (160, {0, 1}), (163, {0, 1}),
+                          (163.1, {1}), (-157, {0, -1}), (-163.1, {-1}), (-100, {0})):
+        assert track.slip_choices(code * lsb) == choices, (code, choices)
+
+
+@check("a slip is not undone: the drift after it reads about tau - 1 and stays in")
+def slip_hysteresis():
+    case = single_packet(7, 3, 300, mod="QPSK", m=256, nsym=130, seed=61, ppm=-20)
+    record = [p for p in case.receiver.packets if p["good"]][0]
+    assert record["slips"] and [step for _, step in record["slips"]] == [1], record["slips"]
+    symbol = record["slips"][0][0]
+    drift = record["drift"]
+    assert 0.625 < drift[symbol] < 0.64, drift[symbol]
+    assert abs(drift[symbol + 1] - (drift[symbol] - 1)) < 0.05, drift[symbol:symbol + 2]
+    assert all(abs(tau) <= 0.625 for tau in drift[:symbol] + drift[symbol + 1:])
+    # The windows the hardware may place a sample apart surround the slip and nothing else
+    uncertain = record["uncertain"]
+    assert uncertain and min(uncertain) > symbol - 4 and max(uncertain) <= symbol + 4, uncertain
+    lines = [line for line in case.expect_lines() if line.startswith(("L", "D"))]
+    assert sum(1 if line[0] == "L" else int(line.split()[2]) for line in lines) == 130
+    # With the limit at 1/2 the window moves about 20 symbols earlier
+    half = model.Receiver(7, strict=False)
+    saved = track.SLIP_LIMIT
+    try:
+        track.SLIP_LIMIT = 0.5
+        half.run(case.ring)
+    finally:
+        track.SLIP_LIMIT = saved
+    first = [p for p in half.packets if p["good"]][0]["slips"][0][0]
+    assert 15 < symbol - first < 30, (symbol, first)
+
+
+@check("FINE within 2 LSB of arg Z, and nu corrected with the shift-add division by 9")
+def fine_frequency():
+    # Hand-worked: psi = -3 at M = 256 is -6144 before the division, and the five terms
+    # round toward minus infinity to -768, -96, -12, -2 and -1, so -683 (exact -682.7)
+    assert track.divide_by_nine(-6144) == -768 + 96 - 12 + 2 - 1
+    assert track.divide_by_nine(6144) == 768 - 96 + 12 - 1 + 0
+    assert track.corrected_word(1000, -3, 256) == 1000 + 683
+    assert track.corrected_word(0, 1000, 64) == (-910250) % (1 << 32)
+    assert track.corrected_word(5, 3, 256) == (5 - 683) % (1 << 32)
+    rng = np.random.default_rng(71)
+    for _ in range(400):
+        size = 2.0 ** rng.uniform(4, 37)
+        angle = rng.uniform(-0.5, 0.5)
+        z_re = int(size * math.cos(2 * math.pi * angle))
+        z_im = int(size * math.sin(2 * math.pi * angle))
+        exact = math.atan2(z_im, z_re) / (2 * math.pi) * 65536
+        error = (track.training_phase(z_re, z_im) - exact + 32768) % 65536 - 32768
+        assert abs(error) <= track.FINE_TOLERANCE, (z_re, z_im, error)
+    # Products are halved toward minus infinity before the sum
+    first = (np.zeros(64, dtype=np.int64), np.zeros(64, dtype=np.int64))
+    second = (np.zeros(64, dtype=np.int64), np.zeros(64, dtype=np.int64))
+    first[0][1], second[0][1], second[1][1] = 3, 1, -1
+    assert track.training_product(first, second, 64) == (1, -2)
+
+
+@check("second training pair removes a residual of 0.02 bin at SF7 with M = 256")
+def residual_correction():
+    n_chips = 128
+    case = single_packet(7, 5, 300, mod="QPSK", m=256, nsym=2, seed=63, ofdm_foff=0.02)
+    record = [p for p in case.receiver.packets if p["good"]][0]
+    # 0.02 bin over 9M/8 samples, plus what F leaves, in 2^-16 turn
+    residual = (0.02 + 5 - record["f_report"] / 256) / n_chips * 288 * 65536
+    assert abs(record["fine"] - residual) < 8, (record["fine"], residual)
+    nu = record["ofdm_nu"]
+    assert (case.receiver.frequency_word(record["f_report"]) - nu) % (1 << 32) \
+        == track.divide_by_nine(record["fine"] << 11) % (1 << 32)
+    # The second pair, transformed at the corrected nu, shows almost no phase left
+    first, second = [model.Window(case.ring, start, 256, model.SIGMA_NONE, nu,
+                                  (nu * (start - record["training_windows"][0])) % (1 << 32))
+                     for start in record["training_windows"]]
+    mantissas = [track.training_mantissas(w.spectrum, model.block_exponent(w.product))
+                 for w in (first, second)]
+    left = track.training_phase(*track.training_product(mantissas[0], mantissas[1], 256))
+    assert abs(left) <= 4, left
+
+
+def two_tap_packet(m, early_gain, late_delay, seed=81):
+    return single_packet(7, 5, 300, mod="QPSK", m=m, nsym=2, seed=seed,
+                         taps=[[0, early_gain, 0.0], [late_delay, 1.0, 0.0]])
+
+
+@check("EARLY map rule: bins 2 to 32 below the peak against 1/16, limited to M/8")
+def early_rule():
+    power = np.zeros(128)
+    power[10] = 1600.0
+    power[9] = 1500.0
+    power[8] = 100.0
+    power[7] = 100.1
+    power[(10 - 32) % 128] = 200.0
+    power[(10 - 33) % 128] = 900.0
+    early, _ = track.early_map(power, 10)
+    # bin k - 1 is left out, 16 P = P[k] is not enough, bit i - 2 for i = 3 and 32
+    assert early == (1 << 1) | (1 << 30), hex(early)
+    assert track.earliest_path(early, 64) == 3
+    assert track.earliest_path(early, 256) == 32
+    assert track.earliest_path(1 << 10, 64) == 0
+    assert track.earliest_path(0, 256) == 0
+
+
+@check("earliest path from D1: e = 6 for the weaker path first, 0 mirrored, M/8 limit")
+def earliest_path_cases():
+    # The specification's example, 0.7 at delay 0 and 1.0 at delay 6
+    case = two_tap_packet(64, 0.7, 6)
+    record = [p for p in case.receiver.packets if p["good"]][0]
+    assert record["advance"] == 6 and record["early"] >> 4 & 1, hex(record["early"])
+    windows = record["training_windows"]
+    assert windows[0] == record["ofdm_base"] + 8 * 128 + 8 - 1 - 6, windows
+    mirror = single_packet(7, 5, 300, mod="QPSK", m=64, nsym=2, seed=81,
+                           taps=[[0, 1.0, 0.0], [6, 0.7, 0.0]])
+    assert [p for p in mirror.receiver.packets if p["good"]][0]["advance"] == 0
+    # A path 12 samples early is beyond M/8 at M = 64 and taken at M = 128
+    far = [two_tap_packet(m, 0.7, 12, seed=83) for m in (64, 128)]
+    records = [[p for p in c.receiver.packets if p["good"]][0] for c in far]
+    assert records[0]["early"] == records[1]["early"] and records[0]["early"] >> 10 & 1
+    assert records[0]["advance"] < 12 and records[1]["advance"] == 12, \
+        [r["advance"] for r in records]
+
+
+@check("the early-path case needs e: with e = 0 its LLRs leave the tolerance")
+def early_case_needs_advance():
+    with open(os.path.join(CASE_DIR, "early_path_m64.json")) as handle:
+        spec = json.load(handle)
+    case = gen_case.Case(spec)
+    placed = [p for p in case.plans[0].sessions[0].receiver.packets if p["good"]][0]
+    assert placed["advance"] == 6
+    assert [p for p in case.plans[1].sessions[0].receiver.packets if p["good"]][0]["advance"] == 0
+    saved = model.Receiver.earliest_path
+    try:
+        model.Receiver.earliest_path = lambda self, context: 0
+        unplaced = gen_case.Case(spec)
+    finally:
+        model.Receiver.earliest_path = saved
+    other = [p for p in unplaced.plans[0].sessions[0].receiver.packets if p["good"]][0]
+    outside = 0
+    for expected, got in zip(placed["llrs"], other["llrs"]):
+        outside += int(np.sum(np.abs(got - expected) > 2 + np.abs(expected) / 16))
+    assert outside > 100, outside
+
+
+@check("retrain disable: timed after the second training window, FFT_BUSY bounds at M")
+def retrain_disable():
+    with open(os.path.join(CASE_DIR, "disable_retrain.json")) as handle:
+        spec = json.load(handle)
+    case = gen_case.Case(spec)
+    stim = case.stim_lines()
+    plan = [p for p in case.plans if p.number == 2][0]
+    session = plan.sessions[0]
+    record = [p for p in session.receiver.packets if p["good"]][0]
+    last = record["training_windows"][1] + 255
+    assert session.retrain_interval == (last, last + 105), session.retrain_interval
+    # Longest job at L = 256 is 2L(l + 2) + 24 l + 64 + ceil(4L/7) = 5,523 cycles, the
+    # shortest 4L + 2L(l - 1) = 4,608, and the disable follows the read at once
+    read = stim.index("RR 030 5524 13823")
+    assert stim[read + 1] == f"W 500 {plan.config():08x}"
+    assert "W 030 00000000" in stim[:read]
+    lines = case.expect_lines()
+    assert "X 2 4" in lines and "E 2 4 0 0" in lines
+    assert lines.index("E 2 4 0 0") < lines.index("E 2 0 3 0")
+    # A window of another channel inside the interval refuses the case
+    spec["channels"][0]["phase"] = 0
+    try:
+        gen_case.Case(spec).stim_lines()
+    except ValueError as error:
+        assert "inside the retrain disable interval" in str(error)
+        return
+    raise AssertionError("no refusal")
+
+
 def stim_samples(stim):
     """Per-channel sample lists and arrival times from the S lines."""
     samples = {}
@@ -788,7 +979,8 @@ def interleaving():
 # Test cases
 
 STIM_PATTERNS = [r"# .*", r"C \d+", r"W [0-9a-f]{3} [0-9a-f]{8}",
-                 r"R [0-9a-f]{3} [0-9a-f]{8} [0-9a-f]{8}", r"S \d+ [0-7] [0-9a-f]{6} [0-9a-f]{6}",
+                 r"R [0-9a-f]{3} [0-9a-f]{8} [0-9a-f]{8}", r"RR [0-9a-f]{3} \d+ \d+",
+                 r"S \d+ [0-7] [0-9a-f]{6} [0-9a-f]{6}",
                  r"F \d+", r"Q \d+", r"K \d+", r"O \d+", r"I [01]"]
 # Simulation speed assumed for the time limit of cases outside the full run
 CYCLES_PER_SECOND = 300_000

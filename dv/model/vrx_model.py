@@ -9,7 +9,7 @@ import vrx_tx as tx
 
 INDEX_MOD = 3 << 30
 PHASE_MOD = 1 << 32
-PREFIX_BACKOFF = 2
+PREFIX_BACKOFF = 1
 MARGIN = 0.01
 CAPTURE_MARGIN = 0.1
 
@@ -325,7 +325,7 @@ class Receiver:
 
     def __init__(self, sf, det_log2k=2, par_thr=160, s1=16, s2=32, llr_shift=12,
                  index_start=0, bw=0, channel=0, cap_k=2, cap_thr=0x040, eq_capture=False,
-                 precision=PRECISION_HARDWARE, strict=True, complete_ofdm=False,
+                 precision=PRECISION_HARDWARE, strict=True, complete_ofdm=True,
                  pilot_tracking=True):
         self.sf = sf
         self.n_chips = 1 << sf
@@ -345,8 +345,8 @@ class Receiver:
         self.cap_k = cap_k
         self.cap_thr = cap_thr
         self.eq_capture = eq_capture
-        # Earliest-path placement, fine frequency from the training pair and sample slip,
-        # which the RTL does not have yet
+        # Off only to show what a case loses without earliest-path placement, the second
+        # training pair and sample slip
         self.complete_ofdm = complete_ofdm
         # Off only to show what a case loses without tracking
         self.pilot_tracking = pilot_tracking
@@ -403,6 +403,7 @@ class Receiver:
         self.irq = {"header": False, "end": False, "error": False}
         self.detections = []
         self.open_packet = False
+        self.grid_uncertain = False
         state = STATE_SEARCH
         position = 0
         run = []
@@ -500,13 +501,14 @@ class Receiver:
                     self.estimate_channel(context, ring)
                     state = STATE_PAYLOAD
                 elif state == STATE_PAYLOAD:
-                    self.payload_symbol(context, window, symbol - 2)
+                    self.payload_symbol(context, window, symbol - 2, ring)
                     if symbol - 1 == context["nsym"]:
                         self.end_packet(context)
                         state = STATE_SEARCH
                 if state == STATE_SEARCH:
-                    position = (context["header_start"] + tx.HEADER_SYMBOLS * n_chips
-                                + (context["nsym"] + 2) * 9 * m // 8)
+                    position = (context["ofdm_base"] + tx.HEADER_SYMBOLS * n_chips
+                                + (context["nsym"] + 2) * 9 * m // 8
+                                - context["advance"] + context["slip"])
                 else:
                     position = self.ofdm_start(context, symbol + 1)
                 self.mark(window.end, state)
@@ -536,6 +538,9 @@ class Receiver:
     def detect(self, run, position):
         """Preamble detected by the run that ends in the search window at position."""
         self.counters["detect"] += 1
+        if self.strict and self.grid_uncertain:
+            raise MarginalDecision("the search grid after the last packet may sit a sample "
+                                   "apart in the hardware")
         up_peak = average_peak(run[0].peak, [self.fine_peak(w) for w in run], self.n_chips,
                                None if self.exact else self.det_log2k)
         return self.acquire(run, position, up_peak, self.k_windows)
@@ -732,6 +737,8 @@ class Receiver:
             boundary = math.floor(boundary * (1 << REPORT_BITS) + 0.5) / float(1 << REPORT_BITS)
         context["header_boundary"] = boundary
         context["header_start"] = header_zero - int(math.floor(t_prime + 0.5))
+        # OFDM windows start from Q_0, the timing fraction dropped
+        context["ofdm_base"] = header_zero - int(math.floor(t_prime))
         if self.strict:
             self.check_alternatives(context, ring)
 
@@ -841,6 +848,7 @@ class Receiver:
         record = {"header": word, "good": good, "f": context["f"], "t": context["t"],
                   "f_report": context["f_report"], "t_report": context["t_report"],
                   "t_prime": context["t_prime"], "header_start": header_start,
+                  "ofdm_base": context["ofdm_base"],
                   "header_boundary": context["header_boundary"], "edge": context["edge"],
                   "detection": context["detection"]}
         self.packets.append(record)
@@ -877,22 +885,25 @@ class Receiver:
         if "advance" not in context:
             context["advance"] = self.earliest_path(context)
             context["slip"] = 0
-        return (context["header_start"] + tx.HEADER_SYMBOLS * self.n_chips
+            context["alternatives"] = set()
+        return (context["ofdm_base"] + tx.HEADER_SYMBOLS * self.n_chips
                 + symbol * 9 * m // 8 + m // 8 - PREFIX_BACKOFF
                 - context["advance"] + context["slip"])
 
     def earliest_path(self, context):
-        """Samples from the strongest path back to the earliest, from the stronger of D1
-        and D2."""
+        """e from the EARLY map of D1 once M is known."""
         if not self.complete_ofdm:
             return 0
-        first, second = context["down"][1:3]
-        window = second if second.peak_power > first.peak_power else first
-        distance, close = track.earliest_path(window.power, window.peak, context["m"], MARGIN)
-        if close and self.strict:
-            raise MarginalDecision(f"earliest path: a bin within 1% of 1/16 of the down peak "
+        window = context["d1"]
+        early, close = track.early_map(window.power, window.peak, MARGIN)
+        advance = track.earliest_path(early, context["m"])
+        if self.strict and track.earliest_path(early | close, context["m"]) != \
+                track.earliest_path(early & ~close, context["m"]):
+            raise MarginalDecision(f"earliest path: a bin within 1% of 1/16 of the D1 peak "
                                    f"at {window.start}")
-        return distance
+        record = self.packets_by_sequence(context)
+        record.update({"early": early, "advance": advance})
+        return advance
 
     def ofdm_window(self, ring, context, position):
         """The generator phase runs on from the first training window, across slips too."""
@@ -907,19 +918,25 @@ class Receiver:
     def estimate_channel(self, context, ring):
         m = context["m"]
         first, second = context["ofdm"]
+        self.packets_by_sequence(context)["training_windows"] = [first.start, second.start]
         if self.complete_ofdm:
-            # Both training windows are transformed again with the residual removed.
-            residual = track.residual_frequency(first.spectrum, second.spectrum, m)
-            context["ofdm_nu"] = track.corrected_word(context["nu"], residual)
+            # The training pair gives psi, and both windows are transformed again at nu
+            # corrected by it, with the generator phase restarted at the first.
+            mantissas = [track.training_mantissas(w.spectrum, block_exponent(w.product))
+                         for w in (first, second)]
+            z_re, z_im = track.training_product(mantissas[0], mantissas[1], m)
+            psi = track.training_phase(z_re, z_im)
+            context["ofdm_nu"] = track.corrected_word(context["nu"], psi, m)
             first, second = [self.ofdm_window(ring, context, w.start) for w in (first, second)]
             context["ofdm"] = [first, second]
-            self.packets_by_sequence(context)["residual"] = residual
+            self.packets_by_sequence(context).update({
+                "fine": psi, "fine_z": complex(z_re, z_im), "ofdm_nu": context["ofdm_nu"]})
         estimate = np.zeros(m, dtype=np.complex128)
         for k, value in zip(tx.used_subcarriers(m), tx.training_values(m)):
             estimate[k % m] = value * (first.spectrum[k % m] + second.spectrum[k % m]) / 2
         context["estimate"] = estimate
 
-    def payload_symbol(self, context, window, symbol):
+    def tracking(self, context, window):
         m = context["m"]
         theta, alpha = track.pilot_angles(window.spectrum, context["estimate"], m)
         if not self.pilot_tracking:
@@ -927,20 +944,17 @@ class Receiver:
         if self.strict and track.slope_near_wrap(alpha):
             raise MarginalDecision(f"pilot slope 8 alpha = {8 * alpha:.3f} turn near its wrap "
                                    f"at {window.start}")
+        return theta, alpha
+
+    def payload_symbol(self, context, window, symbol, ring):
+        m = context["m"]
+        theta, alpha = self.tracking(context, window)
         rotation = track.derotation(m, theta, alpha)
         tau = track.drift(m, alpha)
         record = self.packets_by_sequence(context)
         record.setdefault("drift", []).append(tau)
-
-        # A slip decision near the limit may come one symbol apart in the hardware, so the
-        # next window may sit one sample apart. We note it rather than refuse the case.
         if self.complete_ofdm:
-            if track.near_slip_limit(tau):
-                record.setdefault("uncertain", []).append(symbol + 1)
-            step = track.slip_step(tau)
-            if step:
-                context["slip"] += step
-                record.setdefault("slips", []).append((symbol, step))
+            self.slip_decision(context, record, window, symbol, tau, ring)
 
         if self.eq_capture:
             self.equalized_symbol(context, window, symbol, rotation)
@@ -950,6 +964,38 @@ class Receiver:
         context["llrs"].append(values)
         self.bursts.append({"type": "L", "channel": self.channel, "symbol": symbol,
                             "llrs": values})
+
+    def slip_decision(self, context, record, window, symbol, tau, ring):
+        """Move the next window by the drift of this one, and follow the placements that
+        the hardware may choose instead near the limit.
+
+        Alternatives are kept as offsets from the model's next window. A payload symbol
+        whose window sits at an offset in some alternative is listed as uncertain, and
+        the alternatives end when every one has come back to the model's placement.
+        """
+        m = context["m"]
+        step = track.slip_step(tau)
+        moves = {(0, choice) for choice in track.slip_choices(tau)}
+        if context["alternatives"]:
+            record.setdefault("uncertain", []).append(symbol)
+        for offset in sorted(context["alternatives"]):
+            start = window.start + offset
+            if start < 0 or start + m > len(ring):
+                raise MarginalDecision(f"alternative window at {start} leaves the ring")
+            other = self.ofdm_window(ring, context, start)
+            _, alpha = self.tracking(context, other)
+            moves |= {(offset, choice) for choice in track.slip_choices(track.drift(m, alpha))}
+        if symbol + 1 == context["nsym"]:
+            # The grid after the packet follows the last window, but the hardware may
+            # still count a slip from the last record.
+            if {offset for offset, _ in moves} | {offset + choice for offset, choice in moves} \
+                    != {0}:
+                self.grid_uncertain = True
+            return
+        context["alternatives"] = {offset + choice - step for offset, choice in moves} - {0}
+        if step:
+            context["slip"] += step
+            record.setdefault("slips", []).append((symbol, step))
 
     def equalized_symbol(self, context, window, symbol, rotation):
         z = equalized(window.spectrum, context["estimate"], context["m"], rotation)

@@ -6,12 +6,19 @@ import vrx_tx as tx
 
 PHASE_MOD = 1 << 32
 PILOT_SPACING = 8
-SLIP_LIMIT = 0.5
-# Drift within this many samples of the limit may be decided either way in the hardware
-SLIP_MARGIN = 2.0 ** -8
+# DRIFT carries tau in 2^-8 sample, and a window moves when it passes 5/8 sample
+DRIFT_BITS = 8
+SLIP_LIMIT = 5 / 8
+# DRIFT may differ from -M alpha by one LSB, and within two LSB of the limit the
+# hardware may move the next window either way, so three LSB of the model's tau
+SLIP_BAND = 3
 # Slopes this close to the wrap of 8 alpha may come out on either side in the hardware
 SLOPE_WRAP_MARGIN = 0.05
 EARLIEST_PATH_RATIO = 1.0 / 16
+EARLY_FIRST = 2
+EARLY_LAST = 32
+# FINE matches within two LSB of arg Z
+FINE_TOLERANCE = 2
 
 
 def turns(value):
@@ -33,9 +40,13 @@ def pilot_sums(spectrum, estimate, m):
 
 
 def pilot_angles(spectrum, estimate, m):
-    """Common phase theta and slope alpha per subcarrier, both in turns."""
-    common, pairs = pilot_sums(spectrum, estimate, m)
-    return turns(common), turns(pairs) / PILOT_SPACING
+    """Slope alpha per subcarrier, then the common phase theta of the pilot products
+    rotated by -k alpha, both in turns."""
+    _, pairs = pilot_sums(spectrum, estimate, m)
+    alpha = turns(pairs) / PILOT_SPACING
+    k = np.array(tx.pilot_subcarriers(m), dtype=np.float64)
+    products = pilot_products(spectrum, estimate, m)
+    return turns(np.sum(products * np.exp(-2j * np.pi * k * alpha))), alpha
 
 
 def slope_near_wrap(alpha):
@@ -53,50 +64,110 @@ def drift(m, alpha):
     return -m * alpha
 
 
+def drift_code(tau):
+    """DRIFT of a record: tau in 2^-8 sample, rounded half away from zero."""
+    scaled = abs(tau) * (1 << DRIFT_BITS)
+    return int(np.sign(tau)) * int(np.floor(scaled + 0.5))
+
+
 def slip_step(tau):
     """+1 moves the next window one sample later (slip), -1 one earlier (repeat)."""
-    if tau > SLIP_LIMIT:
+    code = drift_code(tau)
+    limit = slip_limit_code()
+    if code > limit:
         return 1
-    if tau < -SLIP_LIMIT:
+    if code < -limit:
         return -1
     return 0
 
 
-def near_slip_limit(tau):
-    return abs(abs(tau) - SLIP_LIMIT) < SLIP_MARGIN
+def slip_limit_code():
+    return int(round(SLIP_LIMIT * (1 << DRIFT_BITS)))
 
 
-def residual_frequency(first, second, m):
-    """Frequency left after the generator, in turns per sample, from the phase that the
-    second training transform has gained over the first 9M/8 samples earlier."""
-    bins = [k % m for k in tx.used_subcarriers(m)]
-    gained = complex(np.sum(second[bins] * np.conj(first[bins])))
-    return turns(gained) / (9 * m // 8)
+def slip_choices(tau):
+    """Every step that the hardware may take after a symbol whose drift the model puts at tau."""
+    scaled = tau * (1 << DRIFT_BITS)
+    choices = {slip_step(tau)}
+    for limit, step in ((slip_limit_code(), 1), (-slip_limit_code(), -1)):
+        if abs(scaled - limit) <= SLIP_BAND:
+            choices |= {0, step}
+    return choices
 
 
-def corrected_word(nu, residual):
-    """Generator frequency word with the residual removed as well."""
-    return (nu - int(round(residual * PHASE_MOD))) % PHASE_MOD
+def training_mantissas(spectrum, exponent):
+    """Integer mantissas of a training transform, X = mant 2^(e-4)."""
+    scaled = spectrum * 2.0 ** (4 - exponent)
+    return np.round(scaled.real).astype(np.int64), np.round(scaled.imag).astype(np.int64)
 
 
-def earliest_path(power, peak, m, margin=0.0):
-    """Samples from the strongest path back to the earliest one.
+def training_product(first, second, m):
+    """Z = sum Y2 conj(Y1) over the used subcarriers from the stored mantissas, each
+    component of every product halved and rounded toward minus infinity first."""
+    first_re, first_im = first
+    second_re, second_im = second
+    z_re = z_im = 0
+    for k in tx.used_subcarriers(m):
+        b = k % m
+        a_re, a_im = int(first_re[b]), int(first_im[b])
+        c_re, c_im = int(second_re[b]), int(second_im[b])
+        z_re += (c_re * a_re + c_im * a_im) >> 1
+        z_im += (c_im * a_re - c_re * a_im) >> 1
+    return z_re, z_im
 
-    The earliest path is the lowest bin within M/8 below the down-chirp peak whose power
-    exceeds 1/16 of the peak power. Returns the distance and whether any bin lies within
-    margin of the threshold.
+
+def training_phase(z_re, z_im):
+    """psi in 2^-16 turn from the CORDIC, with Z shifted so that its larger component
+    has 15 bits. A small Z is shifted up, or the CORDIC would lose the 2-LSB match."""
+    if z_re == z_im == 0:
+        return 0
+    shift = max(abs(z_re), abs(z_im)).bit_length() - (PRODUCT_BITS - 1)
+    if shift < 0:
+        return cordic_vector(z_re << -shift, z_im << -shift)
+    while True:
+        x, y = shift_round(z_re, shift), shift_round(z_im, shift)
+        if max(abs(x), abs(y)) < 1 << (PRODUCT_BITS - 1):
+            return cordic_vector(x, y)
+        shift += 1
+
+
+def divide_by_nine(value):
+    """value / 9 as value/8 - value/64 + value/512 - value/4096 + value/32768, each term an
+    arithmetic shift, so rounded toward minus infinity."""
+    return (value >> 3) - (value >> 6) + (value >> 9) - (value >> 12) + (value >> 15)
+
+
+def corrected_word(nu, psi, m):
+    """nu_c - psi 2^19 / (9M) as a 32-bit word."""
+    scaled = psi << (19 - (m.bit_length() - 1))
+    return (nu - divide_by_nine(scaled)) % PHASE_MOD
+
+
+def early_map(power, peak, margin=0.0):
+    """EARLY of a down window: bit i - 2 is set when 16 P[k - i] > P[k], i = 2 to 32.
+
+    With margin, also the bits that a relative error of that size in the powers could
+    flip, as a second map.
     """
     length = len(power)
     limit = EARLIEST_PATH_RATIO * power[peak]
-    distance = 0
-    close = False
-    for back in range(1, m // 8 + 1):
+    bits = 0
+    close = 0
+    for back in range(EARLY_FIRST, EARLY_LAST + 1):
         value = power[(peak - back) % length]
-        if abs(value - limit) <= margin * limit:
-            close = True
         if value > limit:
-            distance = back
-    return distance, close
+            bits |= 1 << (back - EARLY_FIRST)
+        if abs(value - limit) <= margin * limit:
+            close |= 1 << (back - EARLY_FIRST)
+    return bits, close
+
+
+def earliest_path(early, m):
+    """e: the largest i up to M/8 whose bit of the EARLY map is set, or 0."""
+    for back in range(min(m // 8, EARLY_LAST), EARLY_FIRST - 1, -1):
+        if early >> (back - EARLY_FIRST) & 1:
+            return back
+    return 0
 
 
 # Fixed-point rendering of the pilot tracking steps, to check the float model against
@@ -180,16 +251,22 @@ def fixed_tracking(spectrum, estimate, m):
     2^-19 turn and is rounded to 2^-16 turn for each rotation.
     """
     pilots = pilot_products(spectrum, estimate, m)
-    common = complex(np.sum(pilots))
-    ((c_re, c_im),), _ = normalize([common])
-    theta = cordic_vector(c_re, c_im)
     parts, _ = normalize(list(pilots))
     shifted = [complex(re, im) for re, im in parts]
     pairs = sum(b * a.conjugate() for a, b in zip(shifted[:-1], shifted[1:]))
     ((s_re, s_im),), _ = normalize([pairs])
     eight_alpha = cordic_vector(s_re, s_im)
 
+    # Common phase from the shifted pilot products turned by -k alpha
     edge = 3 * m // 8
+    angle = (edge - PILOT_SPACING // 2) * eight_alpha
+    common = 0j
+    for value in shifted:
+        common += cordic_rotate(int(value.real), int(value.imag), shift_round(angle, 3))
+        angle -= PILOT_SPACING * eight_alpha
+    ((c_re, c_im),), _ = normalize([common])
+    theta = cordic_vector(c_re, c_im)
+
     angle = (theta << 3) - edge * eight_alpha
     data = set(tx.data_subcarriers(m))
     rotated = []

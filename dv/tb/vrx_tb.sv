@@ -346,6 +346,16 @@ module vrx_tb;
            ));
   endtask
 
+  // Register value within a range, for counters that the stimulus can only bound
+  task automatic apb_read_range(logic [11:0] addr, longint unsigned low, longint unsigned high);
+    logic [31:0] data;
+    u_apb.read(addr, 1'b0, data);
+    $display("[cycle %0d] read 0x%03h = %0d, range %0d to %0d", cycle, addr, data, low, high);
+    if (longint'(data) < low || longint'(data) > high)
+      fail($sformatf(
+           "%sread 0x%03h observed %0d outside %0d to %0d", context_text(), addr, data, low, high));
+  endtask
+
   // FFT occupancy against a ceiling in percent
   task automatic check_occupancy(longint unsigned max_percent);
     logic [31:0] busy;
@@ -386,6 +396,8 @@ module vrx_tb;
     int channel;
     logic [31:0] sample_i;
     logic [31:0] sample_q;
+    longint unsigned low;
+    longint unsigned high;
 
     at_end = 0;
     fields = $sscanf(line, "%s", command);
@@ -405,6 +417,11 @@ module vrx_tb;
         if ($sscanf(line, "%s %h %h %h", command, addr, data, mask) != 4 || addr > 32'hFFF)
           fail({context_text(), "bad R line"});
         apb_read_expect(addr[11:0], data, mask, "register");
+      end
+      "RR": begin
+        if ($sscanf(line, "%s %h %d %d", command, addr, low, high) != 4 || addr > 32'hFFF)
+          fail({context_text(), "bad RR line"});
+        apb_read_range(addr[11:0], low, high);
       end
       "RE": begin
         if ($sscanf(line, "%s %h", command, addr) != 2 || addr > 32'hFFF)
