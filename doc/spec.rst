@@ -577,11 +577,21 @@ OFDM windows
 
 Symbol j of the OFDM part (j = 0 and 1 are training) has its window at
 
-``O_j = P_0 - e + 8N + j 9M/8 + M/8 - b + sigma_j``, with ``b = 2`` samples,
+``O_j = Q_0 - e + 8N + j 9M/8 + M/8 - b + sigma_j``, with ``b = 1`` sample,
 
-where ``P_0 = A_{j+2} - round(t')`` is the start of the first header symbol on
-the fine timing. Every window starts b samples inside the prefix of the earliest path and
-the channel estimate absorbs the resulting phase ramp. Here e is the
+where ``Q_0 = A_{j+2} - floor(t')`` is the start of the first header symbol with
+the timing fraction dropped rather than rounded (the header windows use
+``P_0 = A_{j+2} - round(t')``, so Q_0 is P_0 or P_0 + 1). Every window then
+starts between one sample and zero samples ahead of the earliest path's symbol,
+inside its prefix, and the channel estimate absorbs the resulting phase ramp.
+A window whose samples all fall inside one symbol of every path takes no
+intersymbol interference. With a delay spread of D samples behind the earliest
+path, that holds for starts from ``-(M/8 - D)`` to just under +1 sample of the
+earliest path's symbol. The start lies in [-1, 0) at the training windows and
+moves by less than 5/8 sample plus one symbol's drift before a slip (see Sample
+slip), so a spread up to ``M/8 - 1.7`` samples is served: 6 samples at M = 64, 30
+at M = 256. Rounding t' instead, or a back-off of 2, puts the window at the
+early edge of that range for a 6-sample spread at M = 64. Here e is the
 earliest-path advance and ``sigma_j`` the slip count before symbol j (0 for the
 training symbols), both defined below. OFDM windows are transformed with the
 frequency offset removed, and the generator phase is continuous from window to
@@ -591,7 +601,7 @@ adds. The first training window starts with ``phi0 = 0``.
 Earliest path
 ~~~~~~~~~~~~~
 
-P_0 follows the strongest path, which is wrong for a channel whose earliest
+Q_0 follows the strongest path, which is wrong for a channel whose earliest
 path is weaker. With taps 0.7 at delay 0 and 1.0 at delay 6 at M = 64, a
 window placed from the strong path takes 4 samples of the next symbol, which
 leaves about -14 dB of intersymbol interference. A path i samples earlier than
@@ -600,13 +610,11 @@ timing t lowers the peak ``f - t``. The peak record of every down-dechirped
 window therefore carries EARLY, a 31-bit map whose bit ``i - 2`` is set when
 ``16 P[(k - i) mod N] > P[k]``, for i = 2 to 32, with k the peak bin. Bin k - 1
 is left out because it belongs to the main lobe of a fractional peak. vrx_sync
-keeps the map of D1. Once the header gives M, e is the
-largest i up to M/8 whose bit is set, or 0. In the example the bit of i = 6 is
+keeps the map of D1 in the channel context (31 bits). Once the header gives M,
+e is the largest i up to M/8 whose bit is set, or 0, and every OFDM window of
+the packet and the search grid after it move e samples earlier. In the example the bit of i = 6 is
 set (0.49 against 1/16), so e = 6. In the mirrored channel (1.0 at delay 0,
 0.7 at delay 6) the weaker path lies above the peak, and e = 0.
-
-In this release vrx_peak forms EARLY, but vrx_sync does not use it yet and
-places every OFDM window with e = 0.
 
 Training and channel estimate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -630,8 +638,18 @@ subcarrier, which is ``4N / (9M)`` CSS bins (0.22 bin at SF7 with M = 256).
 Without the second pair, a residual of 0.02 bin at SF7 with M = 256 leaves
 about -20 dB of intercarrier interference in H.
 
-In this release only the first pair is transformed and H is formed from it.
-vrx_ofdm forms FINE, but vrx_sync does not use it yet, so nu stays ``nu_c``.
+The jobs carry TRAIN_INDEX in two bits of AUX. vrx_ofdm treats jobs 0 and 2
+alike (keep Y1) and jobs 1 and 3 alike (form Z and psi, then H), so the record
+of job 3 carries the psi left after the correction; vrx_sync uses FINE of job 1
+only. vrx_sync queues job 2 when the record of job 1 arrives, job 3 when the
+record of job 2 arrives, and the first payload window, 9M/8 after the second
+training window, when the record of job 3 arrives. The corrected nu is kept in
+the channel context and serves every later window of the packet. Jobs 2 and 3
+are ordinary TRAINING jobs: their deadlines follow from their windows as for
+any job, so they are earlier than those of jobs 0 and 1 by the time already
+spent, and a window about to be overwritten before its job is loaded aborts the
+packet with OVERFLOW as any other. A channel disabled while job 2 or 3 is queued
+or running ends its open packet with DISABLED, as at any job boundary.
 
 The second pair gives ``Y1`` and ``Y2``. The estimate on every used
 subcarrier is ``H_k = X_k (Y1_k + Y2_k) / 2``, in ring units at the training
@@ -647,15 +665,25 @@ carried from one symbol to the next. The unit first reads the pilots, in
 increasing k, and forms ``c_k = Y_k conj(H_k)`` (pilots send +1). From them it
 forms
 
-- ``C = sum c_k`` over the pilots, whose angle is the common phase theta,
 - ``S = sum c_{k+8} conj(c_k)`` over the pairs of neighbouring pilots, whose
-  angle is ``8 alpha``, with alpha the phase slope per subcarrier.
+  angle is ``8 alpha``, with alpha the phase slope per subcarrier,
+- then ``C = sum c_k exp(-j 2 pi k alpha)`` over the pilots, whose angle is the
+  common phase theta.
 
 Before the products of S, every c_k is shifted right by one amount common to
 the symbol, chosen so that the largest component fits 16 bits, and rounded.
 Both angles come from a CORDIC in vectoring mode and are kept in 2^-16 turn.
 Neighbouring pilots are 8 subcarriers apart across DC as well (k = -4 and +4),
 so every pair counts.
+
+C needs alpha, so it takes a second pass over the pilots once S is known. Each
+shifted c_k is rotated by ``-k alpha`` with the CORDIC in rotation mode, the
+angle starting at ``(3M/8 - 4) alpha`` for the lowest pilot and stepping by
+``-8 alpha`` from pilot to pilot, and the rotated values are summed. Only the
+angle of C is used, so its scale does not matter. A plain sum of the c_k would
+put theta off by alpha times the power-weighted mean pilot index whenever
+``|H_k|`` is not symmetric in k, which with two complex taps costs about -30 dB
+of EVM at a drift of 0.6 sample.
 
 Each data subcarrier's product ``p_k = Y_k conj(H_k)`` is then rotated by
 ``-(theta + k alpha)`` with the same CORDIC in rotation mode, and the LLRs (or
@@ -683,26 +711,33 @@ gave it and rounded half away from zero. Because 8 alpha stays within half a
 turn, tau never exceeds M/16 samples and the field needs no saturation. For
 verification DRIFT matches when it is within one LSB of ``-M alpha`` from the
 tracking above with H as stored. vrx_sync keeps the channel's slip
-count sigma, which is 0 for the first payload symbol. When the record of
-symbol j has ``tau > 1/2``, the window of symbol j + 1 starts one sample later
-(a slip, sigma + 1), and when ``tau < -1/2`` one sample earlier (a repeat,
-sigma - 1). The next symbol's slope then shows a sample less drift, because
-its window has moved, so no other correction is kept. The generator phase
-follows the moved window as given under OFDM windows. The capture mode takes
-the same path.
+count sigma (8 bits, signed), which is 0 for the first payload symbol. When
+the record of symbol j has ``tau > 5/8`` (DRIFT above 160), the window of symbol
+j + 1 starts one sample later (a slip, sigma + 1), and when ``tau < -5/8``
+(DRIFT below -160) one sample earlier (a repeat, sigma - 1). The next symbol's
+slope then shows a sample less drift, because its window has moved, so no
+other correction is kept. The limit is 5/8 rather than 1/2 for hysteresis:
+right after a slip the drift reads about ``tau - 1``, near -3/8, so the reading
+may jitter by up to 1/4 sample before the window moves back, while a limit of
+1/2 moves it back and forth on any jitter. A window then stays within 5/8 sample
+plus one symbol's drift (0.006 sample at 20 ppm and M = 256) of the training
+position, which the budget under OFDM windows takes in. The generator phase follows the moved window as
+given under OFDM windows, with a step of ``nu (9M/8 + 1)`` or ``nu (9M/8 - 1)``.
+The capture mode takes the same path. For verification a record with DRIFT
+within 2 LSB of the limit may move the next window in either way.
 
-In this release vrx_ofdm forms DRIFT, but vrx_sync does not use it yet, so
-sigma stays 0 and no window slips.
-
-Per symbol the tracking adds the pilot pass (about 10 cycles per pilot and 30
-per pair product) and one CORDIC rotation per data subcarrier (about 20
-cycles, overlapped with the equalizer pipeline), within the roughly 10,000
-cycles that one 72-sample symbol of each of eight 500 kHz channels leaves at
-M = 64.
+Per symbol the tracking adds three pilot passes (6, 8 and 17 cycles per
+pilot), two vectorings and one CORDIC rotation per data subcarrier (17 cycles,
+overlapped with the equalizer pipeline). A tracked symbol at M = 64 sends its
+record 1,030 cycles after the hand-off starts (3,754 at M = 256, ``make
+test-ofdm``), within the 10,800 cycles that one 72-sample symbol of each of
+eight 500 kHz channels leaves.
 
 After the last payload symbol the end-status burst closes the packet, and the
 channel returns to SEARCH with a fresh grid starting at
-``P_0 - e + 8N + (n + 2) 9M/8 + sigma``, the first sample after the packet.
+``Q_0 - e + 8N + (n + 2) 9M/8 + sigma``, the first sample after the packet,
+with sigma the slip count of the last payload window (the DRIFT of the last
+record moves nothing).
 
 Equalizer and LLRs
 ~~~~~~~~~~~~~~~~~~
