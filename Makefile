@@ -52,29 +52,31 @@ synth:
 
 # Each test target runs on its own, so one failure does not hide the others.
 # The top-level testbench is built once, for test-top, test-frac and test-evm,
-# and the top-level cases take longest, so they run beside the unit tests.
+# and the top-level cases take longest, so they start first. The unit tests run
+# UNIT_JOBS at a time beside them, each into its own log, printed in order.
 TOP_SHARED := VRX_TB_BUILD=$(CURDIR)/build/tb
+UNIT_JOBS ?= 4
+UNIT_TARGETS = $(filter-out test-top,$(TEST_TARGETS))
 
 test:
 	@[ -n "$(TEST_TARGETS)" ] || { echo "test: no test targets found"; echo "0 passed, 1 failed"; exit 1; }
-	@mkdir -p build
+	@mkdir -p build/test-logs && rm -f build/test-logs/*
 	@echo "=== top-level build"; \
 	$(TOP_SHARED) python3 dv/tb/run_top.py --build-only > build/top-build.log 2>&1 || cat build/top-build.log
-	@passed=0; failed=0; names=""; \
-	top=$(filter test-top,$(TEST_TARGETS)); \
-	if [ -n "$$top" ]; then $(MAKE) --no-print-directory test-top TOP_BUILD=$(CURDIR)/build/tb \
-	  TOP_FLAGS=--no-build > build/test-top.log 2>&1 & top_pid=$$!; fi; \
-	for target in $(filter-out test-top,$(TEST_TARGETS)); do \
-	  echo "=== $$target"; \
-	  if $(TOP_SHARED) $(MAKE) --no-print-directory $$target FRAC_FLAGS=--no-build \
-	       EVM_FLAGS="--no-build --jobs 2"; then passed=$$((passed + 1)); \
+	@top=$(filter test-top,$(TEST_TARGETS)); \
+	if [ -n "$$top" ]; then { $(MAKE) --no-print-directory test-top TOP_BUILD=$(CURDIR)/build/tb \
+	  TOP_FLAGS=--no-build > build/test-logs/test-top.log 2>&1; \
+	  echo $$? > build/test-logs/test-top.rc; } & fi; \
+	printf '%s\n' $(UNIT_TARGETS) | xargs -P $(UNIT_JOBS) -I '{}' sh -c \
+	  '$(TOP_SHARED) $(MAKE) --no-print-directory {} FRAC_FLAGS=--no-build \
+	     EVM_FLAGS="--no-build --jobs 2" > build/test-logs/{}.log 2>&1; echo $$? > build/test-logs/{}.rc'; \
+	wait; \
+	passed=0; failed=0; names=""; \
+	for target in $(UNIT_TARGETS) $$top; do \
+	  echo "=== $$target"; cat build/test-logs/$$target.log; \
+	  if [ "$$(cat build/test-logs/$$target.rc 2>/dev/null)" = 0 ]; then passed=$$((passed + 1)); \
 	  else failed=$$((failed + 1)); names="$$names $$target"; fi; \
 	done; \
-	if [ -n "$$top" ]; then \
-	  echo "=== test-top"; \
-	  if wait $$top_pid; then passed=$$((passed + 1)); else failed=$$((failed + 1)); names="$$names test-top"; fi; \
-	  cat build/test-top.log; \
-	fi; \
 	[ -z "$$names" ] || echo "failed:$$names"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]

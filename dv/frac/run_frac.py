@@ -534,7 +534,7 @@ FULL_BIAS_PARTS = {7: 1, 8: 1, 9: 1, 10: 1, 11: 2, 12: 4}
 # Packets per channel of the RMS and detection runs. SF11 and SF12 take fewer, because
 # one SF12 packet alone costs about 55 million cycles at the ring-limited input rate.
 FULL_RMS = {7: 8, 8: 8, 9: 8, 10: 4, 11: 2, 12: 1}
-FULL_PD = {7: 25, 8: 25, 9: 25, 10: 12, 11: 8, 12: 2}
+FULL_PD = {7: 25, 8: 25, 9: 25, 10: 12, 11: 8, 12: 6}
 
 
 def full_plan():
