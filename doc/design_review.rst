@@ -69,16 +69,20 @@ First review
        interference in H
      - high
      - transform both training windows again with the corrected rotation
-     - open: vrx_ofdm forms FINE (OFDM unit test, case ``fine``), but vrx_sync
-       does not queue the second pair yet, and ``evm_sf7_m256_residual`` is a
-       known failure
+     - OFDM unit cases ``fine``, ``second_pair`` and ``second_pair_turns``,
+       sync unit cases of the four training jobs and the corrected frequency,
+       ``evm_sf7_m256_residual`` in ``test-evm`` and ``evm-full`` (-41.3 dB
+       over 1,024 symbols)
    * - M = 64 at 20 ppm over 1,024 symbols: drift and rounding pushed the
        window into the next symbol
      - high
-     - every OFDM window starts b = 2 samples inside the prefix
-     - back-off in every top-level packet test and ``track_drift_m64``; the
-       EVM runs at 20 ppm (``evm_*``, ``ppm20_long_m256``) are known failures
-       until sample slip is built
+     - every OFDM window starts b samples inside the prefix; b = 2 at first,
+       then b = 1 from the floor of the fine timing (review of the tracking
+       half)
+     - back-off in every top-level packet test and ``track_drift_m64``, the
+       EVM runs at 20 ppm (``evm_*`` in ``test-evm`` and ``evm-full``) and
+       ``ppm20_long_m256`` (``test-top-full``); the back-off through a
+       band-limited channel is an open row of the review of the tracking half
 
 Second review
 -------------
@@ -104,8 +108,10 @@ Second review
      - high
      - place OFDM windows from the earliest significant path within one prefix
        of the strongest (specification, OFDM windows)
-     - open: vrx_peak forms the EARLY map (peak unit test), but vrx_sync does
-       not use it yet, and ``evm_m64_early_*`` are known failures
+     - peak unit test (EARLY), sync unit cases of e at every M, top-level
+       ``early_path_m64`` (e = 6 and its mirror e = 0), and
+       ``evm_m64_early_*`` and ``evm_m64_late_*`` in ``test-evm`` and
+       ``evm-full``
    * - f = N/4 - 0.5, U' = 0: the partial down window wins by 3.5 dB because
        of a half-sample phase step, and the wrong sign of f is chosen
      - high
@@ -187,10 +193,11 @@ Nothing was run for that reading.
    * - M = 64, taps 1.0 at 0 and 0.5 at 7: b = 2 leaves an ISI floor of about
        -22 dB for a channel that fills the prefix
      - medium
-     - none yet; the delay spread that b = 2 serves is M/8 - 2 samples, and
-       the earliest-path placement with fractional timing is where b is to be
-       derived again
-     - open, with the EVM target (known issue)
+     - windows from the floor of the fine timing with b = 1, which serves a
+       spread up to M/8 - 1.7 samples (specification, OFDM windows), 6 at
+       M = 64, so the 7-sample spread of this case is still not served
+     - ``evm_m64_*`` (6-sample spread at M = 64) in ``test-evm`` and
+       ``evm-full``; open for a spread above M/8 - 1.7
    * - capture mode at M = 256 with BPSK reserves 21 beats and writes 84
      - medium
      - a payload job in capture mode reserves D/2 beats
@@ -261,8 +268,9 @@ reproduced the plan's own bias figures before reporting.
      - the training-pair fine frequency with the repeated training transforms
        (specification, Training and channel estimate); the CSS error must stay
        below 4N/(9M) bin
-     - open: vrx_ofdm forms FINE, vrx_sync does not use it yet;
-       ``evm_m256_*`` and ``evm_sf7_m256_residual`` are known failures
+     - ``evm_m256_*`` and ``evm_sf7_m256_residual`` in ``test-evm`` and
+       ``evm-full``, and the model test of the second pair (a 0.02-bin
+       residual leaves at most 4 LSB of psi)
    * - SF12 with eight 500 kHz channels: E1 becomes ready at A_j + 3,072 and
        its record can come back so late that D1 has 1,409 samples of slack,
        below the start bound of 1,565 samples; E2 after D2 likewise
@@ -340,3 +348,97 @@ was run from a clean clone. One finding is a design fault.
        configuration; the store drops from 37,618 to 16,410 cells
      - ``make synth`` (cells by unit, before and after), the sync unit test,
        and every top-level case, which starts from random initial flop values
+
+
+Review of the tracking half
+---------------------------
+
+The second training pair, the slip limit of 5/8 sample, the earliest-path
+advance from D1 and the wider TRAIN_INDEX were reviewed against the
+requirements before the sync unit used them, by a reader with no part in the
+change, with small calculations and runs of the reference model over an exact
+channel. The two faults marked fixed changed the specification before the RTL
+was integrated. The others are open and listed in the README's known issues.
+The last row was found afterwards, by the model study of the EVM channels.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M = 64, taps 0.7 at 0 and 1.0 at 6, 20 ppm: windows placed from
+       round(t') with b = 2 start at the early edge of the 2-sample range free
+       of intersymbol interference, and the model gives -7.7 to -17.5 dB
+     - high
+     - windows start from floor(t') with b = 1, so the start lies in [-1, 0)
+       of the earliest path's symbol, with the budget stated under OFDM
+       windows (spreads up to M/8 - 1.7 samples)
+     - the M = 64 cases of ``test-evm`` and ``evm-full`` and the top-level
+       case ``early_path_m64``
+   * - two complex taps with a drift of 0.6 sample: theta from the plain sum
+       of the pilot products is off by alpha times the power-weighted mean
+       pilot index, about -30 dB at M = 256
+     - high
+     - C is summed from the pilot products rotated by -k alpha in a second
+       pilot pass
+     - OFDM unit case ``track_skew`` (taps 0.7 and j six samples apart, drifts
+       of 0.5 to 0.6 sample) with a direct check of theta, and the M = 256
+       cases of ``test-evm`` and ``evm-full``
+   * - SF12 at 20 ppm: the timing drifts over the header, so the training
+       windows sit up to 0.54 sample off the fine timing, which slips do not
+       see
+     - high
+     - open: re-time from the last header symbol (always padding) before the
+       OFDM windows; not built
+     - open, no EVM case runs above SF7 yet
+   * - single path, no noise, FRAC below -0.4 or a chirp boundary inside D1:
+       EARLY sets false bits, e >= 2 in about a quarter of a sweep at SF7 and
+       SF10, about -12 dB on a channel whose weak path is late
+     - high
+     - open: take the map from DF (or the stronger E window) and count from
+       bin k - 1 when FRAC is negative; not built
+     - open; the top-level EVM cases use timings that do not hit it
+   * - an early path 0.24 against 1.0 five samples later is below the 1/16
+       threshold and costs -22.7 dB
+     - medium
+     - open: a lower threshold from Hann-windowed bin powers, or the impulse
+       response of H
+     - open
+   * - at 0 dB SNR at SF7, one of about a hundred M = 256 packets gets a
+       false e from noise in one window
+     - medium
+     - open: require the bit in two maps, or a noise floor
+     - open
+   * - at 5 dB SNR, a single noisy DRIFT reading makes a wrong slip in 2 to 6%
+       of symbols
+     - medium
+     - open: decide on the sum of the last four readings
+     - open
+   * - two near-equal paths two samples apart: the up and down peaks lock to
+       different paths and f is off by a whole bin, beyond the range of FINE
+     - medium
+     - open: take both peaks from the same path
+     - open
+   * - MAX_SF 9 with eight channels: each retransform job is queued only
+       after the previous record, and the start bound alone does not show
+       that the chain meets the ring
+     - medium
+     - open: a response-time bound for the job with the earliest deadline,
+       or queue jobs 2 and 3 together
+     - open; the default build's cases run the chain, including
+       ``overflow_abort``
+   * - the slip margin was stated against the training position only
+     - low
+     - restated against the earliest path's symbol under OFDM windows
+     - specification only
+   * - M = 256, 20 ppm, through the sinc resampler (an ideal band-limited
+       transmitter): with the one-sample back-off the window sits next to the
+       following symbol's smeared boundary, -26.9 dB over a whole packet
+     - high
+     - open: a back-off of M/64 samples (-39.4 dB through the resampler,
+       -41.7 dB on the exact channel, model). At M = 64 a 6-sample spread
+       leaves no room whatever the back-off
+     - ``make evm-study`` (model only); the EVM cases run on the exact channel

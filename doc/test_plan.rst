@@ -44,7 +44,8 @@ Unit tests
      - vrx_ofdm, vrx_recip
      - channel estimate and LLRs for every modulation and M against the
        specification's formula, exponents, zero channel estimate, LLR_SHIFT
-       saturation, eight interleaved channels, output backpressure
+       saturation, eight interleaved channels, output backpressure, both
+       training pairs (H from the second), FINE, DRIFT and pilot tracking
    * - ``test-regs``
      - vrx_regs
      - reset values and access types, unmapped addresses, W1C and counters
@@ -119,7 +120,10 @@ D1 before the FFT can start it. The SF12 packet cases use 64.
    * - ``index_wrap``
      - a packet received across the 3 x 2^30 index wrap (INDEX_START near it)
    * - ``small_m256``
-     - M = 256 on the NUM_CHANNELS = 1, MAX_SF = 8 build (768-sample ring)
+     - M = 256 on the NUM_CHANNELS = 1, MAX_SF = 8 build (768-sample ring), at
+       120 cycles per sample. At 40 the window of the third training job is
+       overwritten before it loads, which the specification allows outside
+       real time
    * - ``multi8_sf7``
      - eight channels at SF7 and 500 kHz in real time, no input overflow (no
        search window skipped, no overflow flag), FFT occupancy read from the
@@ -159,6 +163,20 @@ D1 before the FFT can start it. The SF12 packet cases use 64.
    * - ``disable_mid_packet``, ``reenable_immediate``
      - a channel disabled in its payload, and disabled and enabled again at
        once in its header, while others receive
+   * - ``disable_retrain``
+     - an SF7 channel at M = 256 disabled while its second training pair is
+       queued or running, beside two 125 kHz channels that receive packets.
+       FFT_BUSY, cleared at the last sample of the second training window and
+       read just before the disable, must lie between one longest job and
+       three shortest, which places the disable inside the retransform. The
+       packet ends with DISABLED and no symbols, the other channels' LLRs
+       match the model, and the channel receives its next packet once enabled
+       again
+   * - ``early_path_m64``
+     - 16-QAM at M = 64 over taps 0.7 at delay 0 and 1.0 at delay 6 (e = 6)
+       and over the mirror (e = 0), LLRs against the model. The model with e
+       forced to 0 puts more than 100 LLRs of the first channel outside the
+       tolerance (``test-model``)
    * - ``timestamp_loaded`` (full)
      - TIMESTAMP and OFFSET at SF7 and SF12 while four SF12 search channels
        load the FFT, at 300 cycles per sample
@@ -172,9 +190,9 @@ D1 before the FFT can start it. The SF12 packet cases use 64.
    * - ``eq_capture``
      - equalized-symbol bursts in capture mode against the model
    * - ``ppm20_long_m256`` (full)
-     - +20 ppm over 1,024 symbols at M = 256, so the drift passes half a
-       sample about six times and the window is moved each time, LLRs against
-       the model with ``complete_ofdm`` set (see EVM at the port)
+     - +20 ppm over 1,024 symbols at M = 256, so the drift passes 5/8 sample
+       about six times and the window is moved each time, LLRs against the
+       model
    * - ``tb_reset``, ``tb_enable_reset``
      - reset in the middle of an LLR burst, and a channel's enable cleared and
        set in mid-traffic, each with an APB access and an input sample in the
@@ -204,15 +222,21 @@ runner prints the model's EVM next to the one measured at the port, and
 simulating. ``test-evm`` takes about one minute on two jobs when the
 testbench is already built, and a fresh Verilator build adds about five.
 
-Most of these cases set ``complete_ofdm``, which makes the model do what the
-receiver must do once it is finished: earliest-path placement, fine frequency
-from the phase between the two training symbols with both training windows
-transformed again, and sample slip when the drift passes half a sample, with
-the generator phase running on across the moved window. A case with
-``compare`` set also checks the equalized values and LLRs against the model.
-A slip decision within 2^-8 sample of the limit may fall one symbol apart in
-the hardware, so there the window after such a decision is checked for EVM
-only, and the runner prints how many such windows there were.
+The EVM cases sample the sent waveform in closed form at the receiver's
+drifted instants (``exact_channel`` in the case file), with each tap a delayed
+copy evaluated the same way. The sinc resampler of the other cases smears
+every OFDM symbol boundary over its kernel, which on a single path already
+leaves -36 to -44 dB on the subcarriers, and it hides a window placed at the
+edge of the prefix. The exact channel switches symbols at once, which no
+filtered transmitter does, so it is the harsher of the two at the window
+edges. ``make test-channel`` checks it against the sampled packet, and ``make
+evm-study`` runs every EVM case through the model on both channels.
+
+A case with ``compare`` set also checks the equalized values and LLRs
+against the model. A slip decision within three LSB of the limit (the
+specification's two and one for DRIFT's own tolerance) may go either way in
+the hardware, so the model follows both and the windows that may sit a sample
+apart are checked for EVM only. The runner prints how many there were.
 
 .. list-table::
    :header-rows: 1
@@ -231,17 +255,16 @@ only, and the runner prints how many such windows there were.
      - as ``evm_m256_p20``, with 0.02 bin of frequency offset added to the OFDM
        part alone, which is what an offset solution at its bias limit leaves
    * - ``slip_in_pilot``, ``repeat_in_pilot``
-     - -20 and +20 ppm at M = 256 over 100 symbols, so the drift passes half a
-       sample inside a payload symbol (symbol 87 or 84) and the next window
-       moves one sample later or earlier. Channel 0 sends LLRs and channel 1
-       equalized values, both checked against the model, and the EVM over the
-       8 symbols either side of the move must meet the target as well. These
-       are not shortened.
+     - -20 and +20 ppm at M = 256 over 124 symbols, so the drift passes 5/8
+       sample inside a payload symbol (after symbol 108 in both) and the next
+       window moves one sample later or earlier. Channel 0 sends LLRs and
+       channel 1 equalized values, both checked against the model, and the
+       EVM over the 8 symbols either side of the move must meet the target as
+       well. These are not shortened.
    * - ``track_drift_m64``
-     - pilot tracking as it is built, without ``complete_ofdm``. Two channels
-       at SF7, M = 64, 16-QAM, 5 ppm and 128 symbols, with taps within the
-       prefix. Channel 0 sends LLRs and channel 1 equalized values, both
-       checked against the model. Not shortened.
+     - two channels at SF7, M = 64, 16-QAM, 5 ppm and 128 symbols, with taps
+       within the prefix. Channel 0 sends LLRs and channel 1 equalized values,
+       both checked against the model. Not shortened.
 
 Pilot tracking
 ~~~~~~~~~~~~~~
@@ -250,21 +273,18 @@ Pilot tracking
 timing drifts by about 0.05 sample over the packet, which turns the edge
 subcarriers by up to 0.02 turn, and the error that the clock offset leaves in
 F adds a common phase that grows from symbol to symbol. Both are removed only
-by the common phase and slope from the pilots. The EVM target is the
-requirements' -35 dB. The case stays short of a slip and adds no residual
-frequency of its own, so that the fine frequency, once built, changes its
-expected values by less than the tolerance. The runner also shows on the
-model that the case needs tracking. With ``untracked_above_db`` set it runs
-the same ring samples through the model with tracking switched off, and fails
-the case unless that EVM is above the given figure and some LLRs leave the
-tolerance. In ``make test-evm`` the model without tracking gives -28.3 dB on
-channel 1, and 17,577 of the 21,504 LLRs of channel 0 leave the tolerance,
-the first in symbol 1.
+by the common phase and slope from the pilots. With ``untracked_above_db`` set
+the runner also runs the same ring samples through the model with tracking
+switched off, and fails the case unless that EVM is above the given figure
+and some LLRs leave the tolerance. In ``make test-evm`` the model without
+tracking gives -26.5 dB on channel 1, and 2,220 of the 21,504 LLRs of
+channel 0 leave the tolerance, the first in symbol 34.
 
 ``make test-track`` checks the model's float tracking against a fixed-point
 rendering of the specification in ``vrx_track.py``: pilots in increasing k,
 the normalizing shift with rounding before the pair products, pairs across
-DC, angles in 2^-16 turn from a 16-iteration CORDIC with the quarter-turn
+DC, the common phase from the shifted pilot products rotated by -k alpha,
+angles in 2^-16 turn from a 16-iteration CORDIC with the quarter-turn
 pre-rotation in both modes, and the angle stepped by alpha once per
 subcarrier index from ``theta - (3M/8) alpha``. Symbols with their common
 phase all round the circle and slopes up to 0.4 turn in 8 alpha, at every M,
@@ -277,10 +297,9 @@ which falls outside the tolerance.
 Results
 ~~~~~~~
 
-The EVM at the port comes from ``make test-evm`` (32 symbols) and
-``make evm-full`` (whole packets). The model's, with ``complete_ofdm``, is
-printed by the same runs, or by ``make evm-model`` where the port gave no
-figure. ``track_drift_m64`` is never shortened.
+The EVM at the port comes from ``make test-evm`` (32 symbols) and ``make
+evm-full`` (whole packets), both on the exact channel, with the model's
+figure on the same samples beside it. Every case meets the target.
 
 .. list-table::
    :header-rows: 1
@@ -290,70 +309,54 @@ figure. ``track_drift_m64`` is never shortened.
      - Model, 32 symbols
      - Port, whole
      - Model, whole
-     - Why it fails
-   * - ``track_drift_m64``
-     - -44.6 dB
-     - -44.7 dB
-     - -44.6 dB
-     - -44.7 dB
-     - passes
+   * - ``track_drift_m64`` (128 symbols)
+     - -46.3 dB
+     - -46.3 dB
+     - -46.3 dB
+     - -46.3 dB
    * - ``evm_m64_early_p20``, ``evm_m64_early_m20``
-     - -6.3, -5.6 dB
-     - -32.8, -32.0 dB
-     - not run
-     - -24.9, -22.2 dB
-     - earliest path, fine frequency, slip, b = 2 with a 6-sample spread
+     - -43.2, -44.0 dB
+     - -43.3, -43.9 dB
+     - -43.7, -42.4 dB
+     - -43.7, -42.4 dB
    * - ``evm_m64_late_p20``, ``evm_m64_late_m20``
-     - -31.5, -31.7 dB
-     - -34.1, -35.4 dB
-     - 0.6, 0.7 dB
-     - -26.1, -23.7 dB
-     - fine frequency, slip, b = 2 with a 6-sample spread
+     - -43.1, -43.9 dB
+     - -43.2, -43.9 dB
+     - -43.7, -43.7 dB
+     - -43.7, -43.8 dB
    * - ``evm_m256_p20``, ``evm_m256_m20``
-     - -24.0, -24.3 dB
-     - -37.5, -38.6 dB
-     - 2.7, 2.6 dB
-     - -33.7, -34.1 dB
-     - fine frequency, slip
+     - -41.6, -41.4 dB
+     - -41.9, -41.4 dB
+     - -40.5, -41.5 dB
+     - -40.5, -41.6 dB
    * - ``evm_sf7_m256_residual``
-     - -23.4 dB
-     - -38.6 dB
-     - 2.7 dB
-     - -33.3 dB
-     - fine frequency, slip
-   * - ``slip_in_pilot``, ``repeat_in_pilot``
-     - not reached
-     - -38.4, -36.9 dB
-     - not reached
-     - -38.4, -36.9 dB
-     - fine frequency, slip
+     - -42.1 dB
+     - -42.2 dB
+     - -41.3 dB
+     - -41.3 dB
+   * - ``slip_in_pilot``, ``repeat_in_pilot`` (124 symbols)
+     - -41.4, -46.1 dB
+     - -41.4, -46.2 dB
+     - -41.4, -46.1 dB
+     - -41.4, -46.2 dB
 
-The port figures of the two early cases come from the released RTL, which
-places windows with e = 0. With the earliest-path advance, which an earlier
-build had, they were -30.8 and -30.0 dB over 32 symbols. The whole-packet port figures
-of the other cases were measured on that earlier build and have not been
-measured again.
-In the slip cases the LLRs of channel 0 leave the tolerance in symbol 0, so
-the testbench stops before the equalized values of channel 1 are complete.
-Where fine frequency is named, the values at the port follow the model run
-without fine frequency, so the error of F under 20 ppm, or the added
-residual, stays as intercarrier interference. The M = 64 channels put a
-6-sample spread into a prefix of 8 with b = 2, so no room is left for
-fractional timing and the model misses the target as well. Over the whole
-packets sample slip is missing too, and the window drifts out of the prefix.
-
-Over the whole packets the model with ``complete_ofdm`` misses the target
-in every 20 ppm channel, so the requirement is not met by the specified
-algorithm in these channels either (``make evm-model`` prints the same
-figures without simulating). Its EVM follows
-the drift. It is best near a whole sample and worst near half a sample. We
-read this as the channel model's band-limited interpolation spreading every
-symbol boundary over many samples, so that at a fractional delay the
-neighbouring symbols reach into the window, which a whole-sample delay does
-not do. At M = 64 the window also moves back and forth on many
-successive symbols once the drift nears half a sample (35 to 63 moves where
-two or three would do), because the slip rule has no hysteresis and the
-slope estimate scatters around the limit.
+Before this release the same cases missed the target: the model over the
+sinc channel stayed between -21 and -34 dB over whole packets. The
+independent review of the tracking half (design review) traced that to three
+causes, which the model study of ``make evm-study`` confirms. Windows placed
+from round(t') with a back-off of 2 sit at the early edge of the range free
+of intersymbol interference for a 6-sample spread at M = 64 (-7.7 to -17.5
+dB on the exact channel). The common phase taken before the slope turns the
+drift into phase error when ``|H_k|`` is uneven (-34.6 dB at M = 256). And
+the sinc resampler itself costs 2.5 to 5 dB at M = 256. What is left is
+about -41 dB at M = 256 and -43 dB at M = 64, set by the 10-bit ingest. All
+EVM cases are at SF7, so the drift of the timing over the header at SF11 and
+SF12 (design review) is not exercised. Through the sinc resampler the same
+cases still miss the target in the model (``make evm-study``): -25.8 to -28.8
+dB at M = 64 and -26.9 to -31.9 dB at M = 256 over whole packets, because the
+one-sample back-off puts the window next to the following symbol's smeared
+boundary. The README lists this with the back-off of M/64 that the model
+study suggests for M = 256.
 
 Fractional offset targets
 -------------------------
@@ -415,12 +418,16 @@ Clopper-Pearson interval. The full run also prints, as a figure only, the
 model's worst noise-free bias at SF7 over the whole plus and minus B/4 range.
 
 The figures below come from ``test-frac`` (about 270 s on two jobs with the
-testbench built) and from ``frac-full`` at SF 7 to 9, and from three of the four SF12 bias
-simulations (48 of the 64 points), all on the released RTL. The rest of
-``frac-full`` at SF 10 to 12 has not been run. It adds about 1,000 million
-cycles, several hours at the testbench's 50,000 or so cycles per second.
-Every noise-free F equalled the
-sent f in Q11.8, so the bias is below half an LSB (2^-9 bin).
+testbench built) and from every experiment of ``frac-full``, run as separate
+``--only`` selections side by side. SF 10 to 12 and the last 16 SF12 bias
+points were run on the RTL from before the second training pair, sample slip
+and earliest-path advance were added. Those change only the OFDM windows and
+the search grid after a packet, by e and by at most one sample, so the later
+packets of a channel in these runs would see a slightly different grid on
+the present RTL. The SF12 detection run with six packets per channel
+(``FULL_PD``) was started with the first figure below in hand and is not in
+the table. Every noise-free F equalled the sent f in Q11.8, so the bias is
+below half an LSB (2^-9 bin).
 
 .. list-table::
    :header-rows: 1
@@ -433,12 +440,12 @@ sent f in Q11.8, so the bias is below half an LSB (2^-9 bin).
      - 0 in Q11.8
      - 0.02 bin
      - ``test-frac``
-   * - worst ``|F - f|``, SF 7, 8 and 9 with 64 points each, SF12 with 48
+   * - worst ``|F - f|``, SF 7 to 12 with 64 points each
      - 0 in Q11.8
      - 0.02 bin
      - ``frac-full``
    * - worst header start error, the same points
-     - 2^-8 sample
+     - 2^-8 sample (0 at SF 10 to 12)
      - 0.02 sample
      - ``frac-full``
    * - RMS of F against the model, SF7, three SNRs
@@ -451,6 +458,18 @@ sent f in Q11.8, so the bias is below half an LSB (2^-9 bin).
      - ``frac-full``
    * - RMS of F against the model, SF9, three SNRs
      - ratio 0.996 to 1.000 (16 to 24 packets per SNR)
+     - within 10%
+     - ``frac-full``
+   * - RMS of F against the model, SF10 at -14.1, -10.1 and -4.1 dB
+     - ratio 1.003, 0.990 and 0.957 (12, 12 and 8 packets)
+     - within 10%
+     - ``frac-full``
+   * - RMS of F against the model, SF11 at -17.1, -13.1 and -7.1 dB
+     - ratio 0.994, 0.980 and 1.012 (6, 6 and 4 packets)
+     - within 10%
+     - ``frac-full``
+   * - RMS of F against the model, SF12 at -20.1, -16.1 and -10.1 dB
+     - ratio 0.984, 1.044 and 1.089 (3, 3 and 2 packets)
      - within 10%
      - ``frac-full``
    * - detection, SF7 at -5.5 dB (model 90% point)
@@ -473,6 +492,30 @@ sent f in Q11.8, so the bias is below half an LSB (2^-9 bin).
      - 196 of 200, 95% interval 0.950 to 0.995, model band 184 to 198
      - within 0.5 dB of the model
      - ``frac-full``
+   * - detection, SF10 at -15.4 dB (model 90% point)
+     - 98 detections in 96 trials, model 84, 98 and 95 at -0.5, 0 and +0.5 dB:
+       check failed
+     - within 0.5 dB of the model
+     - ``frac-full``
+   * - detection, SF11 at -18.3 dB (model 90% point)
+     - 65 detections in 64 trials, model band 61 to 65
+     - within 0.5 dB of the model
+     - ``frac-full``
+   * - detection, SF12 at -21.5 dB (model 90% point)
+     - 17 detections in 16 trials, model 19, 17 and 17 at -0.5, 0 and +0.5 dB:
+       check failed
+     - within 0.5 dB of the model
+     - ``frac-full``
+
+The detection check is not sound at SF 10 to 12. It counts CH_DETECT, which
+counts every detection, so a preamble found a second time (after a sync-word
+failure, for example) counts twice. The count can then exceed the trials and
+need not rise with the SNR, and at SF10 and SF12 the model's own count is
+higher at -0.5 dB than at +0.5 dB, which leaves no band for the RTL to fall
+in. In both failed runs the RTL's count equals the model's at the 90% point
+on the same noise, but that is not the check the requirement asks for. The
+runs need a count of packets detected at least once, for example one packet
+per channel per simulation, and more trials at SF12.
 
 The channel model delays a packet with a Kaiser-windowed sinc, which smears
 the chirps near the band edge. Through it the double-precision model shows up

@@ -47,10 +47,13 @@ SRAM holds 1,235,776 bits.
   its bias correction, and the solution takes a down window and a header
   padding symbol that both start on a chirp boundary. Header decode with CRC
   and field checks, and capture of a stronger preamble during the header.
-- Channel estimate from the two training symbols, pilot tracking of the
-  common phase and the phase slope of every payload symbol with a shift-add
-  CORDIC, and max-log LLRs scaled by the channel gain, 8 bits each, with a
-  register-set scaling.
+- Channel estimate from the two training symbols, transformed twice: the
+  phase between the first pair gives the residual frequency, which is removed
+  before the second pair forms the estimate. Pilot tracking of the phase slope
+  and then the common phase of every payload symbol with a shift-add CORDIC,
+  sample slip and repeat when the drift passes 5/8 sample, and OFDM windows
+  placed from the earliest path seen in the down-chirp spectrum. Max-log LLRs
+  scaled by the channel gain, 8 bits each, with a register-set scaling.
 - Earliest-deadline-first scheduling with preemption of search jobs, an
   overwrite guard, and output-space reservation, so a stalled sink delays only
   the packets that wait for room.
@@ -60,13 +63,6 @@ SRAM holds 1,235,776 bits.
 - Per-channel enable that acts as that channel's own reset.
 - A capture mode that sends the one-tap equalized symbols (Q3.12) instead
   of LLRs, for measuring the constellation at the port.
-
-The training-pair fine frequency, sample slip and the earliest-path window
-placement are only partly built. vrx_ofdm already reports the training-pair
-phase (FINE) and the drift of every payload symbol (DRIFT), and vrx_peak
-reports the earliest-path map of every down window, but vrx_sync does not use
-them yet. A packet with a sample clock offset is therefore received only
-while its drift stays inside the cyclic prefix (see Known issues).
 
 ## Running the checks
 
@@ -106,20 +102,22 @@ same deadlines in ticks. The test plan names them.
 | Input overflow with eight channels at 500 kHz | none (no skipped window) | none | `test-top` (`multi8_sf7`) |
 | Packets received end to end, SF7 to SF12, every M and modulation | LLRs match the model | match within the specification's tolerance | `test-top` |
 | Noise-free bias of F, 16 points at SF7 and 8 at SF8 | below 2^-9 bin (every F equal to the sent f in Q11.8) | at most 0.02 bin | `test-frac` |
-| Noise-free bias of F, 64 points at SF 7, 8 and 9, 48 at SF12 | below 2^-9 bin (every F equal to the sent f in Q11.8) | at most 0.02 bin | `frac-full` |
+| Noise-free bias of F, 64 points at each SF 7 to 12 | below 2^-9 bin (every F equal to the sent f in Q11.8) | at most 0.02 bin | `frac-full` |
 | RMS error of F against the double-precision model, three SNRs per SF, SF 7 to 9 | ratio 0.987 to 1.015 (16 to 24 packets per SNR) | within 10% | `frac-full` |
+| RMS error of F against the double-precision model, three SNRs per SF, SF 10 to 12 | ratio 0.957 to 1.089 (2 to 12 packets per SNR, fewest at SF12) | within 10% | `frac-full` |
 | Detection probability at the model's 90% point, 200 trials, SF 7 to 9 | 183, 174 and 196 of 200, each inside the model's counts at -0.5 and +0.5 dB | within 0.5 dB of the model | `frac-full` |
+| Detection probability at the model's 90% point, SF 10 to 12 (96, 64 and 16 trials) | SF11 inside the model's band. At SF10 and SF12 the check failed without deciding, because it counts second detections (see Known issues) | within 0.5 dB of the model | `frac-full` |
 | Detection probability at the model's 90% point, 64 trials | SF7 61 of 64 at -5.5 dB, SF8 63 of 64 at -8.9 dB, both inside the model's counts at -0.5 and +0.5 dB | within 0.5 dB of the model | `test-frac` |
-| Post-equalization EVM, tracked, M = 64, +5 ppm, 128 symbols | -44.6 dB (model -44.7 dB) | -35 dB or better | `test-evm` (`track_drift_m64`) |
-| Post-equalization EVM at +-20 ppm, multipath within the prefix, first 32 symbols | missed: -31.7 dB at best at M = 64, -24.3 dB at best at M = 256 (see Known issues) | -35 dB or better over 1,024 symbols | `test-evm` |
-| OFDM payload symbol with tracking, hand-off cycles | 842 at M = 64, 3,236 at M = 256 | 10,800 at M = 64 (eight 500 kHz channels) | `test-ofdm` |
+| Post-equalization EVM at +-20 ppm, multipath within the prefix, 1,024 symbols, SF7, exact channel | -42.4 to -43.7 dB at M = 64 (both tap orders), -40.5 and -41.5 dB at M = 256, -41.3 dB with a 0.02-bin residual | -35 dB or better | `evm-full` |
+| Post-equalization EVM, the same cases cut to 32 symbols, and across a slip and a repeat | -41.4 to -44.0 dB, and -41.4 and -46.1 dB | -35 dB or better | `test-evm` |
+| OFDM payload symbol with tracking, hand-off cycles | 986 at M = 64, 3,711 at M = 256 | 10,800 at M = 64 (eight 500 kHz channels) | `test-ofdm` |
 | SRAM, logical bits | 1,235,776 | at most 1,250,000 | `synth` |
 | General multipliers | 4 | 4 | `synth` |
-| Standard cells after synthesis (plus 34 macros) | 176,759 | | `synth` |
-| Cells with the hierarchy kept | 140,028, of which the context store 16,525 | | `synth` |
+| Standard cells after synthesis (plus 34 macros) | 184,592 | | `synth` |
+| Cells with the hierarchy kept | 142,237, of which the context store 16,525 | | `synth` |
 | Cells with the hierarchy kept, one earlier tree with the old and the new context store | 157,972 and 136,750 | | `synth` |
-| Worst setup slack at the slow corner, 600 MHz, before placement | +174.5 ps | not negative | `synth` |
-| `make lint elab test` from a clean clone, idle 8-core machine | 19.5 minutes (the top-level cases 6 minutes of it, on 8 jobs) | about 10 minutes | `.ci/run` |
+| Worst setup slack at the slow corner, 600 MHz, before placement | +225.4 ps | not negative | `synth` |
+| `make lint elab test` from a clean clone, 8-core machine busy with other runs (load about 30) | about 22 minutes, not measured on an idle machine | about 10 minutes | `.ci/run` |
 
 The detection figures carry their 95% Clopper-Pearson intervals in the test
 plan. A figure marked `test-top-full`, `frac-full` or `evm-full` is run
@@ -133,26 +131,41 @@ read higher.
 Each line is a feature not built yet, a target not measured or missed, or a
 weakness found by a test, a probe or a review, with its reason.
 
-- The EVM target of -35 dB has not been met. vrx_sync does not yet use FINE,
-  so the second pair of training transforms with the corrected frequency is
-  not run, and it does not yet use DRIFT, so no window slips or repeats. The
-  error of F under a 20 ppm clock offset therefore stays in H as intercarrier
-  interference, and over a long packet the window drifts out of the prefix.
-  The ten cases that show this are listed in `dv/tests/known_failures.txt`
-  with the figures in the test plan. Over whole 1,024-symbol packets at 20
-  ppm the double-precision model with every missing part in place also stays
-  above -35 dB (best -34.1 dB at M = 256, -26.1 dB at M = 64 with a 6-sample
-  spread), so the algorithm or the channel model needs another look. One
-  suspect is the channel model's band-limited delay of an unfiltered OFDM
-  signal, which spreads every symbol boundary over many samples.
-- The slip rule of the specification has no hysteresis. Right after a slip
-  the drift reads about half a sample, so the model's window moves back and
-  forth (35 to 63 moves over 1,024 symbols at M = 64). It is to be settled
-  before the slip is built.
-- vrx_sync places every OFDM window with the earliest-path advance e = 0, so
-  a channel whose earliest path is weaker than a later one, or a delay spread
-  above M/8 - 2 samples, leaves intersymbol interference. vrx_peak already
-  forms the map that the advance needs.
+- The EVM figures hold on the exact channel, which switches OFDM symbols at
+  once. Through the sinc resampler of the other cases, which smears every
+  symbol boundary as an ideal band-limited transmitter would, the model over
+  whole packets misses the target: -25.8 to -28.8 dB at M = 64 and -26.9 to
+  -31.9 dB at M = 256 with the back-off of one sample, -26.1 to -27.8 dB and
+  -34.9 to -36.1 dB with a back-off of two (`evm-study`, model only). The
+  one-sample back-off that the 6-sample spread at M = 64 needs puts the
+  window next to the following symbol's smeared boundary. A back-off of M/64
+  samples gives -39.4 dB through the sinc resampler and -41.7 dB on the exact
+  channel for `evm_m256_m20` in the model, and is the likely next step. At
+  M = 64 a 6-sample spread leaves no room for a smeared boundary whatever
+  the back-off.
+- A delay spread above M/8 - 1.7 samples (6 at M = 64) behind the earliest
+  path leaves intersymbol interference, because the window placement serves
+  no more (specification, OFDM windows).
+- Every EVM case is at SF7. At SF11 and SF12 the timing drifts over the header
+  at 20 ppm by up to 0.54 sample before the training windows, which no slip
+  sees, so a long spread at M = 64 would take interference. Re-timing from the
+  last header symbol is not built (design review).
+- The earliest-path map of D1 sets false bits on a single noise-free path
+  when the peak's fraction is below about -0.4 bin or a chirp boundary lies
+  inside D1 (e of 2 or more in about a quarter of a frequency sweep), the
+  1/16 threshold misses an early path at -12 dB, and one window decides e at
+  low SNR. A false e moves the windows earlier, which costs about -12 dB on a
+  channel whose weak path comes late (design review). Ten `frac_*` packets
+  get a false e of 2 or 3 and still pass, because their windows stay in the
+  prefix.
+- The slip decision uses one DRIFT reading, so at 5 dB SNR 2 to 6% of symbols
+  make a wrong move (design review).
+- Two near-equal paths two samples apart can put f a whole bin off, beyond
+  the range of FINE (design review).
+- The start bound does not cover the chain of retransform jobs, each queued
+  after the previous record (design review). At 40 cycles per sample the
+  small build's `small_m256` case overflows in that chain, so it now runs at
+  120.
 - At SF12 with eight 500 kHz channels, E1 can return so late that D1 keeps
   only 1,409 samples of slack against a start bound of 1,565 (design review,
   fractional offset solution). No fix is in this release. The overwrite
@@ -163,10 +176,15 @@ weakness found by a test, a probe or a review, with its reason.
   windows of value 0 can reach the capture threshold against a preamble
   reference taken from search windows, which drops a good packet (design
   review).
-- The full fractional-offset statistics of `frac-full` have been run at SF 7
-  to 9, plus 48 of the 64 bias points at SF12. The bias at SF10 and SF11 and
-  the RMS error and detection probability at SF 10 to 12 take several hours
-  and have not been run.
+- The detection check of `frac-full` is not sound at SF 10 to 12 and failed
+  at SF10 and SF12. It counts CH_DETECT, which counts a preamble found a
+  second time as well, so the count can exceed the trials and need not rise
+  with the SNR. At both SFs the model's own count is higher at -0.5 dB than at
+  +0.5 dB, and the RTL's count equals the model's at the 90% point. A count
+  of packets detected at least once, and more than 16 trials at SF12, are
+  needed. The SF 10 to 12 figures were measured on the RTL from before the
+  tracking changes of this release, which move only the OFDM windows and the
+  grid after a packet. The SF12 RMS ratios rest on 2 or 3 packets per SNR.
 - `deep_saturate_tracked` in the OFDM unit test fails. The tracking's angles
   are kept in 2^-16 turn, which the specification allows, but at an LLR_SHIFT
   far below the usual scaling an LLR near a decision boundary moves by up to
@@ -184,11 +202,11 @@ weakness found by a test, a probe or a review, with its reason.
   vrx_sync, and `timestamp_loaded`, `multi8_mixed_short`, `multi8_sf12` and `multi8_mixed`
   last passed before the fractional solution and pilot tracking were added.
   `ppm20_long_m256` is a known failure.
-- `make lint elab test` takes 19.5 minutes from a clean clone on an idle
-  8-core machine, against the aim of ten. The top-level cases finish early
-  beside the unit tests, which run one after another on about one core, so
-  running the unit tests side by side is the next step. The mutant runs
-  come on top (the whole of `.ci/run` took 43 minutes on a loaded machine).
+- `make lint elab test` now runs the unit tests four at a time beside the
+  top-level cases. From a clean clone it took about 22 minutes on a machine
+  busy with other simulations (load about 30 on 8 cores), against the aim of
+  ten, and it has not been timed on an idle machine. The mutant runs come on
+  top, with the eqy proof of m18 the longest at 15 to 20 minutes.
 - Mutant m09 survives and is waived as equivalent by reasoning (written in
   the table), not proved with eqy. m15, m18 and m22 are proved equivalent
   with eqy. The line of the former m17 (a reset value of the training
