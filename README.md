@@ -188,12 +188,15 @@ weakness found by a test, a probe or a review, with its reason.
 - `deep_saturate_tracked` in the OFDM unit test fails. The tracking's angles
   are kept in 2^-16 turn, which the specification allows, but at an LLR_SHIFT
   far below the usual scaling an LLR near a decision boundary moves by up to
-  about 15 for that angle error, beyond the LLR tolerance of `2 + |e|/16`.
+  about 6 in that case for that angle error, beyond the LLR tolerance of `2 + |e|/16`.
   The specification's tolerance needs a tracking term (listed in
   `dv/ofdm/known_failures.txt`).
 - vrx_ofdm holds the record of the second training job until its angle is
   ready, a wait that never acts with the present latencies, so a mutant that
   removes it would survive.
+- rtl/vrx_sync.v has about 620 lines without comments, above the house
+  guide of about 600 lines of logic per module. Most of the excess is ports
+  and instance connections.
 - Timing comes from synthesis before placement with an ideal clock. make pnr
   (layout at both corners) and the gate-level reset check have not been run.
 - The coverage and formal targets are not set up yet.
