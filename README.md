@@ -96,7 +96,7 @@ same deadlines in ticks. The test plan names them.
 | FFT cycles, 4,096 points, dispatch to hand-over | 106,660 (bound 107,337) | the specification's bound | `test-fft` |
 | FFT cycles, 64 points | 982 (bound 1,104) | the specification's bound | `test-fft` |
 | FFT occupancy, eight channels at SF7 and 500 kHz | 10.8% | at most 50% | `test-top` (`multi8_sf7`) |
-| FFT occupancy, eight channels at SF7 to 9 mixed | 7.9% | at most 50% | `test-top-full` (`multi8_mixed_short`) |
+| FFT occupancy, eight channels at SF7 to 9 mixed | 8.7% | at most 50% | `test-top-full` (`multi8_mixed_short`) |
 | FFT occupancy, eight channels at SF12 and 500 kHz | 17.3% | at most 50% | `test-top-full` (`multi8_sf12`) |
 | FFT occupancy, eight channels at SF7 to 12 mixed | 4.8% | at most 50% | `test-top-full` (`multi8_mixed`) |
 | Input overflow with eight channels at 500 kHz | none (no skipped window) | none | `test-top` (`multi8_sf7`) |
@@ -121,10 +121,10 @@ same deadlines in ticks. The test plan names them.
 
 The detection figures carry their 95% Clopper-Pearson intervals in the test
 plan. A figure marked `test-top-full`, `frac-full` or `evm-full` is run
-outside CI. The three occupancy figures of `test-top-full` were measured
-before pilot tracking and the fractional solution were added, and have not
-been measured again. Payload jobs now hold the FFT buffer longer, so they may
-read higher.
+outside CI. The occupancy of `multi8_mixed_short` was measured on this
+release. The other two occupancy figures of `test-top-full` were measured
+before pilot tracking and the fractional solution were added. Payload jobs
+now hold the FFT buffer longer, so they may read higher.
 
 ## Known issues
 
@@ -200,11 +200,12 @@ weakness found by a test, a probe or a review, with its reason.
 - Timing comes from synthesis before placement with an ideal clock. make pnr
   (layout at both corners) and the gate-level reset check have not been run.
 - The coverage and formal targets are not set up yet.
-- `make test-top-full` has not been run on this release. Of its cases,
-  `frac_edge_sf12` passed on a build from shortly before the last change to
-  vrx_sync, and `timestamp_loaded`, `multi8_mixed_short`, `multi8_sf12` and `multi8_mixed`
-  last passed before the fractional solution and pilot tracking were added.
-  `ppm20_long_m256` is a known failure.
+- Of the cases of `make test-top-full`, `timestamp_loaded`,
+  `multi8_mixed_short` and `ppm20_long_m256` passed on this release's RTL.
+  `multi8_sf12`, `multi8_mixed` and `frac_edge_sf12` were started on it but
+  had not finished when the release was cut. They last passed before the
+  tracking changes (`frac_edge_sf12` on an earlier build of the model's
+  changes).
 - `make lint elab test` now runs the unit tests four at a time beside the
   top-level cases. From a clean clone it took about 22 minutes on a machine
   busy with other simulations (load about 30 on 8 cores), against the aim of
