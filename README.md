@@ -204,8 +204,9 @@ weakness found by a test, a probe or a review, with its reason.
   `multi8_mixed_short` and `ppm20_long_m256` passed on this release's RTL.
   `multi8_sf12`, `multi8_mixed` and `frac_edge_sf12` were started on it but
   had not finished when the release was cut. They last passed before the
-  tracking changes (`frac_edge_sf12` on an earlier build of the model's
-  changes).
+  tracking changes, and `frac_edge_sf12` also on a build with the second
+  training pair and slip, before the window placement moved to the floor of
+  the fine timing.
 - `make lint elab test` now runs the unit tests four at a time beside the
   top-level cases. From a clean clone it took about 22 minutes on a machine
   busy with other simulations (load about 30 on 8 cores), against the aim of
