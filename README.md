@@ -80,7 +80,8 @@ fractional-offset run (`test-frac`) and EVM run (`test-evm`) share the
 top-level testbench build. `make mutants` runs the mutant table of
 `dv/mutants/mutants.tsv`. Outside CI, `make test-top-full` adds the long
 top-level cases, `make frac-full` and `make evm-full` run the full statistics,
-and `make synth` synthesizes the default build and times it at the slow
+`make evm-study` compares the model's EVM on the exact channel and through the
+sinc resampler, and `make synth` synthesizes the default build and times it at the slow
 corner. Everything is written under `build/`, and `make clean` removes it. CI
 runs `.ci/run`, which checks the tools and runs this command.
 
