@@ -203,8 +203,9 @@ weakness found by a test, a probe or a review, with its reason.
 - The coverage and formal targets are not set up yet.
 - Of the cases of `make test-top-full`, `timestamp_loaded`,
   `multi8_mixed_short` and `ppm20_long_m256` passed on this release's RTL.
-  `multi8_sf12`, `multi8_mixed` and `frac_edge_sf12` were started on it but
-  had not finished when the release was cut. They last passed before the
+  `multi8_sf12`, `multi8_mixed` and `frac_edge_sf12` were run on it but hit
+  the runner's wall-clock limit of one hour on a machine loaded with other
+  runs, so they reached no verdict. They last passed before the
   tracking changes, and `frac_edge_sf12` also on a build with the second
   training pair and slip, before the window placement moved to the floor of
   the fine timing.
