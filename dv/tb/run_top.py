@@ -44,6 +44,8 @@ HELPER_MODES = {
 }
 
 SIM_TIMEOUT_S = 3600
+# A full case at SF12 takes most of an hour on an idle machine
+SIM_TIMEOUT_FULL_S = 4 * 3600
 LARGE_SOURCE_BYTES = 4000000
 VERDICT = re.compile(r"^TEST (PASSED|FAILED) (\S+?)(?:: (.*))?$")
 
@@ -216,6 +218,7 @@ def run_case(path, build_errors):
         return False, error, time.monotonic() - start, False
 
     seed = zlib.crc32(name.encode()) % 1000000 + 1
+    timeout = SIM_TIMEOUT_FULL_S if case.get("full") is True else SIM_TIMEOUT_S
     cmd = [
         str(BUILD_DIR / case["build"] / "obj" / "vrx_tb"),
         f"+test={mode}",
@@ -228,9 +231,9 @@ def run_case(path, build_errors):
         f"+verilator+seed+{seed}",
     ]
     try:
-        sim = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=SIM_TIMEOUT_S)
+        sim = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
-        return False, f"wall-clock time-out after {SIM_TIMEOUT_S} s", time.monotonic() - start, False
+        return False, f"wall-clock time-out after {timeout} s", time.monotonic() - start, False
     text = sim.stdout + sim.stderr
     (out / "sim.log").write_text(" ".join(cmd) + "\n" + text)
 
