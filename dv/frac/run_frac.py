@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import math
+import multiprocessing
 import os
 import pathlib
 import re
@@ -121,23 +122,30 @@ def noisy_packets(rng, sf, count, snr_db, level_db=0.0):
             for _ in range(count)]
 
 
-def rms_case(sf, snrs, per_channel, seed):
+def rms_case(sf, snrs, per_channel, seed, part=0):
     """Channel c at the SNR c modulo the number of SNRs."""
-    rng = np.random.default_rng(seed)
+    rng = np.random.default_rng(seed if part == 0 else [seed, part])
     channels = []
     for number in range(CHANNELS):
         snr_db = snrs[number % len(snrs)]
         channels.append({"channel": number, "snr_db": snr_db, "amplitude": amplitude_for(snr_db),
                          "packets": noisy_packets(rng, sf, per_channel, snr_db)})
-    return case_spec(f"rms_sf{sf}", sf, channels, seed)
+    name = f"rms_sf{sf}" if part == 0 else f"rms_sf{sf}_part{part}"
+    return case_spec(name, sf, channels, seed)
 
 
-def pd_case(sf, snr_db, per_channel, seed, level_db=0.0):
-    rng = np.random.default_rng(seed)
+def pd_case(sf, snr_db, seed, part, level_db=0.0):
+    """One packet per channel, so that CH_DETECT above zero marks a detected packet.
+
+    A preamble can be found a second time, by a search window that falls on its
+    sync word or on a later preamble chirp, so with more packets per channel the
+    count is not a count of packets.
+    """
+    rng = np.random.default_rng([seed, part])
     channels = [{"channel": number, "snr_db": snr_db, "amplitude": amplitude_for(snr_db),
-                 "packets": noisy_packets(rng, sf, per_channel, snr_db, level_db)}
+                 "packets": noisy_packets(rng, sf, 1, snr_db, level_db)}
                 for number in range(CHANNELS)]
-    return case_spec(f"pd_sf{sf}", sf, channels, seed)
+    return case_spec(f"pd_sf{sf}_part{part}", sf, channels, seed)
 
 
 # Simulation
@@ -273,7 +281,25 @@ class Result:
         self.failures.append(text)
 
 
+# Simulations and model runs go to a pool of processes, jobs at a time, and the
+# experiments that wait on them are threads.
+WORKERS = None
+
+
+def in_workers(calls):
+    futures = [WORKERS.submit(function, *arguments) for function, arguments in calls]
+    return [future.result() for future in futures]
+
+
+def in_worker(function, *arguments):
+    return in_workers([(function, arguments)])[0]
+
+
 def run_bias(sf, count, seed, part=0, parts=1):
+    return in_worker(bias_experiment, sf, count, seed, part, parts)
+
+
+def bias_experiment(sf, count, seed, part, parts):
     """Noise-free sweep of f and of the timing fraction against the 0.02 bin target."""
     result = Result(f"bias SF{sf}" if parts == 1 else f"bias SF{sf} part {part + 1} of {parts}")
     case = gen_case.Case(bias_case(sf, count, seed, part, parts))
@@ -408,29 +434,43 @@ def model_snr90(sf, trials, seed):
     return round(high, 1)
 
 
-def run_rms(sf, snrs, per_channel, seed):
-    """RMS error of F on the RTL against the double-precision model, same packets and noise."""
-    result = Result(f"RMS SF{sf}")
-    case = gen_case.Case(rms_case(sf, snrs, per_channel, seed))
-    text, error = simulate(f"rms_sf{sf}", case)
-    if error:
-        result.fail(f"simulation: {error}")
+def rms_part(sf, snrs, per_channel, seed, part):
+    """Errors of F on the RTL and on the double-precision model, by SNR, for one simulation."""
+    case = gen_case.Case(rms_case(sf, snrs, per_channel, seed, part))
+    text, error = simulate(case.name, case)
     received = metadata(text)
     errors = {snr: ([], []) for snr in snrs}
+    sent = dict.fromkeys(snrs, 0)
     for plan in case.plans:
         session = plan.sessions[0]
+        sent[plan.snr_db] += len(session.sent)
         rtl = by_packet(session, rtl_records(received.get(plan.number, [])))
         double = by_packet(session, model_records(double_receiver(session)))
-        for sent in session.sent:
-            if sent["number"] in rtl and sent["number"] in double:
-                errors[plan.snr_db][0].append(rtl[sent["number"]]["f"] - sent["foff"])
-                errors[plan.snr_db][1].append(double[sent["number"]]["f"] - sent["foff"])
+        for packet in session.sent:
+            if packet["number"] in rtl and packet["number"] in double:
+                errors[plan.snr_db][0].append(rtl[packet["number"]]["f"] - packet["foff"])
+                errors[plan.snr_db][1].append(double[packet["number"]]["f"] - packet["foff"])
+    return errors, sent, error and f"{case.name}: simulation: {error}"
+
+
+def run_rms(sf, snrs, per_channel, seed, parts=1):
+    """RMS error of F on the RTL against the double-precision model, same packets and noise."""
+    result = Result(f"RMS SF{sf}")
+    errors = {snr: ([], []) for snr in snrs}
+    sent = dict.fromkeys(snrs, 0)
+    for part_errors, part_sent, error in in_workers(
+            [(rms_part, (sf, snrs, per_channel, seed, part)) for part in range(parts)]):
+        if error:
+            result.fail(error)
+        for snr in snrs:
+            errors[snr][0].extend(part_errors[snr][0])
+            errors[snr][1].extend(part_errors[snr][1])
+            sent[snr] += part_sent[snr]
     for snr in snrs:
         rtl_errors, model_errors = errors[snr]
         count = len(rtl_errors)
-        sent = per_channel * len([plan for plan in case.plans if plan.snr_db == snr])
-        if count < sent // 2:
-            result.fail(f"SNR {snr:.1f} dB: only {count} of {sent} packets received by both")
+        if count < sent[snr] // 2:
+            result.fail(f"SNR {snr:.1f} dB: only {count} of {sent[snr]} packets received by both")
         if count == 0:
             continue
         rtl_rms = math.sqrt(np.mean(np.square(rtl_errors)))
@@ -470,41 +510,55 @@ def clopper_pearson(successes, trials, confidence=0.95):
     return lower, upper
 
 
-def detections(case):
-    """Preambles the double-precision model detects on the case's own samples."""
-    return sum(double_receiver(plan.sessions[0]).counters["detect"] for plan in case.plans)
+def detected(counts):
+    """Channels of a one-packet-per-channel case whose preamble was found at least once."""
+    return sum(1 for count in counts if count > 0)
 
 
-def run_pd(sf, per_channel, seed, model_trials, slack):
-    """CH_DETECT on the RTL at the model's 90% SNR, between the model's counts at -0.5 and
-    +0.5 dB on the same noise."""
-    result = Result(f"Pd SF{sf}")
-    snr = model_snr90(sf, model_trials, seed)
-    case = gen_case.Case(pd_case(sf, snr, per_channel, seed))
-    text, error = simulate(f"pd_sf{sf}", case)
-    if error:
-        result.fail(f"simulation: {error}")
+def pd_part(sf, snr, seed, part):
+    """Packets detected by the RTL, and by the model at -0.5, 0 and +0.5 dB on the same noise."""
+    case = gen_case.Case(pd_case(sf, snr, seed, part))
+    text, error = simulate(case.name, case)
+    problems = [f"{case.name}: simulation: {error}"] if error else []
     reads = register_reads(text)
-    trials = per_channel * len(case.plans)
     counts = []
     for plan in case.plans:
         address = gen_case.register_address(plan.number, gen_case.CH_DETECT)
         if address not in reads:
-            result.fail(f"ch {plan.number}: CH_DETECT was not read")
+            problems.append(f"{case.name} ch {plan.number}: CH_DETECT was not read")
             continue
         counts.append(reads[address])
-    rtl = sum(counts)
     band = []
     for level_db in (-PD_MARGIN_DB, 0.0, PD_MARGIN_DB):
-        band.append(detections(gen_case.Case(pd_case(sf, snr, per_channel, seed, level_db))))
-    low, high = clopper_pearson(min(rtl, trials), trials)
+        level_case = gen_case.Case(pd_case(sf, snr, seed, part, level_db))
+        band.append(detected(double_receiver(plan.sessions[0]).counters["detect"]
+                             for plan in level_case.plans))
+    return detected(counts), len(case.plans), band, problems
+
+
+def run_pd(sf, parts, seed, model_trials):
+    """Packets detected by the RTL at the model's 90% SNR, between the model's counts at
+    -0.5 and +0.5 dB on the same noise."""
+    result = Result(f"Pd SF{sf}")
+    snr = in_worker(model_snr90, sf, model_trials, seed)
+    rtl = trials = 0
+    band = [0, 0, 0]
+    for part_rtl, part_trials, part_band, problems in in_workers(
+            [(pd_part, (sf, snr, seed, part)) for part in range(parts)]):
+        rtl += part_rtl
+        trials += part_trials
+        band = [total + count for total, count in zip(band, part_band)]
+        for problem in problems:
+            result.fail(problem)
+    low, high = clopper_pearson(rtl, trials)
     result.note(f"SNR {snr:.1f} dB (model 90% point over {model_trials} trials per step): "
-                f"RTL {rtl} of {trials} detected, Pd {rtl / trials:.3f} "
+                f"RTL {rtl} of {trials} packets detected, Pd {rtl / trials:.3f} "
                 f"(95% interval {low:.3f} to {high:.3f}); model on the same noise "
                 f"{band[0]} at -0.5 dB, {band[1]} at 0 dB, {band[2]} at +0.5 dB")
-    if not band[0] - slack <= rtl <= band[2] + slack:
-        result.fail(f"{rtl} detections lie outside the model's {band[0]} to {band[2]}"
-                    + (f" widened by {slack}" if slack else ""))
+    # A packet detected at one level can be missed at a higher one on the same noise,
+    # so the band runs from the least to the most of the three.
+    if not min(band) <= rtl <= max(band):
+        result.fail(f"{rtl} detections lie outside the model's {min(band)} to {max(band)}")
     return result
 
 
@@ -519,8 +573,8 @@ def rms_snrs(sf):
 def reduced_plan():
     """Bias at SF7 on 16 points and SF8 on 8, RMS and Pd (64 trials) at SF7 and SF8."""
     return [
-        (run_pd, (8, 8, 803, 200, 0)),
-        (run_pd, (7, 8, 703, 200, 0)),
+        (run_pd, (8, 8, 803, 200)),
+        (run_pd, (7, 8, 703, 200)),
         (run_rms, (8, rms_snrs(8), 2, 802)),
         (run_rms, (7, rms_snrs(7), 2, 702)),
         (run_bias, (8, 8, 801)),
@@ -531,10 +585,11 @@ def reduced_plan():
 # Bias points of the full run, split into simulations that can run side by side
 FULL_BIAS = {7: 64, 8: 64, 9: 64, 10: 64, 11: 64, 12: 64}
 FULL_BIAS_PARTS = {7: 1, 8: 1, 9: 1, 10: 1, 11: 2, 12: 4}
-# Packets per channel of the RMS and detection runs. SF11 and SF12 take fewer, because
-# one SF12 packet alone costs about 55 million cycles at the ring-limited input rate.
-FULL_RMS = {7: 8, 8: 8, 9: 8, 10: 4, 11: 2, 12: 1}
-FULL_PD = {7: 25, 8: 25, 9: 25, 10: 12, 11: 8, 12: 6}
+# Packets per channel and simulations of the RMS runs, and simulations of the detection
+# runs (eight packets each). SF11 and SF12 take fewer packets per simulation, because one
+# SF12 packet alone costs about 55 million cycles at the ring-limited input rate.
+FULL_RMS = {7: (8, 1), 8: (8, 1), 9: (8, 1), 10: (4, 1), 11: (2, 2), 12: (1, 4)}
+FULL_PD = {7: 25, 8: 25, 9: 25, 10: 12, 11: 8, 12: 8}
 
 
 def full_plan():
@@ -543,8 +598,9 @@ def full_plan():
         parts = FULL_BIAS_PARTS[sf]
         for part in range(parts):
             plan.append((run_bias, (sf, FULL_BIAS[sf], 700 + 100 * sf, part, parts)))
-        plan.append((run_rms, (sf, rms_snrs(sf), FULL_RMS[sf], 702 + 100 * sf)))
-        plan.append((run_pd, (sf, FULL_PD[sf], 703 + 100 * sf, 400, 0)))
+        per_channel, rms_parts = FULL_RMS[sf]
+        plan.append((run_rms, (sf, rms_snrs(sf), per_channel, 702 + 100 * sf, rms_parts)))
+        plan.append((run_pd, (sf, FULL_PD[sf], 703 + 100 * sf, 400)))
     # Longest runs first, so that they do not finish alone at the end
     plan.sort(key=lambda item: -item[1][0])
     return plan
@@ -576,8 +632,12 @@ def main():
             print(f"0 passed, {len(plan)} failed")
             return 1
 
+    global WORKERS
+    # Spawned rather than forked, because the experiments are threads by then
+    WORKERS = concurrent.futures.ProcessPoolExecutor(
+        max_workers=max(1, args.jobs), mp_context=multiprocessing.get_context("spawn"))
     passed = failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+    with WORKERS, concurrent.futures.ThreadPoolExecutor(max_workers=len(plan)) as pool:
         futures = [pool.submit(function, *arguments) for function, arguments in plan]
         for future in futures:
             try:
