@@ -27,5 +27,17 @@ bind vrx_sched vrx_sched_sva #(
     .credit_reg    (credit_reg),
     .pending_reg   (pending_reg),
     .preempt       (preempt),
-    .abort_load    (abort_load)
+    .abort_load    (abort_load),
+    .start         (start),
+    .finished      (finished),
+    .run_valid_reg (run_valid_reg),
+    .run_ch_reg    (run_ch_reg),
+    .slot_busy     (slot_busy),
+    .slot_candidate(slot_candidate),
+    .slot_deadline (slot_deadline),
+    .leaf_valid    (leaf_valid),
+    .win_ch        (win_ch),
+    .win_deadline  (win_deadline)
 );
+
+bind vrx_sched_edf vrx_sched_edf_sva u_sched_edf_sva (.*);

@@ -4,32 +4,42 @@
 module vrx_sched_sva #(
     parameter NUM_CHANNELS = 8
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    job_valid,
-    input logic                    job_ready,
-    input logic [  `VRX_JOB_W-1:0] job_desc,
-    input logic [NUM_CHANNELS-1:0] ch_active,
-    input logic [NUM_CHANNELS-1:0] ch_cancel,
-    input logic                    disp_valid,
-    input logic                    disp_ready,
-    input logic [  `VRX_JOB_W-1:0] disp_desc,
-    input logic                    fft_abort,
-    input logic                    fft_load_done,
-    input logic                    fft_xform_done,
-    input logic                    fft_done,
-    input logic                    abort_valid,
-    input logic                    abort_ready,
-    input logic [             2:0] abort_ch,
-    input logic                    abort_gen,
-    input logic [             1:0] abort_cause,
-    input logic [NUM_CHANNELS-1:0] ev_search_skip,
-    input logic [NUM_CHANNELS-1:0] ev_overflow,
-    input logic                    fft_owned,
-    input logic [             8:0] credit_reg,
-    input logic [NUM_CHANNELS-1:0] pending_reg,
-    input logic                    preempt,
-    input logic                    abort_load
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       job_valid,
+    input logic                       job_ready,
+    input logic [     `VRX_JOB_W-1:0] job_desc,
+    input logic [   NUM_CHANNELS-1:0] ch_active,
+    input logic [   NUM_CHANNELS-1:0] ch_cancel,
+    input logic                       disp_valid,
+    input logic                       disp_ready,
+    input logic [     `VRX_JOB_W-1:0] disp_desc,
+    input logic                       fft_abort,
+    input logic                       fft_load_done,
+    input logic                       fft_xform_done,
+    input logic                       fft_done,
+    input logic                       abort_valid,
+    input logic                       abort_ready,
+    input logic [                2:0] abort_ch,
+    input logic                       abort_gen,
+    input logic [                1:0] abort_cause,
+    input logic [   NUM_CHANNELS-1:0] ev_search_skip,
+    input logic [   NUM_CHANNELS-1:0] ev_overflow,
+    input logic                       fft_owned,
+    input logic [                8:0] credit_reg,
+    input logic [   NUM_CHANNELS-1:0] pending_reg,
+    input logic                       preempt,
+    input logic                       abort_load,
+    input logic                       start,
+    input logic                       finished,
+    input logic                       run_valid_reg,
+    input logic [                2:0] run_ch_reg,
+    input logic [   NUM_CHANNELS-1:0] slot_busy,
+    input logic [   NUM_CHANNELS-1:0] slot_candidate,
+    input logic [16*NUM_CHANNELS-1:0] slot_deadline,
+    input logic [                7:0] leaf_valid,
+    input logic [                2:0] win_ch,
+    input logic [               15:0] win_deadline
 );
 
   default clocking cb @(posedge clk);
@@ -145,6 +155,97 @@ module vrx_sched_sva #(
     $display("PREEMPTED_TWICE %0d", preempted_twice);
   end
 
+  // Every queued job ends exactly once, by its fft_done or by its abort record.
+  // The count per channel runs from the accepted job to that end.
+  localparam int NC = NUM_CHANNELS;
+  localparam logic [1:0] SLOT_RUN = 2'd2;
+
+  logic [1:0] outstanding[NC];
+  logic [NC-1:0] queued;
+  logic [NC-1:0] ended;
+  logic [NC-1:0] holds_job;
+  logic [NC-1:0] preempted_since_queued;
+  logic [NC-1:0] slot_running;
+
+  for (genvar c = 0; c < NC; c++) begin : g_account
+    assign queued[c] = job_valid && job_ready && job_ch == c;
+    assign ended[c] = (finished && run_ch_reg == c) || (abort_valid && abort_ready && abort_ch == c);
+    assign holds_job[c] = slot_busy[c] || pending_reg[c] || (abort_valid && abort_ch == c);
+    assign slot_running[c] = vrx_sched.g_slot[c].u_slot.state_reg == SLOT_RUN;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        outstanding[c] <= 2'd0;
+        preempted_since_queued[c] <= 1'b0;
+      end else begin
+        outstanding[c] <= outstanding[c] + queued[c] - ended[c];
+        if (queued[c]) preempted_since_queued[c] <= 1'b0;
+        else if (preempt && run_ch_reg == c) preempted_since_queued[c] <= 1'b1;
+      end
+    end
+
+    a_job_once :
+    assert property (outstanding[c] <= 2'd1);
+    a_job_held :
+    assert property ((outstanding[c] == 2'd1) == holds_job[c]);
+    a_preempt_per_job :
+    assert property (!(preempt && run_ch_reg == c && preempted_since_queued[c]));
+  end
+
+  // Exactly one slot runs, the one the FFT works for
+  a_one_running :
+  assert property (slot_running == (run_valid_reg ? NC'(1) << run_ch_reg : '0));
+
+  // A dispatched job is the earliest of those eligible through the tree latency,
+  // the lower channel first on a tie. Deadlines are compared modulo 2^16, so we
+  // check only while they lie within half the range.
+  logic [NC-1:0] eligible_history[3];
+  logic [NC-1:0] steady;
+  logic order_ok;
+  logic window_ok;
+
+  always_ff @(posedge clk) begin
+    eligible_history[0] <= rst_n ? leaf_valid[NC-1:0] : '0;
+    eligible_history[1] <= rst_n ? eligible_history[0] : '0;
+    eligible_history[2] <= rst_n ? eligible_history[1] : '0;
+  end
+
+  assign steady = leaf_valid[NC-1:0] & eligible_history[0] & eligible_history[1] &
+      eligible_history[2];
+
+  always_comb begin
+    logic [15:0] lead;
+    logic [15:0] offset;
+    logic fits;
+    order_ok  = 1'b1;
+    window_ok = 1'b0;
+    for (int c = 0; c < NC; c++) begin
+      lead = slot_deadline[c*16+:16] - win_deadline;
+      if (steady[c] && (lead[15] || (lead == 16'd0 && c < int'(win_ch)))) order_ok = 1'b0;
+    end
+    for (int base = -1; base < NC; base++) begin
+      fits = base < 0 || steady[base];
+      for (int c = -1; c < NC; c++) begin
+        offset = (c < 0 ? win_deadline : slot_deadline[c*16+:16]) -
+            (base < 0 ? win_deadline : slot_deadline[base*16+:16]);
+        if ((c < 0 || steady[c]) && offset[15]) fits = 1'b0;
+      end
+      if (fits) window_ok = 1'b1;
+    end
+  end
+
+  a_dispatch_earliest :
+  assert property (start && window_ok |-> order_ok);
+
+  // With the FFT free and ready, a job starts within the three tree stages and
+  // the decision, unless a job eligible at the start has since dropped out
+  a_dispatch_progress :
+  assert property ((!run_valid_reg) [* 4] ##0 (disp_ready && $past(
+      |leaf_valid[NC-1:0], 3
+  ) && ($past(
+      leaf_valid[NC-1:0], 3
+  ) & ~slot_candidate) == '0) |-> start);
+
   // Coverage of the interesting decisions
   c_preempt :
   cover property (preempt);
@@ -158,5 +259,73 @@ module vrx_sched_sva #(
   cover property (abort_valid && abort_ready && abort_cause == 2'd0);
   c_abort_stall :
   cover property (abort_valid && !abort_ready);
+
+endmodule
+
+// Earliest-deadline tree: the winner three cycles on is the earliest valid leaf
+module vrx_sched_edf_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  7:0] leaf_valid,
+    input logic [127:0] leaf_deadline,
+    input logic         tag_in,
+    input logic         win_valid,
+    input logic [  2:0] win_ch,
+    input logic [ 15:0] win_deadline,
+    input logic         tag_out
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Leaves as the tree took them, cleared in reset like the tree
+  logic [7:0] old_valid[3];
+  logic [127:0] old_deadline[3];
+  logic [2:0] old_tag;
+
+  always_ff @(posedge clk) begin
+    old_valid[0] <= rst_n ? leaf_valid : '0;
+    old_valid[1] <= rst_n ? old_valid[0] : '0;
+    old_valid[2] <= rst_n ? old_valid[1] : '0;
+    old_deadline[0] <= leaf_deadline;
+    old_deadline[1] <= old_deadline[0];
+    old_deadline[2] <= old_deadline[1];
+    old_tag <= rst_n ? {old_tag[1:0], tag_in} : '0;
+  end
+
+  logic order_ok;
+  logic window_ok;
+
+  always_comb begin
+    logic [15:0] lead;
+    logic [15:0] offset;
+    logic fits;
+    order_ok  = 1'b1;
+    window_ok = 1'b0;
+    for (int leaf = 0; leaf < 8; leaf++) begin
+      lead = old_deadline[2][leaf*16+:16] - win_deadline;
+      if (old_valid[2][leaf] && (lead[15] || (lead == 16'd0 && leaf < int'(win_ch))))
+        order_ok = 1'b0;
+    end
+    for (int base = 0; base < 8; base++) begin
+      fits = old_valid[2][base];
+      for (int leaf = 0; leaf < 8; leaf++) begin
+        offset = old_deadline[2][leaf*16+:16] - old_deadline[2][base*16+:16];
+        if (old_valid[2][leaf] && offset[15]) fits = 1'b0;
+      end
+      if (fits) window_ok = 1'b1;
+    end
+  end
+
+  a_edf_valid :
+  assert property (win_valid == |old_valid[2]);
+  a_edf_winner :
+  assert property (win_valid |-> old_valid[2][win_ch] &&
+      old_deadline[2][win_ch*16+:16] == win_deadline);
+  a_edf_earliest :
+  assert property (win_valid && window_ok |-> order_ok);
+  a_edf_tag :
+  assert property (tag_out == old_tag[2]);
 
 endmodule

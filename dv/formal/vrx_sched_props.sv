@@ -1,0 +1,202 @@
+// Formal properties of vrx_sched at two channels, with a free-running FFT model
+`include "vrx_defs.vh"
+
+module vrx_sched_props (
+    input wire                      clk,
+    input wire                      rst_n,
+    input wire                      job_valid,
+    input wire [    `VRX_JOB_W-1:0] job_desc,
+    input wire [               1:0] ch_active,
+    input wire [               1:0] ch_cancel,
+    input wire [2*`VRX_INDEX_W-1:0] write_count,
+    input wire [              15:0] cfg_tick_cycles,
+    input wire                      fft_ready,
+    input wire                      fft_load_done,
+    input wire                      fft_xform_done,
+    input wire                      fft_done,
+    input wire                      abort_ready,
+    input wire                      fifo_pop,
+    input wire                      credit_release_valid,
+    input wire [               7:0] credit_release_count,
+    input wire [              15:0] window_base
+);
+
+  localparam NC = 2;
+  localparam [1:0] SLOT_RUN = 2'd2;
+  localparam [1:0] FFT_IDLE = 2'd0;
+  localparam [1:0] FFT_LOAD = 2'd1;
+  localparam [1:0] FFT_XFORM = 2'd2;
+  localparam [1:0] FFT_READOUT = 2'd3;
+
+  wire                  job_ready;
+  wire                  disp_valid;
+  wire                  disp_ready;
+  wire [`VRX_JOB_W-1:0] disp_desc;
+  wire                  fft_abort;
+  wire                  abort_valid;
+  wire [           2:0] abort_ch;
+  wire                  abort_gen;
+  wire [           1:0] abort_cause;
+  wire [        NC-1:0] ev_search_skip;
+  wire [        NC-1:0] ev_overflow;
+  wire                  fft_owned;
+
+  vrx_sched #(
+      .NUM_CHANNELS(NC),
+      .MAX_SF      (9)
+  ) u_sched (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .job_valid           (job_valid),
+      .job_ready           (job_ready),
+      .job_desc            (job_desc),
+      .ch_active           (ch_active),
+      .ch_cancel           (ch_cancel),
+      .write_count         (write_count),
+      .cfg_tick_cycles     (cfg_tick_cycles),
+      .disp_valid          (disp_valid),
+      .disp_ready          (disp_ready),
+      .disp_desc           (disp_desc),
+      .fft_abort           (fft_abort),
+      .fft_load_done       (fft_load_done),
+      .fft_xform_done      (fft_xform_done),
+      .fft_done            (fft_done),
+      .abort_valid         (abort_valid),
+      .abort_ready         (abort_ready),
+      .abort_ch            (abort_ch),
+      .abort_gen           (abort_gen),
+      .abort_cause         (abort_cause),
+      .fifo_pop            (fifo_pop),
+      .credit_release_valid(credit_release_valid),
+      .credit_release_count(credit_release_count),
+      .ev_search_skip      (ev_search_skip),
+      .ev_overflow         (ev_overflow),
+      .fft_owned           (fft_owned)
+  );
+
+  // Start in reset
+  reg init = 1'b1;
+  always @(posedge clk) init <= 1'b0;
+  always @* if (init) assume (!rst_n);
+
+  // FFT model: ready only when idle, each pulse only in its own phase, and an
+  // abort may meet a pulse in the cycle it arrives
+  reg [1:0] fft_phase_reg;
+
+  assign disp_ready = fft_ready & (fft_phase_reg == FFT_IDLE);
+
+  always @* begin
+    assume (!fft_load_done || fft_phase_reg == FFT_LOAD);
+    assume (!fft_xform_done || fft_phase_reg == FFT_XFORM);
+    assume (!fft_done || fft_phase_reg == FFT_READOUT);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) fft_phase_reg <= FFT_IDLE;
+    else if (fft_abort) fft_phase_reg <= FFT_IDLE;
+    else if (disp_valid && disp_ready) fft_phase_reg <= FFT_LOAD;
+    else if (fft_load_done) fft_phase_reg <= FFT_XFORM;
+    else if (fft_xform_done) fft_phase_reg <= FFT_READOUT;
+    else if (fft_done) fft_phase_reg <= FFT_IDLE;
+  end
+
+  // Job accounting per channel
+  wire    [   2:0] job_ch = job_desc[`VRX_JOB_CH];
+  reg     [NC-1:0] slot_running;
+  reg     [   1:0] outstanding                    [NC];
+  reg     [NC-1:0] preempted_once;
+  reg     [NC-1:0] holds_job;
+  reg     [NC-1:0] queued;
+  reg     [NC-1:0] ended;
+  integer          c;
+
+  always @* begin
+    for (c = 0; c < NC; c = c + 1) begin
+      queued[c] = job_valid && job_ready && job_ch == c;
+      ended[c] = (u_sched.finished && u_sched.run_ch_reg == c) ||
+          (abort_valid && abort_ready && abort_ch == c);
+      holds_job[c] = u_sched.slot_busy[c] || u_sched.pending_reg[c] ||
+          (abort_valid && abort_ch == c);
+    end
+    slot_running[0] = u_sched.g_slot[0].u_slot.state_reg == SLOT_RUN;
+    slot_running[1] = u_sched.g_slot[1].u_slot.state_reg == SLOT_RUN;
+  end
+
+  always @(posedge clk) begin
+    for (c = 0; c < NC; c = c + 1) begin
+      if (!rst_n) begin
+        outstanding[c] <= 2'd0;
+        preempted_once[c] <= 1'b0;
+      end else begin
+        outstanding[c] <= outstanding[c] + queued[c] - ended[c];
+        if (queued[c]) preempted_once[c] <= 1'b0;
+        else if (u_sched.preempt && u_sched.run_ch_reg == c) preempted_once[c] <= 1'b1;
+      end
+    end
+  end
+
+  // Channels eligible through the tree latency. A dispatch must be the earliest of
+  // them, lower channel first on a tie, whenever their deadlines and the winner's lie
+  // in the half range from window_base, a free input.
+  reg [NC-1:0] eligible_history[3];
+  reg [15:0] base_history[3];
+  wire [NC-1:0] eligible = u_sched.leaf_valid[NC-1:0];
+  wire [NC-1:0] steady = eligible & eligible_history[0] & eligible_history[1] & eligible_history[2];
+
+  always @(posedge clk) begin
+    eligible_history[0] <= rst_n ? eligible : {NC{1'b0}};
+    eligible_history[1] <= rst_n ? eligible_history[0] : {NC{1'b0}};
+    eligible_history[2] <= rst_n ? eligible_history[1] : {NC{1'b0}};
+    base_history[0] <= window_base;
+    base_history[1] <= base_history[0];
+    base_history[2] <= base_history[1];
+  end
+
+  reg        order_ok;
+  reg        window_ok;
+  reg [15:0] lead;
+  reg [15:0] offset;
+
+  always @* begin
+    order_ok  = 1'b1;
+    window_ok = 1'b1;
+    for (c = 0; c < NC; c = c + 1) begin
+      lead   = u_sched.slot_deadline[c*16+:16] - u_sched.win_deadline;
+      offset = u_sched.slot_deadline[c*16+:16] - base_history[2];
+      if (steady[c] && offset[15]) window_ok = 1'b0;
+      if (steady[c] && (lead[15] || (lead == 16'd0 && c < u_sched.win_ch))) order_ok = 1'b0;
+    end
+    offset = u_sched.win_deadline - base_history[2];
+    if (offset[15]) window_ok = 1'b0;
+  end
+
+  // Progress. With the FFT free and ready for four cycles (three tree stages and the
+  // decision), a job starts unless a channel eligible at the start has dropped out.
+  reg [2:0] idle_history;
+  wire      settled_pick = |eligible_history[2] &&
+      ((eligible_history[2] & ~u_sched.slot_candidate[NC-1:0]) == {NC{1'b0}});
+
+  always @(posedge clk) idle_history <= rst_n ? {idle_history[1:0], ~u_sched.run_valid_reg} : 3'd0;
+
+  // The order check is proved apart, by k-induction
+  always @(posedge clk) begin
+`ifdef VRX_SCHED_ORDER
+    if (!init && rst_n) assert (!u_sched.start || !window_ok || order_ok);
+`else
+    if (!init && rst_n) begin
+      // Each queued job ends once, by fft_done or by its abort record
+      for (c = 0; c < NC; c = c + 1) begin
+        assert (outstanding[c] <= 2'd1);
+        assert ((outstanding[c] == 2'd1) == holds_job[c]);
+        assert (!(u_sched.preempt && u_sched.run_ch_reg == c && preempted_once[c]));
+      end
+      // One running slot, the one the FFT works for
+      assert (u_sched.run_valid_reg ? slot_running == (2'b01 << u_sched.run_ch_reg) :
+              slot_running == 2'b00);
+      assert (!(&idle_history && !u_sched.run_valid_reg && disp_ready && settled_pick) ||
+              u_sched.start);
+    end
+`endif
+  end
+
+endmodule
