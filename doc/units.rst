@@ -417,6 +417,54 @@ vrx_sched; the configuration outputs ``cfg_enable``, ``cfg_sf``, ``cfg_bw``,
 ``cfg_gain``, ``cfg_llr_shift``, ``cfg_tick_cycles``; ``timestamp``; and every
 event, state and status input listed above, plus ``fft_owned``.
 
+Sync unit
+---------
+
+vrx_sync keeps one context word per channel and runs one shared machine over
+all channels. The machine takes one event at a time: enable changes first, then
+abort, peak and symbol records, in that order. It copies the channel's context
+into a working word and drops a record that does not answer the channel's
+outstanding job. A record that does goes to the step unit of the channel's
+state, and an abort record restarts the search instead. The plan that comes
+back moves the window, may ask for a metadata or end-status burst, and gives
+the next job. The working word is then written back, and the plan's notes
+become event pulses. The unit is split as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - vrx_sync
+     - instances of the blocks below and the words of the control bursts
+   * - vrx_sync_control
+     - the shared machine: event choice, load, record check, abort and close,
+       window advance, burst request, job and write-back
+   * - vrx_sync_store
+     - context words and channel flags, enable and disable held pending
+   * - vrx_sync_select
+     - settings and capture timestamp of the selected channel, the fresh context
+       of a channel being enabled
+   * - vrx_sync_job
+     - job descriptor from the working word and plan, and the generator frequency nu
+   * - vrx_sync_steps
+     - the step units below and the choice among them by channel state
+   * - vrx_sync_detect
+     - search runs, detection and the sync words
+   * - vrx_sync_offset
+     - the down-chirp windows and the coarse frequency
+   * - vrx_sync_solve, vrx_sync_header
+     - header decode and checks, the fine offset solution and capture
+   * - vrx_sync_ofdm
+     - training and payload windows
+   * - vrx_sync_db, vrx_sync_log_table
+     - preamble power sums and their RSSI and SNR in dB (the table is generated
+       by ``scripts/gen_sync_log_table.py``)
+   * - vrx_sync_burst
+     - metadata and end-status bursts on m_ctl
+   * - vrx_sync_status
+     - event pulses, packet status and credit release
+
 OFDM unit
 ---------
 

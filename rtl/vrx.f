@@ -32,6 +32,7 @@ rtl/vrx_sync_status.v
 rtl/vrx_sync_steps.v
 rtl/vrx_sync_select.v
 rtl/vrx_sync_job.v
+rtl/vrx_sync_control.v
 rtl/vrx_out_merge.v
 rtl/vrx_regs_channel.v
 rtl/vrx_ingest.v

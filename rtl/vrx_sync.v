@@ -1,9 +1,8 @@
 // Channel receive sequencer. Each channel keeps its context in vrx_sync_store,
-// and one shared machine takes one event at a time (an enable change, a peak,
-// symbol or abort record), copies that channel's context into a working word
-// and hands records to the step unit of the channel's state. The unit's plan
-// then gives the channel's next window, which is written to vrx_sched as a job,
-// and metadata and end status leave as bursts on m_ctl.
+// and the shared machine in vrx_sync_control takes one event at a time, runs it
+// through the step unit of the channel's state and writes the channel's next
+// window to vrx_sched as a job. Metadata and end status leave as bursts on
+// m_ctl, and event pulses and packet status follow each write-back.
 `include "vrx_defs.vh"
 `include "vrx_sync_ctx.vh"
 
@@ -72,135 +71,24 @@ module vrx_sync #(
     output wire [                7:0] st_end_status
 );
 
-  localparam NC = NUM_CHANNELS;
   localparam CTX_W = `VRX_CTX_W;
   localparam PLAN_W = `VRX_PLAN_W;
-  localparam IDX_W = `VRX_INDEX_W;
-  localparam SLOT_W = `VRX_SLOT_W;
-  localparam BIN_W = `VRX_FFT_AW;
-  localparam EXP_W = `VRX_FFT_EXP_W;
-  localparam POWER_W = `VRX_POWER_W;
-  localparam TOTAL_W = `VRX_TOTAL_W;
-  localparam FRAC_W = `VRX_PK_FRAC_W;
-  localparam DIST_W = 15;
   localparam OFF_W = `VRX_CTX_OFF_W;
   localparam SENT_W = 11;
 
-  localparam RING_LOG2 = (MAX_SF > 9) ? MAX_SF : 9;
-  localparam [31:0] RING_LEN_FULL = 32'd3 << (RING_LOG2 - 1);
-  localparam [SLOT_W+2:0] RING_LEN = RING_LEN_FULL[SLOT_W+2:0];
-  localparam [31:0] NC_FULL = NUM_CHANNELS;
-  localparam [3:0] NC_LIMIT = NC_FULL[3:0];
-
-  // Shared machine steps
-  localparam [3:0] P_IDLE = 4'd0;
-  localparam [3:0] P_LOAD = 4'd1;
-  localparam [3:0] P_CHECK = 4'd2;
-  localparam [3:0] P_UNIT = 4'd3;
-  localparam [3:0] P_ABORT = 4'd4;
-  localparam [3:0] P_CLOSE = 4'd5;
-  localparam [3:0] P_ADV_SUM = 4'd6;
-  localparam [3:0] P_ADV_WRAP = 4'd7;
-  localparam [3:0] P_BURST = 4'd8;
-  localparam [3:0] P_JOB_PREP = 4'd9;
-  localparam [3:0] P_JOB = 4'd10;
-  localparam [3:0] P_STORE = 4'd11;
-
-  // Event kinds
-  localparam [2:0] EV_ON = 3'd0;
-  localparam [2:0] EV_OFF = 3'd1;
-  localparam [2:0] EV_ABORT = 3'd2;
-  localparam [2:0] EV_PEAK = 3'd3;
-  localparam [2:0] EV_SYMBOL = 3'd4;
-
-  reg [3:0] proc_reg;
-  reg [3:0] proc_next;
-  reg [2:0] event_reg;
-  reg [2:0] event_next;
-  reg [2:0] sel_reg;
-  reg [2:0] sel_next;
-
-  // Peak record being processed: EARLY, FRAC, BIN, PAR, EXP, P_PEAK and TOTAL
-  localparam EARLY_W = `VRX_PK_EARLY_W;
-  localparam REC_W = EARLY_W + FRAC_W + BIN_W + 1 + EXP_W + POWER_W + TOTAL_W;
-  reg [REC_W-1:0] rec_reg;
-  reg [REC_W-1:0] rec_next;
-  reg rec_gen_reg;
-  reg rec_gen_next;
-  reg [1:0] rec_cause_reg;
-  reg [1:0] rec_cause_next;
-
-  // Symbol record being processed: FINE and DRIFT
-  reg [15:0] rec_fine_reg;
-  reg [15:0] rec_fine_next;
-  reg [15:0] rec_drift_reg;
-  reg [15:0] rec_drift_next;
-
-  // Working copy of the channel
-  reg [CTX_W-1:0] work_reg;
-  reg [CTX_W-1:0] work_next;
-  reg cur_active_reg;
-  reg cur_active_next;
-  reg cur_cancel_reg;
-  reg cur_cancel_next;
-  reg cur_outstanding_reg;
-  reg cur_outstanding_next;
-  reg cur_gen_reg;
-  reg cur_gen_next;
-
-  // Plan of the next job
-  reg [PLAN_W-1:0] plan_reg;
-  reg [PLAN_W-1:0] plan_next;
-  reg has_job_reg;
-  reg has_job_next;
-  reg [IDX_W:0] sum_index_reg;
-  reg [IDX_W:0] sum_index_next;
-  reg [SLOT_W+2:0] sum_slot_reg;
-  reg [SLOT_W+2:0] sum_slot_next;
-  reg [`VRX_JOB_W-1:0] job_desc_reg;
-  reg [`VRX_JOB_W-1:0] job_desc_next;
-
-  reg activate;
-  reg start_step;
-  reg burst_valid;
+  // Working copy of the selected channel
+  wire [2:0] sel;
+  wire [CTX_W-1:0] work;
+  wire active;
+  wire cancel;
+  wire outstanding;
+  wire gen;
+  wire [PLAN_W-1:0] plan;
+  wire activate;
+  wire store;
+  wire store_off;
+  wire burst_valid;
   wire burst_ready;
-
-  function [2:0] lowest;
-    input [NC-1:0] bits;
-    integer i;
-    begin
-      lowest = 3'd0;
-      for (i = NC - 1; i >= 0; i = i - 1) begin
-        if (bits[i]) lowest = i[2:0];
-      end
-    end
-  endfunction
-
-  // Record fields. The neighbour powers are used by vrx_peak alone, and the
-  // record type, mode and size repeat what the channel context already holds.
-  wire [2:0] pk_ch = pk_record[`VRX_PK_CH];
-  wire [REC_W-1:0] pk_fields = {
-    pk_record[`VRX_PK_EARLY],
-    pk_record[`VRX_PK_FRAC],
-    pk_record[`VRX_PK_BIN],
-    pk_record[`VRX_PK_PAR],
-    pk_record[`VRX_PK_EXP],
-    pk_record[`VRX_PK_P_PEAK],
-    pk_record[`VRX_PK_TOTAL]
-  };
-  wire [EARLY_W-1:0] rec_early;
-  wire [FRAC_W-1:0] rec_frac;
-  wire [BIN_W-1:0] rec_bin;
-  wire rec_par;
-  wire [EXP_W-1:0] rec_exp;
-  wire [POWER_W-1:0] rec_peak;
-  wire [TOTAL_W-1:0] rec_total;
-  assign {rec_early, rec_frac, rec_bin, rec_par, rec_exp, rec_peak, rec_total} = rec_reg;
-  wire [2:0] of_ch = of_record[`VRX_OF_CH];
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [`VRX_PK_W-1:0] pk_unused = pk_record;
-  wire [`VRX_OF_W-1:0] of_unused = of_record;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Settings and capture of the selected channel
   wire [CTX_W-1:0] fresh_work;
@@ -214,7 +102,7 @@ module vrx_sync #(
       .MAX_SF      (MAX_SF),
       .INDEX_START (INDEX_START)
   ) u_select (
-      .sel              (sel_reg),
+      .sel              (sel),
       .cfg_eq_capture   (cfg_eq_capture),
       .cfg_sf           (cfg_sf),
       .cfg_bw           (cfg_bw),
@@ -239,9 +127,8 @@ module vrx_sync #(
   wire load_cancel;
   wire load_outstanding;
   wire load_gen;
-  wire [NC-1:0] off_pending;
-  wire [NC-1:0] on_pending;
-  wire store = (proc_reg == P_STORE);
+  wire [NUM_CHANNELS-1:0] off_pending;
+  wire [NUM_CHANNELS-1:0] on_pending;
 
   vrx_sync_store #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -249,15 +136,15 @@ module vrx_sync #(
       .clk              (clk),
       .rst_n            (rst_n),
       .cfg_enable       (cfg_enable),
-      .sel              (sel_reg),
+      .sel              (sel),
       .activate         (activate),
       .store            (store),
-      .store_off        (store && event_reg == EV_OFF),
-      .store_work       (work_reg),
-      .store_active     (cur_active_reg),
-      .store_cancel     (cur_cancel_reg),
-      .store_outstanding(cur_outstanding_reg),
-      .store_gen        (cur_gen_reg),
+      .store_off        (store_off),
+      .store_work       (work),
+      .store_active     (active),
+      .store_cancel     (cancel),
+      .store_outstanding(outstanding),
+      .store_gen        (gen),
       .load_work        (load_work),
       .load_active      (load_active),
       .load_cancel      (load_cancel),
@@ -271,93 +158,73 @@ module vrx_sync #(
       .ch_pending       (ch_pending)
   );
 
-  wire record_open = (proc_reg == P_IDLE) & ~|off_pending & ~|on_pending;
+  // Shared machine with its step units
+  vrx_sync_control #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .MAX_SF      (MAX_SF)
+  ) u_control (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .abort_valid      (abort_valid),
+      .abort_ready      (abort_ready),
+      .abort_ch         (abort_ch),
+      .abort_gen        (abort_gen),
+      .abort_cause      (abort_cause),
+      .pk_valid         (pk_valid),
+      .pk_ready         (pk_ready),
+      .pk_record        (pk_record),
+      .of_valid         (of_valid),
+      .of_ready         (of_ready),
+      .of_record        (of_record),
+      .job_valid        (job_valid),
+      .job_ready        (job_ready),
+      .job_desc         (job_desc),
+      .off_pending      (off_pending),
+      .on_pending       (on_pending),
+      .fresh_work       (fresh_work),
+      .sel_cap_k        (sel_cap_k),
+      .sel_cap_thr      (sel_cap_thr),
+      .sel_cap_timestamp(sel_cap_timestamp),
+      .sel_cap_index    (sel_cap_index),
+      .load_work        (load_work),
+      .load_active      (load_active),
+      .load_cancel      (load_cancel),
+      .load_outstanding (load_outstanding),
+      .load_gen         (load_gen),
+      .sel              (sel),
+      .activate         (activate),
+      .store            (store),
+      .store_off        (store_off),
+      .work             (work),
+      .active           (active),
+      .cancel           (cancel),
+      .outstanding      (outstanding),
+      .gen              (gen),
+      .plan             (plan),
+      .burst_valid      (burst_valid),
+      .burst_ready      (burst_ready)
+  );
 
   // Working fields
-  wire [3:0] cur_sf = work_reg[`VRX_CTX_SF];
-  wire [1:0] cur_rate = work_reg[`VRX_CTX_RATE];
-  wire [IDX_W-1:0] cur_start = work_reg[`VRX_CTX_START];
-  wire [SLOT_W-1:0] cur_slot = work_reg[`VRX_CTX_SLOT];
-  wire [OFF_W-1:0] cur_f = work_reg[`VRX_CTX_F];
-  wire [OFF_W-1:0] cur_t = work_reg[`VRX_CTX_T];
-  wire [15:0] cur_rssi = work_reg[`VRX_CTX_RSSI];
-  wire [15:0] cur_snr = work_reg[`VRX_CTX_SNR];
-  wire [63:0] cur_cap_ts = work_reg[`VRX_CTX_CAP_TS];
-  wire [31:0] cur_offset = work_reg[`VRX_CTX_OFFSET];
-  wire [25:0] cur_hdr = work_reg[`VRX_CTX_HDR];
-  wire [SENT_W-1:0] cur_sent = work_reg[`VRX_CTX_SENT];
-  wire [31:0] cur_sequence = work_reg[`VRX_CTX_SEQUENCE];
-  wire cur_reserved = work_reg[`VRX_CTX_RESERVED];
-  wire cur_open = work_reg[`VRX_CTX_OPEN];
-  wire [2:0] cur_state = work_reg[`VRX_CTX_STATE];
+  wire [3:0] cur_sf = work[`VRX_CTX_SF];
+  wire [1:0] cur_rate = work[`VRX_CTX_RATE];
+  wire [OFF_W-1:0] cur_f = work[`VRX_CTX_F];
+  wire [OFF_W-1:0] cur_t = work[`VRX_CTX_T];
+  wire [15:0] cur_rssi = work[`VRX_CTX_RSSI];
+  wire [15:0] cur_snr = work[`VRX_CTX_SNR];
+  wire [63:0] cur_cap_ts = work[`VRX_CTX_CAP_TS];
+  wire [31:0] cur_offset = work[`VRX_CTX_OFFSET];
+  wire [25:0] cur_hdr = work[`VRX_CTX_HDR];
+  wire [SENT_W-1:0] cur_sent = work[`VRX_CTX_SENT];
+  wire [31:0] cur_sequence = work[`VRX_CTX_SEQUENCE];
 
-  wire [DIST_W-1:0] plan_dist = plan_reg[`VRX_PLAN_DIST];
-  wire [1:0] burst_type = plan_reg[`VRX_PLAN_BURST_TYPE];
-  wire [7:0] end_status = plan_reg[`VRX_PLAN_END_STATUS];
+  wire [1:0] burst_type = plan[`VRX_PLAN_BURST_TYPE];
+  wire [7:0] end_status = plan[`VRX_PLAN_END_STATUS];
 
-  wire [12:0] n_value = 13'd1 << cur_sf;
-  wire [DIST_W-1:0] n_dist = {{(DIST_W - 13) {1'b0}}, n_value};
-  wire [1:0] m_code = cur_hdr[3:2];
-  wire [9:0] nsym_m1 = cur_hdr[13:4];
-  wire [8:0] m_value = 9'd64 << m_code;
-  wire [DIST_W-1:0] m_dist = {{(DIST_W - 9) {1'b0}}, m_value};
-
-  // Next job and the frequency word of the offset
-  wire [`VRX_JOB_W-1:0] job_word;
-  wire [31:0] nu;
-
-  vrx_sync_job u_job (
-      .ch  (sel_reg),
-      .gen (cur_gen_reg),
-      .work(work_reg),
-      .plan(plan_reg),
-      .desc(job_word),
-      .nu  (nu)
-  );
-
-  // Window advance, index modulo INDEX_MOD and slot modulo RING_LEN
-  wire [SLOT_W+2:0] slot_less_one = sum_slot_reg - RING_LEN;
-  wire [SLOT_W+2:0] slot_less_two = sum_slot_reg - {RING_LEN[SLOT_W+1:0], 1'b0};
-  wire [SLOT_W-1:0] slot_plus_one = sum_slot_reg[SLOT_W-1:0] + RING_LEN[SLOT_W-1:0];
-  wire index_wraps = sum_index_reg[IDX_W-1] & sum_index_reg[IDX_W-2];
-
-  // A backward step of less than 2^30 borrows from 11 in the top two bits, and
-  // adding INDEX_MOD turns them into 10
-  wire plan_back = plan_reg[`VRX_PLAN_BACK];
-  wire index_borrows = plan_back & sum_index_reg[IDX_W];
-  wire slot_borrows = plan_back & sum_slot_reg[SLOT_W+2];
-
-  // Step units
-  wire step_write;
-  wire step_done;
-  wire [CTX_W-1:0] step_work;
-  wire [PLAN_W-1:0] step_plan;
-
-  vrx_sync_steps u_steps (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start        (start_step),
-      .symbol       (event_reg == EV_SYMBOL),
-      .work_in      (work_reg),
-      .rec_bin      (rec_bin),
-      .rec_frac     (rec_frac),
-      .rec_early    (rec_early),
-      .rec_par      (rec_par),
-      .rec_exp      (rec_exp),
-      .rec_peak     (rec_peak),
-      .rec_total    (rec_total),
-      .cap_timestamp(sel_cap_timestamp),
-      .cap_index    (sel_cap_index),
-      .cfg_cap_k    (sel_cap_k),
-      .cfg_cap_thr  (sel_cap_thr),
-      .nu           (nu),
-      .rec_fine     (rec_fine_reg),
-      .rec_drift    (rec_drift_reg),
-      .work_write   (step_write),
-      .work_out     (step_work),
-      .done         (step_done),
-      .plan_out     (step_plan)
-  );
+  // The job fields of the plan are used inside vrx_sync_control alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PLAN_W-1:0] plan_unused = plan;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Control bursts
   wire [63:0] meta_word1 = {cur_sequence, cur_offset};
@@ -373,7 +240,7 @@ module vrx_sync #(
       .req_valid  (burst_valid),
       .req_ready  (burst_ready),
       .req_type   (burst_type),
-      .req_ch     (sel_reg),
+      .req_ch     (sel),
       .req_data   (burst_data),
       .m_ctl_valid(m_ctl_valid),
       .m_ctl_ready(m_ctl_ready),
@@ -383,278 +250,6 @@ module vrx_sync #(
       .m_ctl_type (m_ctl_type)
   );
 
-  always @(*) begin
-    proc_next = proc_reg;
-    event_next = event_reg;
-    sel_next = sel_reg;
-    rec_next = rec_reg;
-    rec_gen_next = rec_gen_reg;
-    rec_cause_next = rec_cause_reg;
-    rec_fine_next = rec_fine_reg;
-    rec_drift_next = rec_drift_reg;
-    work_next = work_reg;
-    cur_active_next = cur_active_reg;
-    cur_cancel_next = cur_cancel_reg;
-    cur_outstanding_next = cur_outstanding_reg;
-    cur_gen_next = cur_gen_reg;
-    plan_next = plan_reg;
-    has_job_next = has_job_reg;
-    sum_index_next = sum_index_reg;
-    sum_slot_next = sum_slot_reg;
-    job_desc_next = job_desc_reg;
-    activate = 1'b0;
-    start_step = 1'b0;
-    burst_valid = 1'b0;
-
-    case (proc_reg)
-
-      // Pick the next event: enable changes first, then records
-      P_IDLE: begin
-        rec_gen_next = 1'b0;
-        if (|off_pending) begin
-          sel_next   = lowest(off_pending);
-          event_next = EV_OFF;
-          proc_next  = P_LOAD;
-        end else if (|on_pending) begin
-          sel_next   = lowest(on_pending);
-          event_next = EV_ON;
-          proc_next  = P_LOAD;
-        end else if (abort_valid) begin
-          sel_next = abort_ch;
-          event_next = EV_ABORT;
-          rec_gen_next = abort_gen;
-          rec_cause_next = abort_cause;
-          if ({1'b0, abort_ch} < NC_LIMIT) proc_next = P_LOAD;
-        end else if (pk_valid) begin
-          sel_next = pk_ch;
-          event_next = EV_PEAK;
-          rec_gen_next = pk_record[`VRX_PK_GEN];
-          rec_next = pk_fields;
-          if ({1'b0, pk_ch} < NC_LIMIT) proc_next = P_LOAD;
-        end else if (of_valid) begin
-          sel_next = of_ch;
-          event_next = EV_SYMBOL;
-          rec_gen_next = of_record[`VRX_OF_GEN];
-          rec_fine_next = of_record[`VRX_OF_FINE];
-          rec_drift_next = of_record[`VRX_OF_DRIFT];
-          if ({1'b0, of_ch} < NC_LIMIT) proc_next = P_LOAD;
-        end
-      end
-
-      P_LOAD: begin
-        work_next = load_work;
-        cur_active_next = load_active;
-        cur_cancel_next = load_cancel;
-        cur_outstanding_next = load_outstanding;
-        cur_gen_next = load_gen;
-        plan_next = {PLAN_W{1'b0}};
-        has_job_next = 1'b0;
-        proc_next = P_CHECK;
-      end
-
-      P_CHECK: begin
-        case (event_reg)
-
-          // Enable: the channel starts afresh on a new generation. Out-of-range
-          // mode fields act as the nearest legal value.
-          EV_ON: begin
-            work_next = fresh_work;
-            cur_active_next = 1'b1;
-            cur_cancel_next = 1'b0;
-            cur_gen_next = ~cur_gen_reg;
-            activate = 1'b1;
-            plan_next[`VRX_PLAN_TYPE] = `VRX_TYPE_SEARCH;
-            plan_next[`VRX_PLAN_MODE] = `VRX_MODE_UP;
-            has_job_next = 1'b1;
-            proc_next = P_JOB_PREP;
-          end
-
-          // Disable: wait for the outstanding job to retire, or close now
-          EV_OFF: begin
-            if (cur_outstanding_reg) begin
-              cur_cancel_next = 1'b1;
-              proc_next = P_STORE;
-            end else begin
-              proc_next = P_CLOSE;
-            end
-          end
-
-          default: begin
-            if (!cur_active_reg || !cur_outstanding_reg || (cur_gen_reg != rec_gen_reg) ||
-                (event_reg == EV_PEAK && cur_state >= `VRX_STATE_TRAINING) ||
-                (event_reg == EV_SYMBOL && cur_state < `VRX_STATE_TRAINING)) begin
-              proc_next = P_IDLE;
-            end else begin
-              cur_outstanding_next = 1'b0;
-              if (cur_cancel_reg) begin
-                // A job that finished its burst still counts as sent, and a
-                // finished first header job holds the packet reservation
-                if (event_reg == EV_SYMBOL && cur_state == `VRX_STATE_PAYLOAD)
-                  work_next[`VRX_CTX_SENT] = cur_sent + 1'b1;
-                if (event_reg == EV_PEAK && cur_state == `VRX_STATE_HEADER)
-                  work_next[`VRX_CTX_RESERVED] = 1'b1;
-                proc_next = P_CLOSE;
-              end else if (event_reg == EV_ABORT) begin
-                proc_next = P_ABORT;
-              end else begin
-                start_step = 1'b1;
-                proc_next  = P_UNIT;
-              end
-            end
-          end
-        endcase
-      end
-
-      P_UNIT: begin
-        if (step_write) work_next = step_work;
-        if (step_done) begin
-          plan_next = step_plan;
-          proc_next = P_ADV_SUM;
-        end
-      end
-
-      // A job ended without a result, search restarts after the lost window
-      P_ABORT: begin
-        if (cur_open) begin
-          plan_next[`VRX_PLAN_END_STATUS] = (rec_cause_reg == `VRX_ABORT_OVERRUN) ?
-              `VRX_END_OVERRUN : `VRX_END_OVERFLOW;
-          plan_next[`VRX_PLAN_BURST] = 1'b1;
-          plan_next[`VRX_PLAN_BURST_TYPE] = `VRX_BURST_END;
-          plan_next[`VRX_PLAN_NOTE_LSB+`VRX_NOTE_PACKET_END] = 1'b1;
-          plan_next[`VRX_PLAN_NOTE_LSB+`VRX_NOTE_END_OVERRUN] =
-              (rec_cause_reg == `VRX_ABORT_OVERRUN);
-          plan_next[`VRX_PLAN_NOTE_LSB+`VRX_NOTE_END_OVERFLOW] =
-              (rec_cause_reg != `VRX_ABORT_OVERRUN);
-          plan_next[`VRX_PLAN_DIST] = m_dist;
-          work_next[`VRX_CTX_OPEN] = 1'b0;
-          work_next[`VRX_CTX_PHASE] = 32'd0;
-        end else begin
-          plan_next[`VRX_PLAN_RELEASE] = cur_reserved;
-          plan_next[`VRX_PLAN_DIST] = n_dist;
-          work_next[`VRX_CTX_RESERVED] = 1'b0;
-        end
-        work_next[`VRX_CTX_STATE] = `VRX_STATE_SEARCH;
-        work_next[`VRX_CTX_COUNT] = 4'd0;
-        plan_next[`VRX_PLAN_TYPE] = `VRX_TYPE_SEARCH;
-        plan_next[`VRX_PLAN_MODE] = `VRX_MODE_UP;
-        proc_next = P_ADV_SUM;
-      end
-
-      // Disable completes once nothing is outstanding
-      P_CLOSE: begin
-        if (cur_open) begin
-          plan_next[`VRX_PLAN_END_STATUS] = (cur_state == `VRX_STATE_PAYLOAD &&
-                                             cur_sent == {1'b0, nsym_m1} + 1'b1) ?
-              `VRX_END_OK : `VRX_END_DISABLED;
-          plan_next[`VRX_PLAN_BURST] = 1'b1;
-          plan_next[`VRX_PLAN_BURST_TYPE] = `VRX_BURST_END;
-          plan_next[`VRX_PLAN_NOTE_LSB+`VRX_NOTE_PACKET_END] = 1'b1;
-          work_next[`VRX_CTX_OPEN] = 1'b0;
-        end
-        plan_next[`VRX_PLAN_RELEASE] = cur_reserved;
-        work_next[`VRX_CTX_RESERVED] = 1'b0;
-        work_next[`VRX_CTX_STATE] = `VRX_STATE_IDLE;
-        cur_active_next = 1'b0;
-        cur_cancel_next = 1'b0;
-        proc_next = P_BURST;
-      end
-
-      P_ADV_SUM: begin
-        if (plan_back) begin
-          sum_index_next = {1'b0, cur_start} - {{(IDX_W + 1 - DIST_W) {1'b0}}, plan_dist};
-          sum_slot_next  = {3'd0, cur_slot} - {1'b0, plan_dist};
-        end else begin
-          sum_index_next = {1'b0, cur_start} + {{(IDX_W + 1 - DIST_W) {1'b0}}, plan_dist};
-          sum_slot_next  = {3'd0, cur_slot} + {1'b0, plan_dist};
-        end
-        has_job_next = 1'b1;
-        proc_next = P_ADV_WRAP;
-      end
-
-      P_ADV_WRAP: begin
-        if (index_borrows) work_next[`VRX_CTX_START] = {2'b10, sum_index_reg[IDX_W-3:0]};
-        else if (index_wraps) work_next[`VRX_CTX_START] = {2'b00, sum_index_reg[IDX_W-3:0]};
-        else work_next[`VRX_CTX_START] = sum_index_reg[IDX_W-1:0];
-        if (slot_borrows) work_next[`VRX_CTX_SLOT] = slot_plus_one;
-        else if (!slot_less_two[SLOT_W+2]) work_next[`VRX_CTX_SLOT] = slot_less_two[SLOT_W-1:0];
-        else if (!slot_less_one[SLOT_W+2]) work_next[`VRX_CTX_SLOT] = slot_less_one[SLOT_W-1:0];
-        else work_next[`VRX_CTX_SLOT] = sum_slot_reg[SLOT_W-1:0];
-        proc_next = P_BURST;
-      end
-
-      P_BURST: begin
-        if (!plan_reg[`VRX_PLAN_BURST]) begin
-          proc_next = has_job_reg ? P_JOB_PREP : P_STORE;
-        end else begin
-          burst_valid = 1'b1;
-          if (burst_ready) begin
-            plan_next[`VRX_PLAN_BURST] = 1'b0;
-            if (burst_type == `VRX_BURST_END) work_next[`VRX_CTX_SEQUENCE] = cur_sequence + 32'd1;
-            proc_next = has_job_reg ? P_JOB_PREP : P_STORE;
-          end
-        end
-      end
-
-      P_JOB_PREP: begin
-        job_desc_next = job_word;
-        proc_next = P_JOB;
-      end
-
-      P_JOB: begin
-        if (job_ready) begin
-          cur_outstanding_next = 1'b1;
-          proc_next = P_STORE;
-        end
-      end
-
-      P_STORE: proc_next = P_IDLE;
-
-      default: proc_next = P_IDLE;
-    endcase
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      proc_reg <= P_IDLE;
-      event_reg <= EV_ON;
-      sel_reg <= 3'd0;
-      rec_reg <= {REC_W{1'b0}};
-      rec_gen_reg <= 1'b0;
-      rec_cause_reg <= 2'd0;
-      rec_fine_reg <= 16'd0;
-      rec_drift_reg <= 16'd0;
-      work_reg <= {CTX_W{1'b0}};
-      cur_active_reg <= 1'b0;
-      cur_cancel_reg <= 1'b0;
-      cur_outstanding_reg <= 1'b0;
-      cur_gen_reg <= 1'b0;
-      plan_reg <= {PLAN_W{1'b0}};
-      has_job_reg <= 1'b0;
-      sum_index_reg <= {(IDX_W + 1) {1'b0}};
-      sum_slot_reg <= {(SLOT_W + 3) {1'b0}};
-      job_desc_reg <= {`VRX_JOB_W{1'b0}};
-    end else begin
-      proc_reg <= proc_next;
-      event_reg <= event_next;
-      sel_reg <= sel_next;
-      rec_reg <= rec_next;
-      rec_gen_reg <= rec_gen_next;
-      rec_cause_reg <= rec_cause_next;
-      rec_fine_reg <= rec_fine_next;
-      rec_drift_reg <= rec_drift_next;
-      work_reg <= work_next;
-      cur_active_reg <= cur_active_next;
-      cur_cancel_reg <= cur_cancel_next;
-      cur_outstanding_reg <= cur_outstanding_next;
-      cur_gen_reg <= cur_gen_next;
-      plan_reg <= plan_next;
-      has_job_reg <= has_job_next;
-      sum_index_reg <= sum_index_next;
-      sum_slot_reg <= sum_slot_next;
-      job_desc_reg <= job_desc_next;
-    end
-  end
-
   // Event pulses and status
   vrx_sync_status #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -662,9 +257,9 @@ module vrx_sync #(
       .clk                 (clk),
       .rst_n               (rst_n),
       .store               (store),
-      .sel                 (sel_reg),
-      .note                (plan_reg[`VRX_PLAN_NOTE]),
-      .release_credits     (plan_reg[`VRX_PLAN_RELEASE]),
+      .sel                 (sel),
+      .note                (plan[`VRX_PLAN_NOTE]),
+      .release_credits     (plan[`VRX_PLAN_RELEASE]),
       .header              (cur_hdr),
       .freq                (cur_f),
       .time_offset         (cur_t),
@@ -692,12 +287,6 @@ module vrx_sync #(
       .credit_release_valid(credit_release_valid)
   );
 
-  assign abort_ready = record_open;
-  assign pk_ready = record_open & ~abort_valid;
-  assign of_ready = record_open & ~abort_valid & ~pk_valid;
-
-  assign job_valid = (proc_reg == P_JOB);
-  assign job_desc = job_desc_reg;
   assign credit_release_count = `VRX_PACKET_RESERVE;
 
 endmodule

@@ -37,13 +37,13 @@ bind vrx_sync vrx_sync_sva #(
     .ev_packet           (ev_packet),
     .ev_packet_end       (ev_packet_end),
     .ev_capture          (ev_capture),
-    .proc_reg            (proc_reg),
+    .proc_reg            (u_control.proc_reg),
     .burst_valid         (burst_valid),
     .burst_ready         (burst_ready),
     .burst_req_type      (burst_type),
-    .sel_reg             (sel_reg),
-    .event_reg           (event_reg),
-    .work_state          (work_reg[`VRX_CTX_STATE]),
-    .work_count          (work_reg[`VRX_CTX_COUNT]),
-    .work_sigma          (work_reg[`VRX_CTX_SIGMA])
+    .sel_reg             (sel),
+    .event_reg           (u_control.event_reg),
+    .work_state          (work[`VRX_CTX_STATE]),
+    .work_count          (work[`VRX_CTX_COUNT]),
+    .work_sigma          (work[`VRX_CTX_SIGMA])
 );

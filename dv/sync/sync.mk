@@ -2,7 +2,7 @@
 SYNC_BUILD ?= build/sync
 VERILATOR ?= verilator
 
-SYNC_RTL := rtl/vrx_sync.v rtl/vrx_sync_store.v rtl/vrx_sync_select.v rtl/vrx_sync_job.v \
+SYNC_RTL := rtl/vrx_sync.v rtl/vrx_sync_control.v rtl/vrx_sync_store.v rtl/vrx_sync_select.v rtl/vrx_sync_job.v \
   rtl/vrx_sync_steps.v rtl/vrx_sync_detect.v \
   rtl/vrx_sync_offset.v rtl/vrx_sync_solve.v rtl/vrx_sync_ofdm.v rtl/vrx_sync_status.v \
   rtl/vrx_sync_header.v rtl/vrx_sync_db.v rtl/vrx_sync_burst.v rtl/vrx_sync_log_table.v
@@ -20,7 +20,7 @@ $(SYNC_BUILD)/%/Vtb_sync: $(SYNC_DEPS)
 	@mkdir -p $(SYNC_BUILD)/$*
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  -j 4 -Irtl -Idv/sync $(SYNC_PARAMS_$*) --top-module tb_sync -CFLAGS -O1 \
-	  --Mdir $(SYNC_BUILD)/$* -o Vtb_sync $(SYNC_RTL) $(SYNC_DV)
+	  --Mdir $(SYNC_BUILD)/$* -o Vtb_sync $(VRX_COVERAGE_FLAGS) $(SYNC_RTL) $(SYNC_DV)
 
 test-sync: $(foreach v,$(SYNC_VARIANTS),$(SYNC_BUILD)/$(v)/Vtb_sync)
 	@pass=0; fail=0; \
