@@ -519,3 +519,232 @@ task automatic test_random(int seed);
   if (log_disp.size() < 100 || log_abort_ch.size() < 5 || n_preempt < 1)
     fail("random run did not reach enough dispatches, aborts and preemptions");
 endtask
+
+// Every expected record exactly once, the records of one channel in the order
+// of their aborts. The specification sets no order between channels.
+task automatic expect_records(int chs[$], int gens[$], int causes[$]);
+  if (log_abort_ch.size() != chs.size())
+    fail($sformatf("%0d abort records, expected %0d: %p/%p/%p", log_abort_ch.size(), chs.size(),
+                   log_abort_ch, log_abort_gen, log_abort_cause));
+  for (int c = 0; c < NC; c++) begin
+    int got[$];
+    int want[$];
+    foreach (log_abort_ch[i])
+    if (log_abort_ch[i] == c) got.push_back(4 * log_abort_gen[i] + log_abort_cause[i]);
+    foreach (chs[i]) if (chs[i] == c) want.push_back(4 * gens[i] + causes[i]);
+    if (got != want)
+      fail($sformatf("ch %0d abort records (4 gen + cause) %p, expected %p", c, got, want));
+  end
+endtask
+
+task automatic ready_pulse(int low);
+  abort_ready <= 1'b1;
+  @(posedge clk);
+  abort_ready <= 1'b0;
+  cycles(low);
+endtask
+
+// Aborts of queued and loading jobs pile up behind a record the consumer holds
+task automatic test_abort_stall();
+  logic [`VRX_JOB_W-1:0] d[NC];
+  logic [`VRX_JOB_W-1:0] again;
+  int chs[$];
+  int gens[$];
+  int causes[$];
+  int limit;
+
+  // Leave 6 credits, so that a payload of 10 finds no room
+  fft_load_delay = 20;
+  fft_xform_delay = 20;
+  fft_read_delay = 20;
+  set_w(2, 32'd1000);
+  write_ready(2, T_PAYLOAD, 6, 0, 64, 250);
+  wait_drained(2000);
+
+  // A payload job in its load
+  abort_ready <= 1'b0;
+  fft_load_delay = 3000;
+  set_w(5, 32'd2000);
+  d[5] = make_desc(5, T_PAYLOAD, 6, 0, 32'd1900, 3);
+  write_job(d[5]);
+  wait_run_phase(5, PH_LOAD, 100);
+  fft_block <= 1'b1;
+
+  // Queued jobs on five more channels
+  set_w(0, 32'd3000);
+  d[0] = make_desc(0, T_SEARCH, 6, 0, 32'd2900, 0);
+  write_job(d[0]);
+  set_w(1, 32'd4000);
+  d[1] = make_desc(1, T_PAYLOAD, 6, 0, 32'd3900, 10);
+  write_job(d[1]);
+  set_w(3, 32'd5000);
+  d[3] = make_desc(3, T_SYNC, 7, 1, 32'd4800, 0);
+  write_job(d[3]);
+  set_w(6, 32'd6000);
+  d[6] = make_desc(6, T_SEARCH, 6, 0, 32'd5900, 0);
+  write_job(d[6]);
+  set_w(7, 32'd7000);
+  d[7] = make_desc(7, T_HEADER, 6, 0, 32'd6900, 5);
+  write_job(d[7]);
+  cycles(20);
+  expect_count("dispatches before the aborts", log_disp.size(), 2);
+
+  // First record, held
+  set_w(6, 32'(5900 + RL));
+  cycles(30);
+  if (!(abort_valid && abort_ch == 3'd6)) fail("no record for ch 6 on offer");
+  chs.push_back(6);
+  gens.push_back(int'(d[6][`VRX_JOB_GEN]));
+  causes.push_back(C_OVERWRITE);
+
+  // The loading job and a queued one cancelled in one cycle, a payload overrun
+  ch_cancel[5] <= 1'b1;
+  ch_cancel[3] <= 1'b1;
+  cycles(10);
+  ch_cancel[5] <= 1'b0;
+  ch_cancel[3] <= 1'b0;
+  set_w(1, 32'(3900 + RL));
+  cycles(30);
+  expect_count("fft_abort", n_fft_abort, 1);
+  expect_count("records taken while held", log_abort_ch.size(), 0);
+  if (!(abort_valid && abort_ch == 3'd6)) fail("record for ch 6 not held");
+  chs = '{6, 5, 3, 1};
+  gens = '{int'(d[6][`VRX_JOB_GEN]), int'(d[5][`VRX_JOB_GEN]), int'(d[3][`VRX_JOB_GEN]),
+           int'(d[1][`VRX_JOB_GEN])};
+  causes = '{C_OVERWRITE, C_CANCEL, C_CANCEL, C_OVERRUN};
+
+  // One record out, two more aborts behind the next one
+  ready_pulse(4);
+  ch_cancel[0] <= 1'b1;
+  set_w(7, 32'(6900 + RL));
+  ch_cancel[0] <= 1'b0;
+  cycles(20);
+  expect_count("records after one pulse", log_abort_ch.size(), 1);
+  chs.push_back(0);
+  gens.push_back(int'(d[0][`VRX_JOB_GEN]));
+  causes.push_back(C_CANCEL);
+  chs.push_back(7);
+  gens.push_back(int'(d[7][`VRX_JOB_GEN]));
+  causes.push_back(C_OVERWRITE);
+
+  // Channel 6 takes a new job once its record is gone, and loses it too
+  set_w(6, 32'd9000);
+  again = make_desc(6, T_SEARCH, 6, 0, 32'd8950, 0);
+  again[`VRX_JOB_GEN] = ~d[6][`VRX_JOB_GEN];
+  write_job(again);
+  ch_cancel[6] <= 1'b1;
+  cycles(10);
+  ch_cancel[6] <= 1'b0;
+  chs.push_back(6);
+  gens.push_back(int'(again[`VRX_JOB_GEN]));
+  causes.push_back(C_CANCEL);
+
+  // Drain with one ready cycle in seven
+  limit = 0;
+  while ((abort_valid || log_abort_ch.size() < chs.size()) && limit < 40) begin
+    ready_pulse(6);
+    limit++;
+  end
+  abort_ready <= 1'b1;
+  fft_block <= 1'b0;
+  cycles(20);
+  expect_records(chs, gens, causes);
+  expect_disp('{2, 5});
+  if (n_stall_owed < 50)
+    fail($sformatf("only %0d held cycles with another abort due", n_stall_owed));
+  release_credits(250);
+endtask
+
+// Random aborts on every channel against a consumer that stalls in bursts
+task automatic test_abort_storm(int seed);
+  void'($urandom(seed));
+  owed = 0;
+  random_on = 1;
+  fft_load_delay = 300;
+  fft_xform_delay = 100;
+  fft_read_delay = 50;
+  fork
+    // Write counts, in steps and in jumps past the overwrite point
+    begin
+      while (random_on) begin
+        int c;
+        c = $urandom_range(0, NC - 1);
+        if (c != writing_ch) begin
+          wait_safe();
+          if (c != writing_ch) wc[c] <= index_add(wc[c], $urandom_range(0, 3) == 0 ?
+                                                  $urandom_range(100, 500) : 1);
+        end
+        cycles($urandom_range(2, 12));
+      end
+    end
+    // Jobs
+    begin
+      while (random_on) begin
+        int c;
+        int job_type;
+        int reserve;
+        c = $urandom_range(0, NC - 1);
+        if (m_state[c] == M_EMPTY && !cancelled(c)) begin
+          job_type = $urandom_range(0, 4);
+          reserve = (job_type == T_HEADER) ? 5 : (job_type == T_PAYLOAD) ? $urandom_range(1, 60) : 0;
+          writing_ch = c;
+          cycles(2);
+          write_job(make_desc(c, job_type, $urandom_range(6, 7), $urandom_range(0, 2),
+                              index_add(wc[c], -longint'($urandom_range(0, 700))), reserve));
+          writing_ch = -1;
+        end
+        cycles($urandom_range(1, 8));
+      end
+    end
+    // Output drain
+    begin
+      while (random_on) begin
+        if (owed > 0 && $urandom_range(0, 1) == 0) begin
+          owed--;
+          pop(1);
+        end else cycles(1);
+      end
+    end
+    // Consumer of abort records, low in bursts
+    begin
+      while (random_on) begin
+        abort_ready <= 1'b0;
+        cycles($urandom_range(3, 30));
+        abort_ready <= 1'b1;
+        cycles($urandom_range(1, 4));
+      end
+    end
+    // Cancels and FFT stalls
+    begin
+      while (random_on) begin
+        if ($urandom_range(0, 59) == 0) begin
+          int c;
+          c = $urandom_range(0, NC - 1);
+          ch_cancel[c] <= 1'b1;
+          cycles($urandom_range(5, 40));
+          ch_cancel[c] <= 1'b0;
+        end
+        if ($urandom_range(0, 499) == 0) begin
+          fft_block <= 1'b1;
+          cycles($urandom_range(50, 500));
+          fft_block <= 1'b0;
+        end
+        cycles(1);
+      end
+    end
+    begin
+      cycles(40000);
+      random_on = 0;
+    end
+  join
+  abort_ready <= 1'b1;
+  fft_block <= 1'b0;
+  ch_cancel <= '1;
+  cycles(50);
+  ch_cancel <= '0;
+  wait_drained(100000);
+  $display("  abort storm seed %0d: %0d dispatches, %0d aborts, %0d held cycles with another due",
+           seed, log_disp.size(), log_abort_ch.size(), n_stall_owed);
+  if (log_abort_ch.size() < 200 || n_stall_owed < 400)
+    fail("abort storm did not reach enough aborts behind a held record");
+endtask

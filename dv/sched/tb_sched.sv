@@ -174,6 +174,8 @@ module tb_sched;
   int m_doom_time[NC];
   bit [3:0] m_causes[NC];
   int m_gone_time[NC];
+  int m_doom_low[NC];
+  int m_gone_low[NC];
 
   int run_ch = -1;
   int run_phase = 0;
@@ -193,6 +195,11 @@ module tb_sched;
   int log_disp[$];
   int log_abort_ch[$];
   int log_abort_cause[$];
+  int log_abort_gen[$];
+  int n_ready_low = 0;
+  int n_stall_owed = 0;
+  bit hold_prev = 0;
+  logic [5:0] hold_record;
   int n_fft_abort = 0;
   int n_preempt = 0;
   int ev_ovf_count[NC];
@@ -271,6 +278,7 @@ module tb_sched;
     preempt_age = 0;
     snap_abort_ok = 0;
     snap_preempt_ok = 0;
+    hold_prev = 0;
   endtask
 
   always @(posedge clk) begin
@@ -297,6 +305,7 @@ module tb_sched;
         end else if (snap_abort_ok) begin
           m_state[run_ch] = M_GONE;
           m_gone_time[run_ch] = now;
+          m_gone_low[run_ch] = n_ready_low;
           m_causes[run_ch] = snap_causes;
           m_credits += f_reserve(m_desc[run_ch]);
           run_ch = -1;
@@ -358,12 +367,33 @@ module tb_sched;
         end
       end
 
+      // A record not taken stays as it is
+      if (hold_prev && (!abort_valid || {abort_ch, abort_gen, abort_cause} !== hold_record))
+        fail($sformatf("abort record ch %0d gen %0d cause %0d changed while held", hold_record[5:3],
+                       hold_record[2], hold_record[1:0]));
+      hold_prev = abort_valid && !abort_ready;
+      if (!abort_ready) n_ready_low++;
+      hold_record = {abort_ch, abort_gen, abort_cause};
+
+      // Held record with another abort due
+      if (abort_valid && !abort_ready) begin
+        bit owed_other;
+        owed_other = 0;
+        for (int c = 0; c < NC; c++) begin
+          if (c != int'(abort_ch) && (m_state[c] == M_GONE ||
+              (m_state[c] == M_WAIT && m_doomed[c] && now - m_doom_time[c] >= 8)))
+            owed_other = 1;
+        end
+        if (owed_other) n_stall_owed++;
+      end
+
       // Abort records
       if (abort_valid && abort_ready) begin
         int c;
         c = int'(abort_ch);
         log_abort_ch.push_back(c);
         log_abort_cause.push_back(int'(abort_cause));
+        log_abort_gen.push_back(int'(abort_gen));
         if (!(m_state[c] == M_GONE || (m_state[c] == M_WAIT && m_doomed[c]))) begin
           fail($sformatf("unexpected abort record for ch %0d cause %0d", c, abort_cause));
         end else begin
@@ -417,6 +447,7 @@ module tb_sched;
             if (!m_doomed[c]) begin
               m_doomed[c] = 1;
               m_doom_time[c] = now;
+              m_doom_low[c] = n_ready_low;
             end
           end
           if (m_state[c] == M_WAIT && m_doomed[c]) begin
@@ -424,9 +455,12 @@ module tb_sched;
             if (d >= RL && room) m_causes[c][`VRX_ABORT_OVERWRITE] = 1;
             if (d >= RL && !room) m_causes[c][`VRX_ABORT_OVERRUN] = 1;
           end
-          if (m_state[c] == M_WAIT && m_doomed[c] && now - m_doom_time[c] == K_ABORT + 1)
+          // Cycles with the consumer not ready do not count
+          if (m_state[c] == M_WAIT && m_doomed[c] && abort_ready &&
+              now - m_doom_time[c] - (n_ready_low - m_doom_low[c]) == K_ABORT + 1)
             fail($sformatf("queued job of ch %0d not aborted", c));
-          if (m_state[c] == M_GONE && now - m_gone_time[c] == K_ABORT + 1)
+          if (m_state[c] == M_GONE && abort_ready &&
+              now - m_gone_time[c] - (n_ready_low - m_gone_low[c]) == K_ABORT + 1)
             fail($sformatf("no abort record for ch %0d", c));
         end
         if (eligible(c)) begin
@@ -641,6 +675,9 @@ module tb_sched;
     log_disp.delete();
     log_abort_ch.delete();
     log_abort_cause.delete();
+    log_abort_gen.delete();
+    n_ready_low = 0;
+    n_stall_owed = 0;
     n_fft_abort = 0;
     n_preempt = 0;
     cycles(4);
@@ -731,6 +768,8 @@ module tb_sched;
       11: test_deadline_wrap();
       12: test_random(1);
       13: test_random(7);
+      14: test_abort_stall();
+      15: test_abort_storm(3);
       default: fail("no such test");
     endcase
     wait_drained(200000);
@@ -760,6 +799,8 @@ module tb_sched;
     run_test("deadline_wrap", 11);
     run_test("random_seed1", 12);
     run_test("random_seed7", 13);
+    run_test("abort_stall", 14);
+    run_test("abort_storm_seed3", 15);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "vrx_sched unit tests failed");
     $finish;
