@@ -577,26 +577,35 @@ OFDM windows
 
 Symbol j of the OFDM part (j = 0 and 1 are training) has its window at
 
-``O_j = Q_0 - e + 8N + j 9M/8 + M/8 - b + sigma_j``, with ``b = 1`` sample,
+``O_j = Q_0 - e + 8N + j 9M/8 + M/8 - b + sigma_j``, with the back-off ``b = M/64``,
 
-where ``Q_0 = A_{j+2} - floor(t')`` is the start of the first header symbol with
+which is 1, 2 and 4 samples at M = 64, 128 and 256. Here
+``Q_0 = A_{j+2} - floor(t')`` is the start of the first header symbol with
 the timing fraction dropped rather than rounded (the header windows use
-``P_0 = A_{j+2} - round(t')``, so Q_0 is P_0 or P_0 + 1). Every window then
-starts between one sample and zero samples ahead of the earliest path's symbol,
-inside its prefix, and the channel estimate absorbs the resulting phase ramp.
-A window whose samples all fall inside one symbol of every path takes no
-intersymbol interference. With a delay spread of D samples behind the earliest
-path, that holds for starts from ``-(M/8 - D)`` to just under +1 sample of the
-earliest path's symbol. The start lies in [-1, 0) at the training windows and
-moves by less than 5/8 sample plus one symbol's drift before a slip (see Sample
-slip), so a spread up to ``M/8 - 1.7`` samples is served: 6 samples at M = 64, 30
-at M = 256. Rounding t' instead, or a back-off of 2, puts the window at the
-early edge of that range for a 6-sample spread at M = 64. Here e is the
-earliest-path advance and ``sigma_j`` the slip count before symbol j (0 for the
-training symbols), both defined below. OFDM windows are transformed with the
+``P_0 = A_{j+2} - round(t')``, so Q_0 is P_0 or P_0 + 1). The earliest-path
+advance e and the slip count ``sigma_j`` before symbol j (0 for the training
+symbols) are defined below. OFDM windows are transformed with the
 frequency offset removed, and the generator phase is continuous from window to
 window: ``phi0(j+1) = phi0(j) + nu (O_{j+1} - O_j)``, formed with shifts and
 adds. The first training window starts with ``phi0 = 0``.
+
+Every window starts between b and b - 1 samples ahead of the earliest path's
+symbol, inside its prefix, and the channel estimate absorbs the resulting
+phase ramp. A window whose samples all fall inside one symbol of every path
+takes no intersymbol interference. With a delay spread of D samples behind the
+earliest path, that holds for starts from ``-(M/8 - D)`` to just under +1
+sample of the earliest path's symbol. The start lies in ``[-b, 1 - b)`` at the
+training windows and moves by less than 5/8 sample plus one symbol's drift
+before a slip (see Sample slip), so a spread up to ``M/8 - b - 0.7`` samples is
+served: 6 samples at M = 64, 13 at M = 128 and 27 at M = 256.
+
+The back-off grows with M to keep the end of the window away from the
+following symbol, whose boundary a band-limited transmitter smears over
+several samples. With one sample at M = 256, that smear alone leaves the EVM
+worse than -35 dB through a sinc channel at 20 ppm (``make evm-study``). At
+M = 64 we keep one sample, because the 6-sample spread leaves no more room.
+Rounding t' instead, or a back-off of 2, puts the window at the early edge of
+the range for that spread.
 
 Earliest path
 ~~~~~~~~~~~~~

@@ -61,9 +61,6 @@
 `define VRX_META_BEATS 4
 `define VRX_PACKET_RESERVE 8'd5
 
-// OFDM windows start this many samples ahead of the earliest path's symbol
-`define VRX_OFDM_BACKOFF 2'd1
-
 // Job descriptor
 `define VRX_JOB_W 148
 `define VRX_JOB_CH 2:0

@@ -182,14 +182,14 @@ module vrx_sync_ofdm (
             default: ;
           endcase
         end else if (last_symbol) begin
-          // The grid after the packet starts M + b after the last window, so
-          // it carries -e and the slips of the packet
+          // The grid after the packet starts M + M/64 after the last window,
+          // so it carries -e and the slips of the packet
           work_out[`VRX_CTX_SENT] = sent + 1'b1;
           work_out[`VRX_CTX_OPEN] = 1'b0;
           work_out[`VRX_CTX_STATE] = `VRX_STATE_SEARCH;
           work_out[`VRX_CTX_COUNT] = 4'd0;
           work_out[`VRX_CTX_PHASE] = 32'd0;
-          plan_out[`VRX_PLAN_DIST] = m_dist + {{(DIST_W - 2) {1'b0}}, `VRX_OFDM_BACKOFF};
+          plan_out[`VRX_PLAN_DIST] = m_dist + {{(DIST_W - 3) {1'b0}}, m_value[8:6]};
           plan_out[`VRX_PLAN_TYPE] = `VRX_TYPE_SEARCH;
           plan_out[`VRX_PLAN_MODE] = `VRX_MODE_UP;
           plan_out[`VRX_PLAN_BURST] = 1'b1;

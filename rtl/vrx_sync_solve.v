@@ -411,9 +411,9 @@ module vrx_sync_solve (
         end
       end
 
-      // The first training window starts at Q_0 - e + 8N + M/8 - b
+      // The first training window starts at Q_0 - e + 8N + M/8 - b, b = M/64
       S_HDR_EARLY: begin
-        ofdm_lead_next = {{(DIST_W - 6) {1'b0}}, prefix} - {{(DIST_W - 2) {1'b0}}, `VRX_OFDM_BACKOFF} -
+        ofdm_lead_next = {{(DIST_W - 6) {1'b0}}, prefix} - {{(DIST_W - 3) {1'b0}}, prefix[5:3]} -
             {{(DIST_W - 6) {1'b0}}, advance};
         step_next = S_HDR_CHECK;
       end

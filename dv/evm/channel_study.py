@@ -29,11 +29,12 @@ def decibels(error, power):
 
 # Resampler alone
 
-def resampler_error(m, mod, ppm, delay, nsym, seed, backoff=2):
+def resampler_error(m, mod, ppm, delay, nsym, seed):
     """Error of resample against the closed form over the payload of a clean packet, in
     dB of the signal power: over the samples within 8 of a symbol boundary, over the
     rest, and over the used subcarriers of FFT windows placed M/8 - b into each symbol
     at the nearest sample, as a receiver with ideal slips would place them."""
+    backoff = model.prefix_backoff(m)
     rng = np.random.default_rng(seed)
     sf = 7
     n_chips = 1 << sf
@@ -218,6 +219,8 @@ def main():
     parser.add_argument("--profile", action="store_true",
                         help="print EVM and drift per block of 64 symbols")
     args = parser.parse_args()
+    if args.backoff is not None:
+        model.PREFIX_BACKOFF = args.backoff
 
     if args.resampler:
         for frequency in (0.05, 0.25, 0.375, 0.4375, 0.5):
@@ -237,8 +240,6 @@ def main():
         track.pilot_angles = pilot_angles_after_slope
     if args.absolute_slip:
         track.drift = absolute_drift
-    if args.backoff is not None:
-        model.PREFIX_BACKOFF = args.backoff
     limits = args.limit or [0.5, 0.625]
     status = 0
     channels = ["sinc", "exact"] if args.channel == "both" else [args.channel]

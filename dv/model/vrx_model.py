@@ -9,7 +9,8 @@ import vrx_tx as tx
 
 INDEX_MOD = 3 << 30
 PHASE_MOD = 1 << 32
-PREFIX_BACKOFF = 1
+# A number here replaces the back-off of M/64 samples, for a study
+PREFIX_BACKOFF = None
 MARGIN = 0.01
 CAPTURE_MARGIN = 0.1
 
@@ -25,6 +26,12 @@ SPREAD_LIMIT = 2.0 ** -8
 
 PRECISION_HARDWARE = "hardware"
 PRECISION_DOUBLE = "double"
+
+
+def prefix_backoff(m):
+    """Back-off b, the samples by which an OFDM window starts ahead of the earliest path."""
+    return m // 64 if PREFIX_BACKOFF is None else PREFIX_BACKOFF
+
 
 STATE_IDLE = 0
 STATE_SEARCH = 1
@@ -887,7 +894,7 @@ class Receiver:
             context["slip"] = 0
             context["alternatives"] = set()
         return (context["ofdm_base"] + tx.HEADER_SYMBOLS * self.n_chips
-                + symbol * 9 * m // 8 + m // 8 - PREFIX_BACKOFF
+                + symbol * 9 * m // 8 + m // 8 - prefix_backoff(m)
                 - context["advance"] + context["slip"])
 
     def earliest_path(self, context):

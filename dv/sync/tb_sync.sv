@@ -475,6 +475,11 @@ module tb_sync;
     return 64 << r_hdr[ch][3:2];
   endfunction
 
+  // OFDM windows start M/64 samples ahead of the earliest path's symbol
+  function automatic int r_backoff(input int ch);
+    return r_m(ch) / 64;
+  endfunction
+
   function automatic void expect_job(input int ch, input int kind, input int mode, input longint start,
                                      input bit [31:0] freq, input bit [31:0] phase,
                                      input bit [15:0] aux, input int reserve);
@@ -803,7 +808,7 @@ module tb_sync;
           r_phase[ch] = 0;
           r_sigma[ch] = 0;
           expect_job(ch, `VRX_TYPE_TRAINING, `VRX_MODE_ROTATE,
-                     r_q0[ch] - r_advance[ch] + 8 * n + r_m(ch) / 8 - 1, r_nu[ch], 0,
+                     r_q0[ch] - r_advance[ch] + 8 * n + r_m(ch) / 8 - r_backoff(ch), r_nu[ch], 0,
                      ofdm_aux(ch, 0, 0), 0);
         end else begin
           r_ev_header_error[ch]++;
@@ -863,11 +868,11 @@ module tb_sync;
         // The grid after the packet, Q_0 - e + 8N + (n + 2) 9M/8 + sigma
         longint grid;
         grid = r_q0[ch] - r_advance[ch] + 8 * n_of(ch) + longint'(nsym + 2) * step + r_sigma[ch];
-        if (grid != s + m + 1)
+        if (grid != s + m + r_backoff(ch))
           fail($sformatf("ch%0d reference grid %0d after the packet, the last window gives %0d",
-                         ch, grid, s + m + 1));
+                         ch, grid, s + m + r_backoff(ch)));
         expect_end(ch, 0);
-        search_from(ch, s + m + 1);
+        search_from(ch, s + m + r_backoff(ch));
       end else begin
         distance = step;
         if (drift > 160) begin
@@ -1181,7 +1186,7 @@ module tb_sync;
         smod(h0 * 1024 - boundary, INDEX_MOD * 1024) <= 520;
   endfunction
 
-  // OFDM window j sits at Q_0 - e + 8N + j 9M/8 + M/8 - 1 + sigma_j of the
+  // OFDM window j sits at Q_0 - e + 8N + j 9M/8 + M/8 - M/64 + sigma_j of the
   // packet on air, and training jobs 2 and 3 repeat windows 0 and 1
   function automatic void check_ofdm_truth(input int ch, input longint start);
     longint n, m, j, truth;
@@ -1189,7 +1194,7 @@ module tb_sync;
     n = n_of(ch);
     m = r_m(ch);
     j = (r_state[ch] == ST_TRAINING) ? r_count[ch] % 2 : r_sent[ch] + 2;
-    truth = r_q0[ch] - r_advance[ch] + 8 * n + j * 9 * m / 8 + m / 8 - 1;
+    truth = r_q0[ch] - r_advance[ch] + 8 * n + j * 9 * m / 8 + m / 8 - m / 64;
     if (r_state[ch] == ST_PAYLOAD) truth += r_sigma[ch];
     if (!header_on_air(ch, r_h0[ch], sc[ch].lead, sc[ch].lead_frac) &&
         !header_on_air(ch, r_h0[ch], sc[ch].lead2, sc[ch].lead_frac) &&
