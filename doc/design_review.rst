@@ -78,7 +78,7 @@ First review
      - high
      - every OFDM window starts b samples inside the prefix; b = 2 at first,
        then b = 1 from the floor of the fine timing (review of the tracking
-       half)
+       half), then b = M/64 (review of the window back-off)
      - back-off in every top-level packet test and ``track_drift_m64``, the
        EVM runs at 20 ppm (``evm_*`` in ``test-evm`` and ``evm-full``) and
        ``ppm20_long_m256`` (``test-top-full``); the back-off through a
@@ -193,11 +193,11 @@ Nothing was run for that reading.
    * - M = 64, taps 1.0 at 0 and 0.5 at 7: b = 2 leaves an ISI floor of about
        -22 dB for a channel that fills the prefix
      - medium
-     - windows from the floor of the fine timing with b = 1, which serves a
-       spread up to M/8 - 1.7 samples (specification, OFDM windows), 6 at
-       M = 64, so the 7-sample spread of this case is still not served
+     - windows from the floor of the fine timing with b = M/64, which serves
+       a spread up to M/8 - b - 0.7 samples (specification, OFDM windows), 6
+       at M = 64, so the 7-sample spread of this case is still not served
      - ``evm_m64_*`` (6-sample spread at M = 64) in ``test-evm`` and
-       ``evm-full``; open for a spread above M/8 - 1.7
+       ``evm-full``; open for a spread above M/8 - b - 0.7
    * - capture mode at M = 256 with BPSK reserves 21 beats and writes 84
      - medium
      - a payload job in capture mode reserves D/2 beats
@@ -438,7 +438,71 @@ The last row was found afterwards, by the model study of the EVM channels.
        transmitter): with the one-sample back-off the window sits next to the
        following symbol's smeared boundary, -26.9 dB over a whole packet
      - high
-     - open: a back-off of M/64 samples (-39.4 dB through the resampler,
-       -41.7 dB on the exact channel, model). At M = 64 a 6-sample spread
-       leaves no room whatever the back-off
+     - a back-off of M/64 samples, which gives -38.9 to -39.9 dB through the
+       resampler at M = 256 (model). At M = 64 a 6-sample spread leaves no
+       room whatever the back-off, so that case stays open (review of the
+       window back-off)
      - ``make evm-study`` (model only); the EVM cases run on the exact channel
+
+Review of the window back-off
+-----------------------------
+
+The back-off of every OFDM window and of the grid after a packet changed from
+one sample to M/64 samples. The changed rule was read against the
+requirements by a reader with no part in it, with runs of the reference model
+over both channels on single seeds and no RTL simulation. No finding changed
+the rule before integration, because the two faults it addresses in part
+need a measure of the spread or the re-timing over the header, which are not
+built. Every open row is in the README's known issues. The reading found no
+fault in the grid after a packet, in the phase ramp that b puts into H (it
+cancels in the pilot products) or in the window's distance from the earliest
+path's prefix when e is right.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - M = 64, single path, SF7, sinc resampler, 20 ppm: b = 1 gives -26.6
+       to -36.9 dB over eight packets, below the target in seven; b = 3 gives
+       -35.0 to -38.3 dB. M = 128, taps at 0, 5 and 10: b = 2 gives -33.8 dB,
+       b = 4 gives -40.0 dB. The smear is a number of samples, not a share
+       of M
+     - high
+     - open: a back-off of three or four samples where the spread leaves
+       room, chosen per packet from a spread measured in D1 like EARLY; not
+       built
+     - ``make evm-study`` (model only) for the existing cases; the M = 128
+       case through the resampler is not in it
+   * - SF12, M = 64, single path, exact channel, +20 ppm: the timing drifts
+       over the header by up to 0.53 sample before the training windows, so
+       the window passes the end of the prefix before the first repeat,
+       -31.2 dB over the packet (b = 2 gives -46.8 dB). SF12, M = 128, taps
+       at 0 and 13, -20 ppm: -34.3 dB. The spread served is about M/8 - b -
+       1.2 at SF12
+     - high
+     - open: re-time Q_0 from the last header symbol and carry the drift to
+       the training windows (the row of the review of the tracking half); not
+       built
+     - open, model runs only; every EVM case is at SF7
+   * - M = 256 with a tap at 29 samples, M = 128 with a tap at 14 (within
+       the prefix, beyond M/8 - b - 0.7): b = 1 gives -43.7 and -44.7 dB, b =
+       M/64 gives -13.8 and -15.7 dB
+     - medium
+     - open: the per-packet back-off of the first row; the spread served is
+       stated in the specification and the README
+     - ``evm_m128_*`` (13 samples) and ``evm_m256_early_*`` (27 samples) at
+       the limit in ``test-evm`` and ``evm-full``; beyond it, model only
+   * - M = 256, taps at 0 and 26 samples, -20 ppm: D1 gives a false e of 2,
+       and with b = 4 the window takes the next symbol, -28.9 dB (-42.3 dB
+       with b = 1, -42.6 dB with e from the taps)
+     - medium
+     - open: the fix of the false EARLY bits (review of the tracking half),
+       and an error term for e in the budget
+     - open, model only
+   * - the channel model's exact and resampled packets end with the floor of
+       the last instant, so the last receiver sample of a packet can be left
+       zero (SF11, M = 64, +20 ppm: the last symbol reads -23.8 dB)
+     - low
+     - open: end the packet at the ceiling; a change to the stimulus of every
+       case, so not made in this release
+     - open; the EVM cases at SF7 meet the target over whole packets

@@ -33,7 +33,10 @@ Unit tests
      - vrx_sched
      - EDF order and ties, readiness, the index wrap, overwrite aborts,
        preemption once and only before the transform ends, credits, overrun,
-       cancel, deadlines across 2^16, and two random runs
+       cancel, deadlines across 2^16, abort records held by their consumer
+       while further aborts fall due (``abort_stall`` and a random storm, each
+       aborted job exactly one record, in order within its channel), and two
+       random runs
    * - ``test-sync``
      - vrx_sync
      - detection runs, averaging across bin 0, alignment, sync word, offset
@@ -254,6 +257,14 @@ apart are checked for EVM only. The runner prints how many there were.
    * - ``evm_sf7_m256_residual``
      - as ``evm_m256_p20``, with 0.02 bin of frequency offset added to the OFDM
        part alone, which is what an offset solution at its bias limit leaves
+   * - ``evm_m128_early_p20``, ``evm_m128_early_m20``
+     - SF7, M = 128, QPSK, taps 0.7 at delay 0 and 1.0 at delay 13 (the
+       widest spread served at M = 128), +20 and -20 ppm
+   * - ``evm_m128_late_p20``, ``evm_m128_late_m20``
+     - the same with taps 1.0 at delay 0 and 0.7 at delay 13
+   * - ``evm_m256_early_p20``, ``evm_m256_early_m20``
+     - SF7, M = 256, 16-QAM, taps 0.7 at delay 0 and 1.0 at delay 27 (the
+       widest spread served at M = 256), +20 and -20 ppm
    * - ``slip_in_pilot``, ``repeat_in_pilot``
      - -20 and +20 ppm at M = 256 over 124 symbols, so the drift passes 5/8
        sample inside a payload symbol (after symbol 108 in both) and the next
@@ -325,20 +336,35 @@ figure on the same samples beside it. Every case meets the target.
      - -43.7, -43.7 dB
      - -43.7, -43.8 dB
    * - ``evm_m256_p20``, ``evm_m256_m20``
-     - -41.6, -41.4 dB
-     - -41.9, -41.4 dB
-     - -40.5, -41.5 dB
-     - -40.5, -41.6 dB
+     - -42.1, -41.4 dB
+     - -42.1, -41.6 dB
+     - -41.0, -41.5 dB
+     - -41.1, -41.7 dB
    * - ``evm_sf7_m256_residual``
-     - -42.1 dB
-     - -42.2 dB
-     - -41.3 dB
-     - -41.3 dB
+     - -41.6 dB
+     - -41.6 dB
+     - -40.8 dB
+     - -40.9 dB
+   * - ``evm_m128_early_p20``, ``evm_m128_early_m20``
+     - -43.7, -43.5 dB
+     - -43.8, -43.6 dB
+     - -43.5, -43.4 dB
+     - -43.6, -43.4 dB
+   * - ``evm_m128_late_p20``, ``evm_m128_late_m20``
+     - -43.4, -43.3 dB
+     - -43.4, -43.3 dB
+     - -42.2, -43.4 dB
+     - -42.3, -43.5 dB
+   * - ``evm_m256_early_p20``, ``evm_m256_early_m20``
+     - -41.9, -41.3 dB
+     - -41.9, -41.3 dB
+     - -40.7, -40.4 dB
+     - -40.6, -40.4 dB
    * - ``slip_in_pilot``, ``repeat_in_pilot`` (124 symbols)
-     - -41.4, -46.1 dB
-     - -41.4, -46.2 dB
-     - -41.4, -46.1 dB
-     - -41.4, -46.2 dB
+     - -45.7, -46.0 dB
+     - -45.7, -46.1 dB
+     - not shortened
+     -
 
 Before this release the same cases missed the target: the model over the
 sinc channel stayed between -21 and -34 dB over whole packets. The
@@ -351,12 +377,15 @@ drift into phase error when ``|H_k|`` is uneven (-34.6 dB at M = 256). And
 the sinc resampler itself costs 2.5 to 5 dB at M = 256. What is left is
 about -41 dB at M = 256 and -43 dB at M = 64, set by the 10-bit ingest. All
 EVM cases are at SF7, so the drift of the timing over the header at SF11 and
-SF12 (design review) is not exercised. Through the sinc resampler the same
-cases still miss the target in the model (``make evm-study``): -25.8 to -28.8
-dB at M = 64 and -26.9 to -31.9 dB at M = 256 over whole packets, because the
-one-sample back-off puts the window next to the following symbol's smeared
-boundary. The README lists this with the back-off of M/64 that the model
-study suggests for M = 256.
+SF12 (design review) is not exercised. Through the sinc resampler the model
+(``make evm-study``) now gives -38.9 to -39.9 dB over whole packets at M =
+256, where the back-off of M/64 keeps the window clear of the following
+symbol's smeared boundary (-26.9 to -31.9 dB with the one-sample back-off of
+the previous release). At M = 64 the back-off stays one sample and the same
+study still gives -25.8 to -28.8 dB, which the README lists. The ``evm_m128_*``
+and ``evm_m256_early_*`` cases sit exactly at the widest spread served. A
+model study one sample beyond it, or with a back-off one sample too large,
+gives -12 to -14 dB, so they check the placement to within a sample.
 
 Fractional offset targets
 -------------------------
@@ -388,11 +417,12 @@ without any rounding of FRAC, U, f or t.
      - the RMS of ``F - f`` over the packets that both the RTL and the
        double-precision model received is within 10% of the model's
    * - detection probability
-     - random f in [-4, 4] and timing at the SNR where the double-precision
-       model detects 90% of isolated preambles, found by bisection to 0.1 dB
-     - the sum of CH_DETECT over the channels lies between the model's
-       detections on the same noise with the signal 0.5 dB weaker and 0.5 dB
-       stronger
+     - one packet per channel and simulation, random f in [-4, 4] and timing,
+       at the SNR where the double-precision model detects 90% of isolated
+       preambles, found by bisection to 0.1 dB
+     - the number of channels whose CH_DETECT is above zero lies between the
+       least and the most of the model's counts, taken the same way on the
+       same noise with the signal 0.5 dB weaker, as sent and 0.5 dB stronger
 
 Because the RTL and the model see the same noise, the RMS and detection
 checks compare paired trials, which is why a few packets per SNR already
@@ -400,6 +430,17 @@ separate a real loss from chance. The detection band is only as wide as the
 model's own count moves over 1 dB, so it needs enough trials to move at all.
 With 24 trials at SF7 the model's count can sit at 24 of 24 over the whole
 band, while 64 trials give a band of about 55 to 62.
+
+Each detection simulation sends one packet per channel, and a channel counts
+as one trial, detected when its CH_DETECT is above zero. CH_DETECT counts
+every detection, and a search window that falls on the sync word or on a
+later preamble chirp can find the same preamble again, so with several
+packets per channel the sum was no count of packets. It could exceed the
+trials and fall as the SNR rose, which emptied the model's band at SF10 and
+SF12. A packet found at one level can be missed at a higher one on the same
+noise, so the band runs from the least to the most of the model's three
+counts. The runner spreads the simulations of one figure over a pool of
+processes, ``--jobs`` at a time.
 
 The reduced run in ``make test`` takes 16 bias points at SF7 and 8 at SF8,
 the RMS at SF7 and SF8 with 4 to 6 packets per SNR, and detection at SF7 and
@@ -532,3 +573,58 @@ sample that has been overwritten, that every ready and eligible job starts
 within the start bound of the specification, and that every accepted sample
 of an active channel is written to its ring exactly once. Each unit's checker
 covers its own handshakes, FIFOs and records.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal``, one at a time,
+and prints one line per proof with its engine and depth. Each property module
+wraps one unit at a small size and keeps the little history its one-line
+assertions need, because the formal front end takes no implications or
+sequences. The same properties are written as concurrent SVA in the unit's
+bound checker, so every simulation checks them too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Properties
+     - Engine and depth
+   * - ``sched_edf`` (eight leaves)
+     - the winner is the earliest valid leaf, the lower channel wins a tie,
+       valid flag and tag follow the leaves
+     - k-induction at depth 5, unbounded
+   * - ``sched.accounting`` (two channels, MAX_SF 9)
+     - every queued job ends exactly once, by its transform or by its abort
+       record, at most one preemption per job, exactly one running slot, and
+       a ready job starts within 4 cycles of a free FFT
+     - abc pdr, unbounded
+   * - ``sched.order``
+     - each dispatched job is the earliest of those eligible over the last 4
+       cycles, with the tie rule
+     - k-induction at depth 16, unbounded
+   * - ``fifo`` (depth 4)
+     - count, order and data of a tracked word, no write when full, no read
+       when empty, a held word reaches the output within 3 cycles
+     - abc pdr, unbounded
+   * - ``out_merge.bursts``
+     - beat count, each beat into the LLR FIFO from exactly one source,
+       bursts leave whole
+     - abc pdr, unbounded
+   * - ``out_merge.marked``
+     - one marked beat leaves exactly once, with its own fields
+     - bounded to depth 12
+   * - ``recip_arbiter``
+     - exclusive grant, each result to the side that started it, a waiting
+       side sees at most one start of the other side
+     - abc pdr, unbounded
+
+Deadlines compare modulo 2^16, so the order proofs cover every window of half
+that range with a free base, and do not show that the scheduler keeps live
+deadlines within it. The start bound of the specification is a system
+property and is not proved; the bound checker of ``vrx_top`` asserts it in
+simulation. The output merge has no fairness bound in the specification, so
+none is proved. ``make formal-bugs`` applies seven deliberate test bugs
+(``dv/formal/test_bugs.tsv``) to copies of the RTL, and every one makes its
+proof fail. The abort bug among them also fails ``test-sched`` since
+``abort_stall`` was added.
