@@ -9,7 +9,7 @@ FFT_SIM := $(FFT_DIR)/obj/sim
 $(FFT_SIM): $(FFT_RTL) $(FFT_SVA) $(FFT_TB) rtl/vrx_defs.vh
 	@mkdir -p $(FFT_DIR)
 	verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
-	  -Irtl --top-module tb_fft --x-assign unique --x-initial unique --Mdir $(FFT_DIR)/obj -o sim \
+	  -Irtl --top-module tb_fft --x-assign unique --x-initial unique --Mdir $(FFT_DIR)/obj -o sim $(VRX_COVERAGE_FLAGS) \
 	  $(FFT_RTL) $(FFT_SVA) $(FFT_TB) > $(FFT_DIR)/build.log 2>&1 \
 	  || { tail -n 30 $(FFT_DIR)/build.log; exit 1; }
 

@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import shlex
 import shutil
 import subprocess
 import sys
@@ -35,6 +36,8 @@ def verilate(name, top, sources, params, macros, build_dir, jobs):
         cmd += ["+define+VRX_ASAP7_MACROS", "-y", "syn/models"]
     for key, value in params.items():
         cmd.append(f"-G{key}={value}")
+    # Extra Verilator options, such as the coverage build's, empty by default
+    cmd += shlex.split(os.environ.get("VRX_COVERAGE_FLAGS", ""))
     cmd += sources
     log = os.path.join(build_dir, f"{name}.build.log")
     try:

@@ -7,7 +7,7 @@ $(PEAK_BUILD)/Vtb_peak: $(PEAK_RTL) $(PEAK_DV) rtl/vrx_defs.vh
 	@mkdir -p $(PEAK_BUILD)
 	verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style -Irtl \
 	  --top-module tb_peak --x-assign unique --x-initial unique \
-	  --Mdir $(PEAK_BUILD) -o Vtb_peak $(PEAK_RTL) $(PEAK_DV) > $(PEAK_BUILD)/build.log 2>&1 \
+	  --Mdir $(PEAK_BUILD) -o Vtb_peak $(VRX_COVERAGE_FLAGS) $(PEAK_RTL) $(PEAK_DV) > $(PEAK_BUILD)/build.log 2>&1 \
 	  || { tail -n 30 $(PEAK_BUILD)/build.log; exit 1; }
 
 .PHONY: test-peak

@@ -18,7 +18,7 @@ test-regs: $(REGS_DIR)/vrx_regs_map.svh
 	  verilator --binary --timing --assert --timescale 1ns/1ps -j 4 -Wno-fatal -Wno-lint -Wno-style \
 	    --x-assign unique --x-initial unique \
 	    -Irtl -I$(REGS_DIR) --top-module tb_vrx_regs \
-	    -GNUM_CHANNELS=$$channels -GMAX_SF=$$sf --Mdir $$dir -o sim \
+	    -GNUM_CHANNELS=$$channels -GMAX_SF=$$sf --Mdir $$dir -o sim $(VRX_COVERAGE_FLAGS) \
 	    $(REGS_RTL) $(REGS_SVA) dv/regs/tb_vrx_regs.sv > $$dir.build.log 2>&1 \
 	    || { tail -n 30 $$dir.build.log; exit 1; }; \
 	  $$dir/sim +verilator+rand+reset+2 +verilator+seed+$$channels > $$dir.log 2>&1 || { tail -n 30 $$dir.log; exit 1; }; \

@@ -11,7 +11,7 @@ $(SCHED_BUILD)/Vtb_sched: $(SCHED_RTL) $(SCHED_DV) dv/sched/sched_tests.svh rtl/
 	@mkdir -p $(SCHED_BUILD)
 	$(VERILATOR) --binary -j 0 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  -Irtl -Idv/sched --top-module tb_sched -CFLAGS -O0 \
-	  --Mdir $(SCHED_BUILD) -o Vtb_sched $(SCHED_RTL) $(SCHED_DV)
+	  --Mdir $(SCHED_BUILD) -o Vtb_sched $(VRX_COVERAGE_FLAGS) $(SCHED_RTL) $(SCHED_DV)
 
 test-sched: $(SCHED_BUILD)/Vtb_sched
 	$(SCHED_BUILD)/Vtb_sched

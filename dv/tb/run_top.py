@@ -7,6 +7,7 @@ import json
 import os
 import pathlib
 import re
+import shlex
 import shutil
 import subprocess
 import sys
@@ -80,6 +81,8 @@ def build(variant, jobs, rtl_list):
         "--top-module", "vrx_tb", "-Mdir", str(obj), "-o", "vrx_tb",
     ]
     cmd += [f"+define+{name}={value}" for name, value in BUILDS[variant].items()]
+    # Extra Verilator options, such as the coverage build's, empty by default
+    cmd += shlex.split(os.environ.get("VRX_COVERAGE_FLAGS", ""))
     cmd += ["-f", str(rtl_list)]
     if SVA_LIST.exists():
         cmd += ["-f", str(SVA_LIST.relative_to(ROOT))]
