@@ -628,3 +628,19 @@ none is proved. ``make formal-bugs`` applies seven deliberate test bugs
 (``dv/formal/test_bugs.tsv``) to copies of the RTL, and every one makes its
 proof fail. The abort bug among them also fails ``test-sched`` since
 ``abort_stall`` was added.
+
+Coverage
+--------
+
+``make coverage`` builds every unit testbench and the top-level testbench with
+Verilator line coverage (``VRX_COVERAGE_FLAGS``, empty in every other build),
+runs the same tests as ``make test``, and merges the coverage files of all
+builds. A point counts as covered when any build or instance reaches it. The
+report counts rtl/ alone, and fails below 90% of line or branch points, on a
+test that fails or leaves no coverage file, on an unparsed line, and on an
+exclusion without a reason or one that no longer matches an uncovered point.
+``dv/coverage/exclusions.txt`` holds the exclusions: the three generated
+tables, the instance-only top level, and the constant functions of the RAM
+wrappers that run only during elaboration. Each simulation writes its own
+coverage file through Verilator's user finish hook, so parallel runs do not
+overwrite one another. The test plan has no cover points of its own yet.

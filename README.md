@@ -67,7 +67,7 @@ SRAM holds 1,235,776 bits.
 ## Running the checks
 
 ```
-make lint elab test mutants
+make lint elab test formal mutants
 ```
 
 `lint` runs Verilator `-Wall` and slang on the two shipped builds
@@ -77,11 +77,15 @@ into Yosys and fails on a latch, an asynchronous reset, a combinational loop or
 an undriven or multiply driven net. `test` runs every unit test and the
 top-level cases and ends with a line `N passed, N failed`. Its reduced
 fractional-offset run (`test-frac`) and EVM run (`test-evm`) share the
-top-level testbench build. `make mutants` runs the mutant table of
+top-level testbench build. `formal` runs the SymbiYosys proofs of the
+scheduler, a FIFO, the output merge and the reciprocal arbiter at small sizes,
+and `make formal-bugs` shows that each proof fails on its deliberate test
+bugs. `make mutants` runs the mutant table of
 `dv/mutants/mutants.tsv`. Outside CI, `make test-top-full` adds the long
 top-level cases, `make frac-full` and `make evm-full` run the full statistics,
 `make evm-study` compares the model's EVM on the exact channel and through the
-sinc resampler, and `make synth` synthesizes the default build and times it at the slow
+sinc resampler, `make coverage` measures line and branch coverage over the
+simulations of `make test`, and `make synth` synthesizes the default build and times it at the slow
 corner. Everything is written under `build/`, and `make clean` removes it. CI
 runs `.ci/run`, which checks the tools and runs this command.
 
@@ -109,8 +113,8 @@ same deadlines in ticks. The test plan names them.
 | Detection probability at the model's 90% point, 200 trials, SF 7 to 9 | 183, 174 and 196 of 200, each inside the model's counts at -0.5 and +0.5 dB | within 0.5 dB of the model | `frac-full` |
 | Detection probability at the model's 90% point, SF 10 to 12 (96, 64 and 16 trials) | SF11 inside the model's band. At SF10 and SF12 the check failed without deciding, because it counts second detections (see Known issues) | within 0.5 dB of the model | `frac-full` |
 | Detection probability at the model's 90% point, 64 trials | SF7 61 of 64 at -5.5 dB, SF8 63 of 64 at -8.9 dB, both inside the model's counts at -0.5 and +0.5 dB | within 0.5 dB of the model | `test-frac` |
-| Post-equalization EVM at +-20 ppm, multipath within the prefix, 1,024 symbols, SF7, exact channel | -42.4 to -43.7 dB at M = 64 (both tap orders), -40.5 and -41.5 dB at M = 256, -41.3 dB with a 0.02-bin residual | -35 dB or better | `evm-full` |
-| Post-equalization EVM, the same cases cut to 32 symbols, and across a slip and a repeat | -41.4 to -44.0 dB, and -41.4 and -46.1 dB | -35 dB or better | `test-evm` |
+| Post-equalization EVM at +-20 ppm, multipath within the prefix, 1,024 symbols, SF7, exact channel | -42.4 to -43.7 dB at M = 64 (6-sample spread, both tap orders), -42.2 to -43.5 dB at M = 128 (13 samples), -41.0 and -41.5 dB at M = 256 (20 samples), -40.4 and -40.7 dB at M = 256 (27 samples), -40.8 dB with a 0.02-bin residual | -35 dB or better | `evm-full` |
+| Post-equalization EVM, the same cases cut to 32 symbols, and across a slip and a repeat | -41.3 to -44.0 dB, and -45.7 and -46.0 dB | -35 dB or better | `test-evm` |
 | OFDM payload symbol with tracking, hand-off cycles | 986 at M = 64, 3,711 at M = 256 | 10,800 at M = 64 (eight 500 kHz channels) | `test-ofdm` |
 | SRAM, logical bits | 1,235,776 | at most 1,250,000 | `synth` |
 | General multipliers | 4 | 4 | `synth` |
@@ -135,22 +139,26 @@ weakness found by a test, a probe or a review, with its reason.
 - The EVM figures hold on the exact channel, which switches OFDM symbols at
   once. Through the sinc resampler of the other cases, which smears every
   symbol boundary as an ideal band-limited transmitter would, the model over
-  whole packets misses the target: -25.8 to -28.8 dB at M = 64 and -26.9 to
-  -31.9 dB at M = 256 with the back-off of one sample, -26.1 to -27.8 dB and
-  -34.9 to -36.1 dB with a back-off of two (`evm-study`, model only). The
-  one-sample back-off that the 6-sample spread at M = 64 needs puts the
-  window next to the following symbol's smeared boundary. A back-off of M/64
-  samples gives -39.4 dB through the sinc resampler and -41.7 dB on the exact
-  channel for `evm_m256_m20` in the model, and is the likely next step. At
-  M = 64 a 6-sample spread leaves no room for a smeared boundary whatever
-  the back-off.
-- A delay spread above M/8 - 1.7 samples (6 at M = 64) behind the earliest
-  path leaves intersymbol interference, because the window placement serves
-  no more (specification, OFDM windows).
+  whole packets misses the target at M = 64: -25.8 to -28.8 dB
+  (`evm-study`, model only). The one-sample back-off that the 6-sample spread
+  at M = 64 needs puts the window next to the following symbol's smeared
+  boundary, and a back-off of three samples (-35.0 to -38.3 dB on a single
+  path) leaves no room for that spread. At M = 256 the back-off of M/64 gives
+  -38.9 to -39.9 dB, and at M = 128 the cases at the 13-sample limit give
+  -36.2 to -38.1 dB, but a 10-sample spread at M = 128 gives -33.8 dB with
+  b = 2 (model, design review). A back-off chosen per packet from a measured
+  spread is not built.
+- A delay spread above M/8 - M/64 - 0.7 samples (6, 13 and 27 at M = 64, 128
+  and 256) behind the earliest path leaves intersymbol interference, because
+  the window placement serves no more (specification, OFDM windows). A
+  29-sample spread at M = 256 gives -13.8 dB in the model, where the former
+  one-sample back-off gave -43.7 dB.
 - Every EVM case is at SF7. At SF11 and SF12 the timing drifts over the header
   at 20 ppm by up to 0.54 sample before the training windows, which no slip
-  sees, so a long spread at M = 64 would take interference. Re-timing from the
-  last header symbol is not built (design review).
+  sees. At SF12, M = 64 and +20 ppm even a single path on the exact channel
+  gives -31.2 dB over a whole packet in the model, and a 13-sample spread at
+  M = 128 and -20 ppm gives -34.3 dB. Re-timing from the last header symbol is
+  not built (design review).
 - The earliest-path map of D1 sets false bits on a single noise-free path
   when the peak's fraction is below about -0.4 bin or a chirp boundary lies
   inside D1 (e of 2 or more in about a quarter of a frequency sweep), the
@@ -158,7 +166,8 @@ weakness found by a test, a probe or a review, with its reason.
   low SNR. A false e moves the windows earlier, which costs about -12 dB on a
   channel whose weak path comes late (design review). Ten `frac_*` packets
   get a false e of 2 or 3 and still pass, because their windows stay in the
-  prefix.
+  prefix. With the back-off of 4 at M = 256 a false e of 2 on a 26-sample
+  spread gives -28.9 dB in the model.
 - The slip decision uses one DRIFT reading, so at 5 dB SNR 2 to 6% of symbols
   make a wrong move (design review).
 - Two near-equal paths two samples apart can put f a whole bin off, beyond
@@ -195,12 +204,35 @@ weakness found by a test, a probe or a review, with its reason.
 - vrx_ofdm holds the record of the second training job until its angle is
   ready, a wait that never acts with the present latencies, so a mutant that
   removes it would survive.
-- rtl/vrx_sync.v has about 620 lines without comments, above the house
-  guide of about 600 lines of logic per module. Most of the excess is ports
-  and instance connections.
+- The OFDM unit case `track_skew` places its windows with its own back-off of
+  2 samples and a 30-sample spread at M = 256, which the block no longer
+  serves with its back-off of 4. It checks the tracking arithmetic only.
+- The channel model ends an exact or resampled packet at the floor of its
+  last instant, so the last receiver sample of a packet can be left zero
+  (the last symbol of an SF11 packet at +20 ppm reads -23.8 dB). The EVM
+  cases are not affected (design review).
+- The specification gives no order or latency bound for abort records of
+  different channels, so `test-sched` checks each aborted job's single record
+  and the order within a channel only. Nor does it bound how long LLR bursts
+  can wait behind control bursts in the output merge, so no fairness is
+  proved. The proof that a marked beat leaves the merge once is bounded to
+  12 cycles.
 - Timing comes from synthesis before placement with an ideal clock. make pnr
   (layout at both corners) and the gate-level reset check have not been run.
-- The coverage and formal targets are not set up yet.
+- `make coverage` runs the simulations of `make test` with Verilator line
+  coverage, merges them and reports rtl/ alone, with the exclusions of
+  `dv/coverage/exclusions.txt`. It is not part of CI, because one run took
+  113 minutes on a loaded machine. That run gave 697 of 700 line points
+  (99.6%) and 1,089 of 1,096 branch points (99.4%), but without
+  `test-ingest`, whose build did not take the coverage options then, so the
+  target failed. `test-ingest` alone has since given 29 of 29 and 88 of 88;
+  the whole target has not been run again. Verilator's line points are
+  statement blocks rather than source lines. The uncovered points are
+  saturation and limit branches of vrx_ofdm_estimate and vrx_sync_db, the
+  channel-limit branches of vrx_sync_control, the default of vrx_peak_early's
+  state machine and CAP_K of 0 in vrx_sync_solve. The test plan lists no
+  cover points, and the cover properties of the bound checkers are not
+  counted.
 - Of the cases of `make test-top-full`, `timestamp_loaded`,
   `multi8_mixed_short` and `ppm20_long_m256` passed on this release's RTL.
   `multi8_sf12`, `multi8_mixed` and `frac_edge_sf12` were run on it but hit
