@@ -118,10 +118,10 @@ same deadlines in ticks. The test plan names them.
 | OFDM payload symbol with tracking, hand-off cycles | 986 at M = 64, 3,711 at M = 256 | 10,800 at M = 64 (eight 500 kHz channels) | `test-ofdm` |
 | SRAM, logical bits | 1,235,776 | at most 1,250,000 | `synth` |
 | General multipliers | 4 | 4 | `synth` |
-| Standard cells after synthesis (plus 34 macros) | 184,592 | | `synth` |
-| Cells with the hierarchy kept | 142,237, of which the context store 16,525 | | `synth` |
+| Standard cells after synthesis (plus 34 macros) | 183,103 | | `synth` |
+| Cells with the hierarchy kept | 142,261, of which the context store 16,525 | | `synth` |
 | Cells with the hierarchy kept, one earlier tree with the old and the new context store | 157,972 and 136,750 | | `synth` |
-| Worst setup slack at the slow corner, 600 MHz, before placement | +225.4 ps | not negative | `synth` |
+| Worst setup slack at the slow corner, 600 MHz, before placement | +148.8 ps (the tracking CORDIC of vrx_ofdm) | not negative | `synth` |
 | `make lint elab test` from a clean clone, 8-core machine busy with other runs (load about 30) | about 22 minutes, not measured on an idle machine | about 10 minutes | `.ci/run` |
 
 The detection figures carry their 95% Clopper-Pearson intervals in the test
