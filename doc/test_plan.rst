@@ -458,16 +458,22 @@ figure is printed with its packet or trial count and, for detection, the 95%
 Clopper-Pearson interval. The full run also prints, as a figure only, the
 model's worst noise-free bias at SF7 over the whole plus and minus B/4 range.
 
-The figures below come from ``test-frac`` (about 270 s on two jobs with the
-testbench built) and from every experiment of ``frac-full``, run as separate
-``--only`` selections side by side. SF 10 to 12 and the last 16 SF12 bias
-points were run on the RTL from before the second training pair, sample slip
-and earliest-path advance were added. Those change only the OFDM windows and
-the search grid after a packet, by e and by at most one sample, so the later
-packets of a channel in these runs would see a slightly different grid on
-the present RTL. The SF12 detection run with six packets per channel
-(``FULL_PD``) was started with the first figure below in hand and is not in
-the table. Every noise-free F equalled the sent f in Q11.8, so the bias is
+The figures below come from ``test-frac`` (972 s in CI, beside the other
+tests) and from the experiments of ``frac-full``, run as separate ``--only``
+selections side by side. The detection runs at every SF and the RMS runs at
+SF11 and SF12 ran on this release's RTL from before vrx_sync was split into
+two modules and the OFDM back-off became M/64. Neither changes these runs:
+the split behaves cycle for cycle the same (an equivalence check and the sync
+unit test), and every packet here has M = 64, where the back-off stays one
+sample. The other bias and RMS figures were measured on earlier RTL, before
+the second training pair, sample slip and earliest-path advance were added,
+which move only the OFDM windows and the search grid after a packet.
+
+The detection rows give the model's counts at -0.5, 0 and +0.5 dB. In every
+detection run the RTL detected exactly as many packets as the model at the
+90% point. At SF12 the model's count moves by only one over the whole band
+with 64 trials, so the check there allows almost no difference. Every
+noise-free F equalled the sent f in Q11.8, so the bias is
 below half an LSB (2^-9 bin).
 
 .. list-table::
@@ -506,57 +512,45 @@ below half an LSB (2^-9 bin).
      - within 10%
      - ``frac-full``
    * - RMS of F against the model, SF11 at -17.1, -13.1 and -7.1 dB
-     - ratio 0.994, 0.980 and 1.012 (6, 6 and 4 packets)
+     - ratio 0.995, 0.994 and 0.998 (12, 12 and 8 packets)
      - within 10%
      - ``frac-full``
    * - RMS of F against the model, SF12 at -20.1, -16.1 and -10.1 dB
-     - ratio 0.984, 1.044 and 1.089 (3, 3 and 2 packets)
+     - ratio 0.985, 1.019 and 1.046 (11, 12 and 8 packets)
      - within 10%
      - ``frac-full``
    * - detection, SF7 at -5.5 dB (model 90% point)
-     - 61 of 64, 95% interval 0.869 to 0.990, model band 57 to 63
+     - 59 of 64, 95% interval 0.827 to 0.974, model 57, 59 and 62
      - within 0.5 dB of the model
      - ``test-frac``
    * - detection, SF8 at -8.9 dB (model 90% point)
-     - 63 of 64, 95% interval 0.916 to 1.000, model band 59 to 63
+     - 58 of 64, 95% interval 0.807 to 0.965, model 51, 58 and 60
      - within 0.5 dB of the model
      - ``test-frac``
    * - detection, SF7 at -5.7 dB (model 90% point)
-     - 183 of 200, 95% interval 0.867 to 0.950, model band 167 to 191
+     - 184 of 200, 95% interval 0.873 to 0.954, model 175, 184 and 192
      - within 0.5 dB of the model
      - ``frac-full``
    * - detection, SF8 at -9.2 dB (model 90% point)
-     - 174 of 200, 95% interval 0.815 to 0.913, model band 155 to 186
+     - 184 of 200, 95% interval 0.873 to 0.954, model 172, 184 and 195
      - within 0.5 dB of the model
      - ``frac-full``
    * - detection, SF9 at -12.3 dB (model 90% point)
-     - 196 of 200, 95% interval 0.950 to 0.995, model band 184 to 198
+     - 187 of 200, 95% interval 0.891 to 0.965, model 179, 187 and 193
      - within 0.5 dB of the model
      - ``frac-full``
    * - detection, SF10 at -15.4 dB (model 90% point)
-     - 98 detections in 96 trials, model 84, 98 and 95 at -0.5, 0 and +0.5 dB:
-       check failed
+     - 95 of 96, 95% interval 0.943 to 1.000, model 91, 95 and 96
      - within 0.5 dB of the model
      - ``frac-full``
    * - detection, SF11 at -18.3 dB (model 90% point)
-     - 65 detections in 64 trials, model band 61 to 65
+     - 60 of 64, 95% interval 0.848 to 0.983, model 55, 60 and 61
      - within 0.5 dB of the model
      - ``frac-full``
    * - detection, SF12 at -21.5 dB (model 90% point)
-     - 17 detections in 16 trials, model 19, 17 and 17 at -0.5, 0 and +0.5 dB:
-       check failed
+     - 61 of 64, 95% interval 0.869 to 0.990, model 61, 61 and 62
      - within 0.5 dB of the model
      - ``frac-full``
-
-The detection check is not sound at SF 10 to 12. It counts CH_DETECT, which
-counts every detection, so a preamble found a second time (after a sync-word
-failure, for example) counts twice. The count can then exceed the trials and
-need not rise with the SNR, and at SF10 and SF12 the model's own count is
-higher at -0.5 dB than at +0.5 dB, which leaves no band for the RTL to fall
-in. In both failed runs the RTL's count equals the model's at the 90% point
-on the same noise, but that is not the check the requirement asks for. The
-runs need a count of packets detected at least once, for example one packet
-per channel per simulation, and more trials at SF12.
 
 The channel model delays a packet with a Kaiser-windowed sinc, which smears
 the chirps near the band edge. Through it the double-precision model shows up

@@ -109,10 +109,10 @@ same deadlines in ticks. The test plan names them.
 | Noise-free bias of F, 16 points at SF7 and 8 at SF8 | below 2^-9 bin (every F equal to the sent f in Q11.8) | at most 0.02 bin | `test-frac` |
 | Noise-free bias of F, 64 points at each SF 7 to 12 | below 2^-9 bin (every F equal to the sent f in Q11.8) | at most 0.02 bin | `frac-full` |
 | RMS error of F against the double-precision model, three SNRs per SF, SF 7 to 9 | ratio 0.987 to 1.015 (16 to 24 packets per SNR) | within 10% | `frac-full` |
-| RMS error of F against the double-precision model, three SNRs per SF, SF 10 to 12 | ratio 0.957 to 1.089 (2 to 12 packets per SNR, fewest at SF12) | within 10% | `frac-full` |
-| Detection probability at the model's 90% point, 200 trials, SF 7 to 9 | 183, 174 and 196 of 200, each inside the model's counts at -0.5 and +0.5 dB | within 0.5 dB of the model | `frac-full` |
-| Detection probability at the model's 90% point, SF 10 to 12 (96, 64 and 16 trials) | SF11 inside the model's band. At SF10 and SF12 the check failed without deciding, because it counts second detections (see Known issues) | within 0.5 dB of the model | `frac-full` |
-| Detection probability at the model's 90% point, 64 trials | SF7 61 of 64 at -5.5 dB, SF8 63 of 64 at -8.9 dB, both inside the model's counts at -0.5 and +0.5 dB | within 0.5 dB of the model | `test-frac` |
+| RMS error of F against the double-precision model, three SNRs per SF, SF 10 to 12 | ratio 0.957 to 1.046 (8 to 12 packets per SNR) | within 10% | `frac-full` |
+| Packets detected at the model's 90% point, 200 trials, SF 7 to 9 | SF7 184, SF8 184, SF9 187 of 200, each equal to the model's count and inside its counts at -0.5 and +0.5 dB | within 0.5 dB of the model | `frac-full` |
+| Packets detected at the model's 90% point, SF 10 to 12 (96, 64 and 64 trials) | 95, 60 and 61, each equal to the model's count and inside its counts at -0.5 and +0.5 dB | within 0.5 dB of the model | `frac-full` |
+| Packets detected at the model's 90% point, 64 trials | SF7 59 at -5.5 dB, SF8 58 at -8.9 dB, both equal to the model's count and inside its counts at -0.5 and +0.5 dB | within 0.5 dB of the model | `test-frac` |
 | Post-equalization EVM at +-20 ppm, multipath within the prefix, 1,024 symbols, SF7, exact channel | -42.4 to -43.7 dB at M = 64 (6-sample spread, both tap orders), -42.2 to -43.5 dB at M = 128 (13 samples), -41.0 and -41.5 dB at M = 256 (20 samples), -40.4 and -40.7 dB at M = 256 (27 samples), -40.8 dB with a 0.02-bin residual | -35 dB or better | `evm-full` |
 | Post-equalization EVM, the same cases cut to 32 symbols, and across a slip and a repeat | -41.3 to -44.0 dB, and -45.7 and -46.0 dB | -35 dB or better | `test-evm` |
 | OFDM payload symbol with tracking, hand-off cycles | 986 at M = 64, 3,711 at M = 256 | 10,800 at M = 64 (eight 500 kHz channels) | `test-ofdm` |
@@ -122,7 +122,7 @@ same deadlines in ticks. The test plan names them.
 | Cells with the hierarchy kept | 142,261, of which the context store 16,525 | | `synth` |
 | Cells with the hierarchy kept, one earlier tree with the old and the new context store | 157,972 and 136,750 | | `synth` |
 | Worst setup slack at the slow corner, 600 MHz, before placement | +148.8 ps (the tracking CORDIC of vrx_ofdm) | not negative | `synth` |
-| `make lint elab test` from a clean clone, 8-core machine busy with other runs (load about 30) | about 22 minutes, not measured on an idle machine | about 10 minutes | `.ci/run` |
+| `make lint elab test` from a clean clone, 8-core machine busy with other runs (load 15 to 30) | about 30 minutes with `formal`, not measured on an idle machine | about 10 minutes | `.ci/run` |
 
 The detection figures carry their 95% Clopper-Pearson intervals in the test
 plan. A figure marked `test-top-full`, `frac-full` or `evm-full` is run
@@ -186,15 +186,6 @@ weakness found by a test, a probe or a review, with its reason.
   windows of value 0 can reach the capture threshold against a preamble
   reference taken from search windows, which drops a good packet (design
   review).
-- The detection check of `frac-full` is not sound at SF 10 to 12 and failed
-  at SF10 and SF12. It counts CH_DETECT, which counts a preamble found a
-  second time as well, so the count can exceed the trials and need not rise
-  with the SNR. At both SFs the model's own count is higher at -0.5 dB than at
-  +0.5 dB, and the RTL's count equals the model's at the 90% point. A count
-  of packets detected at least once, and more than 16 trials at SF12, are
-  needed. The SF 10 to 12 figures were measured on the RTL from before the
-  tracking changes of this release, which move only the OFDM windows and the
-  grid after a packet. The SF12 RMS ratios rest on 2 or 3 packets per SNR.
 - `deep_saturate_tracked` in the OFDM unit test fails. The tracking's angles
   are kept in 2^-16 turn, which the specification allows, but at an LLR_SHIFT
   far below the usual scaling an LLR near a decision boundary moves by up to
@@ -234,18 +225,20 @@ weakness found by a test, a probe or a review, with its reason.
   cover points, and the cover properties of the bound checkers are not
   counted.
 - Of the cases of `make test-top-full`, `timestamp_loaded`,
-  `multi8_mixed_short` and `ppm20_long_m256` passed on this release's RTL.
-  `multi8_sf12`, `multi8_mixed` and `frac_edge_sf12` were run on it but hit
-  the runner's wall-clock limit of one hour on a machine loaded with other
-  runs, so they reached no verdict. They last passed before the
-  tracking changes, and `frac_edge_sf12` also on a build with the second
-  training pair and slip, before the window placement moved to the floor of
-  the fine timing.
-- `make lint elab test` now runs the unit tests four at a time beside the
-  top-level cases. From a clean clone it took about 22 minutes on a machine
-  busy with other simulations (load about 30 on 8 cores), against the aim of
-  ten, and it has not been timed on an idle machine. The mutant runs come on
-  top, with the eqy proof of m18 the longest at 15 to 20 minutes.
+  `multi8_mixed_short` and `ppm20_long_m256` passed on this release's RTL,
+  and `frac_edge_sf12` (6,803 s on a loaded machine) on it before the sync
+  split and the back-off change, neither of which changes its M = 64
+  packets. `multi8_sf12` and `multi8_mixed` last passed before the tracking
+  changes. They were started on this release's RTL, with the runner's limit
+  for full cases now four hours, but had not finished when this release was
+  written, so they have no verdict on it.
+- CI (`.ci/run`: `make lint elab test formal mutants`) took 57 minutes from
+  a clean clone on the 8-core machine while other simulations and a
+  synthesis ran beside it (load 15 to 30), about half an hour of it for
+  `lint elab test formal`, against the aims of ten minutes for `lint elab
+  test` and half an hour with the others. It has not been timed on an idle machine. The
+  mutant runs are the longest part after `test`, with the eqy proof of m18 at
+  15 to 20 minutes. `make coverage` is not in CI (see above).
 - Mutant m09 survives and is waived as equivalent by reasoning (written in
   the table), not proved with eqy. m15, m18 and m22 are proved equivalent
   with eqy. The line of the former m17 (a reset value of the training
