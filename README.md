@@ -102,8 +102,8 @@ same deadlines in ticks. The test plan names them.
 | FFT cycles, 64 points | 982 (bound 1,104) | the specification's bound | `test-fft` |
 | FFT occupancy, eight channels at SF7 and 500 kHz | 10.8% | at most 50% | `test-top` (`multi8_sf7`) |
 | FFT occupancy, eight channels at SF7 to 9 mixed | 8.7% | at most 50% | `test-top-full` (`multi8_mixed_short`) |
-| FFT occupancy, eight channels at SF12 and 500 kHz | 17.3% | at most 50% | `test-top-full` (`multi8_sf12`) |
-| FFT occupancy, eight channels at SF7 to 12 mixed | 4.8% | at most 50% | `test-top-full` (`multi8_mixed`) |
+| FFT occupancy, eight channels at SF12 and 500 kHz | 18.1% | at most 50% | `test-top-full` (`multi8_sf12`) |
+| FFT occupancy, eight channels at SF7 to 12 mixed | 5.1% | at most 50% | `test-top-full` (`multi8_mixed`) |
 | Input overflow with eight channels at 500 kHz | none (no skipped window) | none | `test-top` (`multi8_sf7`) |
 | Packets received end to end, SF7 to SF12, every M and modulation | LLRs match the model | match within the specification's tolerance | `test-top` |
 | Noise-free bias of F, 16 points at SF7 and 8 at SF8 | below 2^-9 bin (every F equal to the sent f in Q11.8) | at most 0.02 bin | `test-frac` |
@@ -126,10 +126,8 @@ same deadlines in ticks. The test plan names them.
 
 The detection figures carry their 95% Clopper-Pearson intervals in the test
 plan. A figure marked `test-top-full`, `frac-full` or `evm-full` is run
-outside CI. The occupancy of `multi8_mixed_short` was measured on this
-release. The other two occupancy figures of `test-top-full` were measured
-before pilot tracking and the fractional solution were added. Payload jobs
-now hold the FFT buffer longer, so they may read higher.
+outside CI. The occupancy figures of `test-top-full` were measured on this
+release's RTL.
 
 ## Known issues
 
@@ -224,14 +222,11 @@ weakness found by a test, a probe or a review, with its reason.
   state machine and CAP_K of 0 in vrx_sync_solve. The test plan lists no
   cover points, and the cover properties of the bound checkers are not
   counted.
-- Of the cases of `make test-top-full`, `timestamp_loaded`,
-  `multi8_mixed_short` and `ppm20_long_m256` passed on this release's RTL,
-  and `frac_edge_sf12` (6,803 s on a loaded machine) on it before the sync
-  split and the back-off change, neither of which changes its M = 64
-  packets. `multi8_sf12` and `multi8_mixed` last passed before the tracking
-  changes. They were started on this release's RTL, with the runner's limit
-  for full cases now four hours, but had not finished when this release was
-  written, so they have no verdict on it.
+- `frac_edge_sf12` of `make test-top-full` last passed (6,803 s on a loaded
+  machine) on this release's RTL from before the sync split and the back-off
+  change, neither of which changes its M = 64 packets. The other cases of
+  `test-top-full` passed on this release's RTL, `multi8_sf12` and
+  `multi8_mixed` in 4,343 and 4,285 s.
 - CI (`.ci/run`: `make lint elab test formal mutants`) took 57 minutes from
   a clean clone on the 8-core machine while other simulations and a
   synthesis ran beside it (load 15 to 30), about half an hour of it for
