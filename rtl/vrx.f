@@ -19,6 +19,7 @@ rtl/vrx_ofdm_estimate.v
 rtl/vrx_ofdm_products.v
 rtl/vrx_ofdm_llr.v
 rtl/vrx_sched_slot.v
+rtl/vrx_sched_pair.v
 rtl/vrx_sched_edf.v
 rtl/vrx_sync_db.v
 rtl/vrx_sync_header.v

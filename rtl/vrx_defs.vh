@@ -84,6 +84,7 @@
 // Its low bit alone selects the job's work in vrx_ofdm (keep Y1, or form Z and H).
 `define VRX_AUX_TRAIN_INDEX 5:4
 `define VRX_AUX_TRAIN_ODD 4
+`define VRX_AUX_TRAIN_INDEX_HIGH 5
 `define VRX_AUX_LLR_SHIFT 10:6
 
 // Modulation codes

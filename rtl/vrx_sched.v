@@ -1,6 +1,6 @@
 // Earliest-deadline-first job queue in front of the one FFT engine.
-// Every channel owns one slot, which turns ready from the write count and takes
-// its deadline then. A three-stage tree picks the earliest ready slot, and the
+// Every channel owns one slot, which holds one window or a pair of windows queued
+// together, turns ready from the write count and takes its deadline then. A three-stage tree picks the earliest ready slot, and the
 // decision stage below re-checks that pick against the slots before it dispatches,
 // preempts a search job or leaves the pick alone. Aborts are queued per channel
 // and leave one at a time, and the output credits are counted here.
@@ -15,6 +15,8 @@ module vrx_sched #(
     input  wire                                 job_valid,
     output wire                                 job_ready,
     input  wire [               `VRX_JOB_W-1:0] job_desc,
+    input  wire                                 job_pair,
+    input  wire [               `VRX_JOB_W-1:0] job_second,
     input  wire [             NUM_CHANNELS-1:0] ch_active,
     input  wire [             NUM_CHANNELS-1:0] ch_cancel,
     input  wire [`VRX_INDEX_W*NUM_CHANNELS-1:0] write_count,
@@ -110,6 +112,7 @@ module vrx_sched #(
   reg     [           NC-1:0] slot_dispatch;
   reg     [           NC-1:0] slot_requeue;
   reg     [           NC-1:0] slot_retire;
+  reg     [           NC-1:0] slot_abandon;
   wire    [           NC-1:0] cancel;
 
   // Selection
@@ -158,13 +161,15 @@ module vrx_sched #(
   genvar ch;
   generate
     for (ch = 0; ch < NC; ch = ch + 1) begin : g_slot
-      vrx_sched_slot #(
+      vrx_sched_pair #(
           .RING_LEN(RING_LEN)
-      ) u_slot (
+      ) u_pair (
           .clk         (clk),
           .rst_n       (rst_n),
           .write_en    (slot_write[ch]),
+          .write_pair  (job_pair),
           .write_desc  (job_desc),
+          .write_second(job_second),
           .write_count (write_count[ch*`VRX_INDEX_W+:`VRX_INDEX_W]),
           .tick        (tick_reg),
           .credits     (credit_reg),
@@ -172,6 +177,7 @@ module vrx_sched #(
           .dispatch    (slot_dispatch[ch]),
           .requeue     (slot_requeue[ch]),
           .retire      (slot_retire[ch]),
+          .abandon     (slot_abandon[ch]),
           .desc        (slot_desc[ch*`VRX_JOB_W+:`VRX_JOB_W]),
           .busy        (slot_busy[ch]),
           .candidate   (slot_candidate[ch]),
@@ -318,6 +324,7 @@ module vrx_sched #(
       slot_dispatch[c] = start & (win_ch == c[2:0]);
       slot_requeue[c]  = preempt & (run_ch_reg == c[2:0]);
       slot_retire[c]   = (abort_load | finished) & (run_ch_reg == c[2:0]);
+      slot_abandon[c]  = abort_load & (run_ch_reg == c[2:0]);
     end
   end
 

@@ -1,8 +1,9 @@
-// Job slot of one channel in the scheduler.
+// Job slot of one window in the scheduler.
 // The slot holds one descriptor and follows the channel's write count through a
 // three-stage pipeline (raw difference, modulo fold, flags). It takes its deadline
 // in the cycle the window becomes ready, offers itself to the EDF tree while
 // dispatchable, and drops a queued job that is cancelled or about to be overwritten.
+// The first training pair takes its deadline a lead G ahead of its overwrite point.
 `include "vrx_defs.vh"
 
 module vrx_sched_slot #(
@@ -21,6 +22,9 @@ module vrx_sched_slot #(
     input  wire                    retire,
     output wire [  `VRX_JOB_W-1:0] desc,
     output wire                    busy,
+    output wire                    waiting,
+    output wire                    running,
+    output wire                    ready,
     output wire                    candidate,
     output wire [            15:0] deadline,
     output wire                    preempted,
@@ -38,6 +42,7 @@ module vrx_sched_slot #(
   localparam [`VRX_INDEX_W-1:0] RING_NEAR = RING_LEN - 1;
   localparam DIST_W = 14;
   localparam [DIST_W-1:0] RING_SHORT = RING[DIST_W-1:0];
+  localparam [DIST_W-1:0] LEAD_BASE = RING_SHORT >> 3;
 
   reg  [             1:0] state_reg;
   reg  [             1:0] state_next;
@@ -51,6 +56,7 @@ module vrx_sched_slot #(
   reg  [            15:0] deadline_next;
   reg                     preempted_reg;
   reg                     preempted_next;
+  reg  [      DIST_W-1:0] limit_reg;
 
   // Distance pipeline
   reg  [  `VRX_INDEX_W:0] raw_reg;
@@ -71,6 +77,13 @@ module vrx_sched_slot #(
   wire                    room;
   wire                    abort_now;
   wire [            15:0] slack;
+  // Only the TRAIN_INDEX bits of AUX set the lead
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [            15:0] write_aux;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                    write_lead;
+  wire [      DIST_W-1:0] write_points;
+  wire [      DIST_W-1:0] write_limit;
 
   assign start = desc_reg[`VRX_JOB_START];
   assign log2n = desc_reg[`VRX_JOB_LOG2N];
@@ -89,13 +102,25 @@ module vrx_sched_slot #(
     enough_reg <= distance_reg >= length;
     over_reg <= distance_reg >= RING;
     near_reg <= distance_reg >= RING_NEAR;
-    remaining_reg <= RING_SHORT - distance_reg[DIST_W-1:0];
+    remaining_reg <= (distance_reg < {{(`VRX_INDEX_W - DIST_W) {1'b0}}, limit_reg}) ?
+        limit_reg - distance_reg[DIST_W-1:0] : {DIST_W{1'b0}};
   end
+
+  // Deadline limit RING_LEN - G, with G = RING_LEN/8 for TRAIN_INDEX 0 and
+  // RING_LEN/8 + 9M/8 for TRAIN_INDEX 1
+  assign write_aux = write_desc[`VRX_JOB_AUX];
+  assign write_lead = (write_desc[`VRX_JOB_TYPE] == `VRX_TYPE_TRAINING) &
+      ~write_aux[`VRX_AUX_TRAIN_INDEX_HIGH];
+  assign write_points = {{(DIST_W - 1) {1'b0}}, 1'b1} << write_desc[`VRX_JOB_LOG2N];
+  assign write_limit = ~write_lead ? RING_SHORT :
+      ~write_aux[`VRX_AUX_TRAIN_ODD] ? RING_SHORT - LEAD_BASE :
+      RING_SHORT - LEAD_BASE - write_points - (write_points >> 3);
 
   always @(posedge clk) begin
     if (write_en) begin
       desc_reg <= write_desc;
       wrap_start_reg <= INDEX_MOD - write_desc[`VRX_JOB_START];
+      limit_reg <= write_limit;
     end
   end
 
@@ -164,6 +189,9 @@ module vrx_sched_slot #(
 
   assign desc = desc_reg;
   assign busy = state_reg != SLOT_EMPTY;
+  assign waiting = state_reg == SLOT_WAIT;
+  assign running = state_reg == SLOT_RUN;
+  assign ready = ready_reg;
   assign candidate = (state_reg == SLOT_WAIT) & settled & ready_reg & positive_reg & ~near_reg &
       room & ~cancel;
   assign deadline = deadline_reg;
