@@ -29,6 +29,8 @@ module vrx_sync #(
     output wire                       job_valid,
     input  wire                       job_ready,
     output wire [     `VRX_JOB_W-1:0] job_desc,
+    output wire                       job_pair,
+    output wire [     `VRX_JOB_W-1:0] job_second,
     output wire [   NUM_CHANNELS-1:0] ch_cancel,
     input  wire                       abort_valid,
     output wire                       abort_ready,
@@ -82,6 +84,7 @@ module vrx_sync #(
   wire active;
   wire cancel;
   wire outstanding;
+  wire paired;
   wire gen;
   wire [PLAN_W-1:0] plan;
   wire activate;
@@ -126,6 +129,7 @@ module vrx_sync #(
   wire load_active;
   wire load_cancel;
   wire load_outstanding;
+  wire load_paired;
   wire load_gen;
   wire [NUM_CHANNELS-1:0] off_pending;
   wire [NUM_CHANNELS-1:0] on_pending;
@@ -144,11 +148,13 @@ module vrx_sync #(
       .store_active     (active),
       .store_cancel     (cancel),
       .store_outstanding(outstanding),
+      .store_paired     (paired),
       .store_gen        (gen),
       .load_work        (load_work),
       .load_active      (load_active),
       .load_cancel      (load_cancel),
       .load_outstanding (load_outstanding),
+      .load_paired      (load_paired),
       .load_gen         (load_gen),
       .off_pending      (off_pending),
       .on_pending       (on_pending),
@@ -179,6 +185,8 @@ module vrx_sync #(
       .job_valid        (job_valid),
       .job_ready        (job_ready),
       .job_desc         (job_desc),
+      .job_pair         (job_pair),
+      .job_second       (job_second),
       .off_pending      (off_pending),
       .on_pending       (on_pending),
       .fresh_work       (fresh_work),
@@ -190,6 +198,7 @@ module vrx_sync #(
       .load_active      (load_active),
       .load_cancel      (load_cancel),
       .load_outstanding (load_outstanding),
+      .load_paired      (load_paired),
       .load_gen         (load_gen),
       .sel              (sel),
       .activate         (activate),
@@ -199,6 +208,7 @@ module vrx_sync #(
       .active           (active),
       .cancel           (cancel),
       .outstanding      (outstanding),
+      .paired           (paired),
       .gen              (gen),
       .plan             (plan),
       .burst_valid      (burst_valid),

@@ -2,7 +2,9 @@
 // change, a peak, symbol or abort record), copies that channel's context from
 // the store into a working word and hands records to the step unit of the
 // channel's state. The unit's plan then gives the channel's next window, which
-// is written to vrx_sched as a job after any burst the plan asks for.
+// is written to vrx_sched as a job after any burst the plan asks for. A paired
+// plan adds the window after it to the same transfer, and the record of the
+// first window of a pair only updates the context.
 `include "vrx_defs.vh"
 `include "vrx_sync_ctx.vh"
 
@@ -26,6 +28,8 @@ module vrx_sync_control #(
     output wire                    job_valid,
     input  wire                    job_ready,
     output wire [  `VRX_JOB_W-1:0] job_desc,
+    output wire                    job_pair,
+    output wire [  `VRX_JOB_W-1:0] job_second,
     input  wire [NUM_CHANNELS-1:0] off_pending,
     input  wire [NUM_CHANNELS-1:0] on_pending,
     input  wire [  `VRX_CTX_W-1:0] fresh_work,
@@ -37,6 +41,7 @@ module vrx_sync_control #(
     input  wire                    load_active,
     input  wire                    load_cancel,
     input  wire                    load_outstanding,
+    input  wire                    load_paired,
     input  wire                    load_gen,
     output wire [             2:0] sel,
     output reg                     activate,
@@ -46,6 +51,7 @@ module vrx_sync_control #(
     output wire                    active,
     output wire                    cancel,
     output wire                    outstanding,
+    output wire                    paired,
     output wire                    gen,
     output wire [ `VRX_PLAN_W-1:0] plan,
     output reg                     burst_valid,
@@ -84,6 +90,8 @@ module vrx_sync_control #(
   localparam [3:0] P_JOB_PREP = 4'd9;
   localparam [3:0] P_JOB = 4'd10;
   localparam [3:0] P_STORE = 4'd11;
+  localparam [3:0] P_PAIR_SUM = 4'd12;
+  localparam [3:0] P_PAIR_PREP = 4'd13;
 
   // Event kinds
   localparam [2:0] EV_ON = 3'd0;
@@ -108,6 +116,8 @@ module vrx_sync_control #(
   reg rec_gen_next;
   reg [1:0] rec_cause_reg;
   reg [1:0] rec_cause_next;
+  reg [2:0] rec_type_reg;
+  reg [2:0] rec_type_next;
 
   // Symbol record being processed: FINE and DRIFT
   reg [15:0] rec_fine_reg;
@@ -124,6 +134,10 @@ module vrx_sync_control #(
   reg cur_cancel_next;
   reg cur_outstanding_reg;
   reg cur_outstanding_next;
+  reg cur_paired_reg;
+  reg cur_paired_next;
+  reg first_record_reg;
+  reg first_record_next;
   reg cur_gen_reg;
   reg cur_gen_next;
 
@@ -138,6 +152,12 @@ module vrx_sync_control #(
   reg [SLOT_W+2:0] sum_slot_next;
   reg [`VRX_JOB_W-1:0] job_desc_reg;
   reg [`VRX_JOB_W-1:0] job_desc_next;
+  reg [`VRX_JOB_W-1:0] job_second_reg;
+  reg [`VRX_JOB_W-1:0] job_second_next;
+  reg second_reg;
+  reg second_next;
+  reg [31:0] phase_nine_reg;
+  reg [31:0] phase_nine_next;
 
   reg start_step;
 
@@ -199,6 +219,27 @@ module vrx_sync_control #(
   wire [9:0] nsym_m1 = work_reg[`VRX_CTX_HDR_LSB+4+:10];
   wire [8:0] m_value = 9'd64 << m_code;
   wire [DIST_W-1:0] m_dist = {{(DIST_W - 9) {1'b0}}, m_value};
+
+  // Second window of a pair: D1 N/4 after E1, a training window 9M/8 after the
+  // first, with the generator phase advanced by nu 9M/8
+  wire plan_pair = plan_reg[`VRX_PLAN_PAIR];
+  wire pair_training = plan_reg[`VRX_PLAN_TYPE] == `VRX_TYPE_TRAINING;
+  wire [DIST_W-1:0] pair_dist = pair_training ?
+      m_dist + {{(DIST_W - 6) {1'b0}}, m_value[8:3]} : {2'b00, n_dist[DIST_W-1:2]};
+  wire [31:0] first_freq = job_desc_reg[`VRX_JOB_FREQ];
+  wire [31:0] cur_phase = work_reg[`VRX_CTX_PHASE];
+
+  // Type of the job the channel's state waits for
+  reg [2:0] state_type;
+  always @(*) begin
+    case (cur_state)
+      `VRX_STATE_SEARCH: state_type = `VRX_TYPE_SEARCH;
+      `VRX_STATE_HEADER: state_type = `VRX_TYPE_HEADER;
+      `VRX_STATE_TRAINING: state_type = `VRX_TYPE_TRAINING;
+      `VRX_STATE_PAYLOAD: state_type = `VRX_TYPE_PAYLOAD;
+      default: state_type = `VRX_TYPE_SYNC;
+    endcase
+  end
 
   // Next job and the frequency word of the offset
   wire [`VRX_JOB_W-1:0] job_word;
@@ -264,18 +305,24 @@ module vrx_sync_control #(
     rec_next = rec_reg;
     rec_gen_next = rec_gen_reg;
     rec_cause_next = rec_cause_reg;
+    rec_type_next = rec_type_reg;
     rec_fine_next = rec_fine_reg;
     rec_drift_next = rec_drift_reg;
     work_next = work_reg;
     cur_active_next = cur_active_reg;
     cur_cancel_next = cur_cancel_reg;
     cur_outstanding_next = cur_outstanding_reg;
+    cur_paired_next = cur_paired_reg;
+    first_record_next = first_record_reg;
     cur_gen_next = cur_gen_reg;
     plan_next = plan_reg;
     has_job_next = has_job_reg;
     sum_index_next = sum_index_reg;
     sum_slot_next = sum_slot_reg;
     job_desc_next = job_desc_reg;
+    job_second_next = job_second_reg;
+    second_next = second_reg;
+    phase_nine_next = phase_nine_reg;
     activate = 1'b0;
     start_step = 1'b0;
     burst_valid = 1'b0;
@@ -303,12 +350,14 @@ module vrx_sync_control #(
           sel_next = pk_ch;
           event_next = EV_PEAK;
           rec_gen_next = pk_record[`VRX_PK_GEN];
+          rec_type_next = pk_record[`VRX_PK_TYPE];
           rec_next = pk_fields;
           if ({1'b0, pk_ch} < NC_LIMIT) proc_next = P_LOAD;
         end else if (of_valid) begin
           sel_next = of_ch;
           event_next = EV_SYMBOL;
           rec_gen_next = of_record[`VRX_OF_GEN];
+          rec_type_next = of_record[`VRX_OF_TYPE];
           rec_fine_next = of_record[`VRX_OF_FINE];
           rec_drift_next = of_record[`VRX_OF_DRIFT];
           if ({1'b0, of_ch} < NC_LIMIT) proc_next = P_LOAD;
@@ -320,9 +369,12 @@ module vrx_sync_control #(
         cur_active_next = load_active;
         cur_cancel_next = load_cancel;
         cur_outstanding_next = load_outstanding;
+        cur_paired_next = load_paired;
         cur_gen_next = load_gen;
         plan_next = {PLAN_W{1'b0}};
         has_job_next = 1'b0;
+        first_record_next = 1'b0;
+        second_next = 1'b0;
         proc_next = P_CHECK;
       end
 
@@ -356,10 +408,22 @@ module vrx_sync_control #(
           default: begin
             if (!cur_active_reg || !cur_outstanding_reg || (cur_gen_reg != rec_gen_reg) ||
                 (event_reg == EV_PEAK && cur_state >= `VRX_STATE_TRAINING) ||
-                (event_reg == EV_SYMBOL && cur_state < `VRX_STATE_TRAINING)) begin
+                (event_reg == EV_SYMBOL && cur_state < `VRX_STATE_TRAINING) ||
+                (event_reg != EV_ABORT && rec_type_reg != state_type)) begin
               proc_next = P_IDLE;
+            end else if (cur_paired_reg && event_reg != EV_ABORT) begin
+              // First record of a pair, the second window is still out
+              cur_paired_next = 1'b0;
+              if (cur_cancel_reg) begin
+                proc_next = P_STORE;
+              end else begin
+                first_record_next = 1'b1;
+                start_step = 1'b1;
+                proc_next = P_UNIT;
+              end
             end else begin
               cur_outstanding_next = 1'b0;
+              cur_paired_next = 1'b0;
               if (cur_cancel_reg) begin
                 // A job that finished its burst still counts as sent, and a
                 // finished first header job holds the packet reservation
@@ -381,7 +445,11 @@ module vrx_sync_control #(
 
       P_UNIT: begin
         if (step_write) work_next = step_work;
-        if (step_done) begin
+        if (step_done && first_record_reg) begin
+          // The phase and the window of the second are already in the context
+          work_next[`VRX_CTX_PHASE] = cur_phase;
+          proc_next = P_STORE;
+        end else if (step_done) begin
           plan_next = step_plan;
           proc_next = P_ADV_SUM;
         end
@@ -453,7 +521,9 @@ module vrx_sync_control #(
         else if (!slot_less_two[SLOT_W+2]) work_next[`VRX_CTX_SLOT] = slot_less_two[SLOT_W-1:0];
         else if (!slot_less_one[SLOT_W+2]) work_next[`VRX_CTX_SLOT] = slot_less_one[SLOT_W-1:0];
         else work_next[`VRX_CTX_SLOT] = sum_slot_reg[SLOT_W-1:0];
-        proc_next = P_BURST;
+        if (second_reg && pair_training)
+          work_next[`VRX_CTX_PHASE] = cur_phase + (phase_nine_reg << (3'd3 + {1'b0, m_code}));
+        proc_next = second_reg ? P_PAIR_PREP : P_BURST;
       end
 
       P_BURST: begin
@@ -471,12 +541,29 @@ module vrx_sync_control #(
 
       P_JOB_PREP: begin
         job_desc_next = job_word;
+        proc_next = plan_pair ? P_PAIR_SUM : P_JOB;
+      end
+
+      // Second window of a pair, moved forward from the first
+      P_PAIR_SUM: begin
+        sum_index_next = {1'b0, cur_start} + {{(IDX_W + 1 - DIST_W) {1'b0}}, pair_dist};
+        sum_slot_next = {3'd0, cur_slot} + {1'b0, pair_dist};
+        phase_nine_next = {first_freq[28:0], 3'd0} + first_freq;
+        plan_next[`VRX_PLAN_BACK] = 1'b0;
+        plan_next[`VRX_PLAN_TRAIN] = plan_reg[`VRX_PLAN_TRAIN] + 2'd1;
+        second_next = 1'b1;
+        proc_next = P_ADV_WRAP;
+      end
+
+      P_PAIR_PREP: begin
+        job_second_next = job_word;
         proc_next = P_JOB;
       end
 
       P_JOB: begin
         if (job_ready) begin
           cur_outstanding_next = 1'b1;
+          cur_paired_next = plan_pair;
           proc_next = P_STORE;
         end
       end
@@ -495,18 +582,24 @@ module vrx_sync_control #(
       rec_reg <= {REC_W{1'b0}};
       rec_gen_reg <= 1'b0;
       rec_cause_reg <= 2'd0;
+      rec_type_reg <= 3'd0;
       rec_fine_reg <= 16'd0;
       rec_drift_reg <= 16'd0;
       work_reg <= {CTX_W{1'b0}};
       cur_active_reg <= 1'b0;
       cur_cancel_reg <= 1'b0;
       cur_outstanding_reg <= 1'b0;
+      cur_paired_reg <= 1'b0;
+      first_record_reg <= 1'b0;
       cur_gen_reg <= 1'b0;
       plan_reg <= {PLAN_W{1'b0}};
       has_job_reg <= 1'b0;
       sum_index_reg <= {(IDX_W + 1) {1'b0}};
       sum_slot_reg <= {(SLOT_W + 3) {1'b0}};
       job_desc_reg <= {`VRX_JOB_W{1'b0}};
+      job_second_reg <= {`VRX_JOB_W{1'b0}};
+      second_reg <= 1'b0;
+      phase_nine_reg <= 32'd0;
     end else begin
       proc_reg <= proc_next;
       event_reg <= event_next;
@@ -514,18 +607,24 @@ module vrx_sync_control #(
       rec_reg <= rec_next;
       rec_gen_reg <= rec_gen_next;
       rec_cause_reg <= rec_cause_next;
+      rec_type_reg <= rec_type_next;
       rec_fine_reg <= rec_fine_next;
       rec_drift_reg <= rec_drift_next;
       work_reg <= work_next;
       cur_active_reg <= cur_active_next;
       cur_cancel_reg <= cur_cancel_next;
       cur_outstanding_reg <= cur_outstanding_next;
+      cur_paired_reg <= cur_paired_next;
+      first_record_reg <= first_record_next;
       cur_gen_reg <= cur_gen_next;
       plan_reg <= plan_next;
       has_job_reg <= has_job_next;
       sum_index_reg <= sum_index_next;
       sum_slot_reg <= sum_slot_next;
       job_desc_reg <= job_desc_next;
+      job_second_reg <= job_second_next;
+      second_reg <= second_next;
+      phase_nine_reg <= phase_nine_next;
     end
   end
 
@@ -535,6 +634,8 @@ module vrx_sync_control #(
 
   assign job_valid = (proc_reg == P_JOB);
   assign job_desc = job_desc_reg;
+  assign job_pair = (proc_reg == P_JOB) & plan_pair;
+  assign job_second = job_second_reg;
 
   // Working copy and its write-back
   assign store = (proc_reg == P_STORE);
@@ -544,6 +645,7 @@ module vrx_sync_control #(
   assign active = cur_active_reg;
   assign cancel = cur_cancel_reg;
   assign outstanding = cur_outstanding_reg;
+  assign paired = cur_paired_reg;
   assign gen = cur_gen_reg;
   assign plan = plan_reg;
 

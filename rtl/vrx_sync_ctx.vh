@@ -89,7 +89,9 @@
 `define VRX_PLAN_RELEASE 43
 `define VRX_PLAN_NOTE 51:44
 `define VRX_PLAN_NOTE_LSB 44
-`define VRX_PLAN_W 52
+// PAIR queues the window after this one with it (D1 after E1, TRAIN_INDEX + 1)
+`define VRX_PLAN_PAIR 52
+`define VRX_PLAN_W 53
 
 // Notes, one bit each, turned into event pulses at the store step
 `define VRX_NOTE_DETECT 0

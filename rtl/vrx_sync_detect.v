@@ -235,6 +235,7 @@ module vrx_sync_detect (
           work_out[`VRX_CTX_COUNT] = 4'd0;
           plan_out[`VRX_PLAN_MODE] = `VRX_MODE_DOWN;
           plan_out[`VRX_PLAN_DIST] = {1'b0, n_dist[DIST_W-1:1]} + {2'b00, n_dist[DIST_W-1:2]};
+          plan_out[`VRX_PLAN_PAIR] = 1'b1;
         end else begin
           work_out[`VRX_CTX_STATE] = `VRX_STATE_SEARCH;
           work_out[`VRX_CTX_COUNT] = 4'd0;

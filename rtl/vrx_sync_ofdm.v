@@ -169,6 +169,7 @@ module vrx_sync_ofdm (
               work_out[`VRX_CTX_NU] = nu_reg - corr_wide;
               work_out[`VRX_CTX_PHASE] = 32'd0;
               plan_out[`VRX_PLAN_BACK] = 1'b1;
+              plan_out[`VRX_PLAN_PAIR] = 1'b1;
             end
             2'd3: begin
               work_out[`VRX_CTX_COUNT] = 4'd0;

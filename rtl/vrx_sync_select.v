@@ -39,11 +39,13 @@ module vrx_sync_select #(
   localparam [1:0] RATE_MAX = 2'd2;
   localparam [1:0] LOG2K_MIN = 2'd1;
   localparam [1:0] LOG2K_MAX = 2'd2;
+  localparam [11:0] CAP_THR_MIN = 12'd72;
 
   // One-hot AND-OR selects over the channels
   reg [3:0] sf;
   reg [1:0] bw;
   reg [1:0] log2k;
+  reg [11:0] cap_thr;
   reg [11:0] s1;
   reg [11:0] s2;
   reg [4:0] llr_shift;
@@ -61,7 +63,7 @@ module vrx_sync_select #(
     eq_capture = 1'b0;
     index = 32'd0;
     sel_cap_k = 3'd0;
-    sel_cap_thr = 12'd0;
+    cap_thr = 12'd0;
     sel_cap_timestamp = 64'd0;
     for (c = 0; c < NC; c = c + 1) begin
       hit = (sel == c[2:0]);
@@ -74,7 +76,7 @@ module vrx_sync_select #(
       eq_capture = eq_capture | (cfg_eq_capture[c] & hit);
       index = index | (cap_index[c*32+:32] & {32{hit}});
       sel_cap_k = sel_cap_k | (cfg_cap_k[c*3+:3] & {3{hit}});
-      sel_cap_thr = sel_cap_thr | (cfg_cap_thr[c*12+:12] & {12{hit}});
+      cap_thr = cap_thr | (cfg_cap_thr[c*12+:12] & {12{hit}});
       sel_cap_timestamp = sel_cap_timestamp | (cap_timestamp[c*64+:64] & {64{hit}});
     end
   end
@@ -99,6 +101,11 @@ module vrx_sync_select #(
     fresh_work[`VRX_CTX_START] = INDEX_START;
     fresh_work[`VRX_CTX_SLOT] = START_SLOT;
     fresh_work[`VRX_CTX_STATE] = `VRX_STATE_SEARCH;
+  end
+
+  // A threshold that a packet's own header windows could pass acts as the floor
+  always @(*) begin
+    sel_cap_thr = (cap_thr < CAP_THR_MIN) ? CAP_THR_MIN : cap_thr;
   end
 
 endmodule

@@ -428,6 +428,7 @@ module vrx_sync_solve (
           work_out[`VRX_CTX_STATE] = `VRX_STATE_TRAINING;
           plan_out[`VRX_PLAN_DIST] = n_dist + ofdm_lead_reg + tc_dist - floor_dist;
           plan_out[`VRX_PLAN_TYPE] = `VRX_TYPE_TRAINING;
+          plan_out[`VRX_PLAN_PAIR] = 1'b1;
           plan_out[`VRX_PLAN_MODE] = `VRX_MODE_ROTATE;
           plan_out[`VRX_PLAN_BURST] = 1'b1;
           plan_out[`VRX_PLAN_BURST_TYPE] = `VRX_BURST_META;

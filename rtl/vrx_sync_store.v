@@ -20,11 +20,13 @@ module vrx_sync_store #(
     input  wire                      store_active,
     input  wire                      store_cancel,
     input  wire                      store_outstanding,
+    input  wire                      store_paired,
     input  wire                      store_gen,
     output wire [    `VRX_CTX_W-1:0] load_work,
     output wire                      load_active,
     output wire                      load_cancel,
     output wire                      load_outstanding,
+    output wire                      load_paired,
     output wire                      load_gen,
     output wire [  NUM_CHANNELS-1:0] off_pending,
     output wire [  NUM_CHANNELS-1:0] on_pending,
@@ -44,6 +46,8 @@ module vrx_sync_store #(
   reg [NC-1:0] cancel_next;
   reg [NC-1:0] outstanding_reg;
   reg [NC-1:0] outstanding_next;
+  reg [NC-1:0] paired_reg;
+  reg [NC-1:0] paired_next;
   reg [NC-1:0] gen_reg;
   reg [NC-1:0] gen_next;
   reg [NC-1:0] off_request_reg;
@@ -66,6 +70,7 @@ module vrx_sync_store #(
     active_next = active_reg;
     cancel_next = cancel_reg;
     outstanding_next = outstanding_reg;
+    paired_next = paired_reg;
     gen_next = gen_reg;
     off_request_next = (off_request_reg | (~cfg_enable & active_reg & ~cancel_reg)) &
         ~(sel_mask & {NC{store_off}});
@@ -78,6 +83,7 @@ module vrx_sync_store #(
       active_next = (active_reg & ~sel_mask) | (sel_mask & {NC{store_active}});
       cancel_next = (cancel_reg & ~sel_mask) | (sel_mask & {NC{store_cancel}});
       outstanding_next = (outstanding_reg & ~sel_mask) | (sel_mask & {NC{store_outstanding}});
+      paired_next = (paired_reg & ~sel_mask) | (sel_mask & {NC{store_paired}});
       gen_next = (gen_reg & ~sel_mask) | (sel_mask & {NC{store_gen}});
     end
   end
@@ -87,12 +93,14 @@ module vrx_sync_store #(
       active_reg <= {NC{1'b0}};
       cancel_reg <= {NC{1'b0}};
       outstanding_reg <= {NC{1'b0}};
+      paired_reg <= {NC{1'b0}};
       gen_reg <= {NC{1'b0}};
       off_request_reg <= {NC{1'b0}};
     end else begin
       active_reg <= active_next;
       cancel_reg <= cancel_next;
       outstanding_reg <= outstanding_next;
+      paired_reg <= paired_next;
       gen_reg <= gen_next;
       off_request_reg <= off_request_next;
     end
@@ -145,6 +153,7 @@ module vrx_sync_store #(
   assign load_active = |(active_reg & sel_mask);
   assign load_cancel = |(cancel_reg & sel_mask);
   assign load_outstanding = |(outstanding_reg & sel_mask);
+  assign load_paired = |(paired_reg & sel_mask);
   assign load_gen = |(gen_reg & sel_mask);
 
   assign off_pending = off_request_reg & active_reg & ~cancel_reg;

@@ -37,6 +37,19 @@ module vrx_top #(
 
   localparam NC = NUM_CHANNELS;
 
+  // The chain bounds of the specification hold only over this range, because
+  // the ring of MAX_SF 8 and 9 is too short for more than six channels
+  generate
+    if (NUM_CHANNELS < 1 || NUM_CHANNELS > 8 || MAX_SF < 8 || MAX_SF > 12 ||
+        (MAX_SF < 10 && NUM_CHANNELS > 6)) begin : g_range
+      $error(
+          "vrx_top: NUM_CHANNELS %0d with MAX_SF %0d is outside the range of the chain bounds",
+          NUM_CHANNELS,
+          MAX_SF
+      );
+    end
+  endgenerate
+
   // Configuration
   wire [                 NC-1:0] cfg_enable;
   wire [               4*NC-1:0] cfg_sf;
@@ -75,6 +88,8 @@ module vrx_top #(
   wire                           job_valid;
   wire                           job_ready;
   wire [         `VRX_JOB_W-1:0] job_desc;
+  wire                           job_pair;
+  wire [         `VRX_JOB_W-1:0] job_second;
   wire                           disp_valid;
   wire                           disp_ready;
   wire [         `VRX_JOB_W-1:0] disp_desc;
@@ -199,6 +214,8 @@ module vrx_top #(
       .job_valid           (job_valid),
       .job_ready           (job_ready),
       .job_desc            (job_desc),
+      .job_pair            (job_pair),
+      .job_second          (job_second),
       .ch_active           (ch_active),
       .ch_cancel           (ch_cancel),
       .write_count         (write_count),
@@ -331,6 +348,8 @@ module vrx_top #(
       .job_valid           (job_valid),
       .job_ready           (job_ready),
       .job_desc            (job_desc),
+      .job_pair            (job_pair),
+      .job_second          (job_second),
       .ch_cancel           (ch_cancel),
       .abort_valid         (abort_valid),
       .abort_ready         (abort_ready),
