@@ -1,8 +1,9 @@
 // Output path from the control and LLR streams to m_axis. Control bursts from
 // vrx_sync wait in their own FIFO so that vrx_sync never stalls behind an LLR
-// burst. The merge moves whole bursts into the LLR FIFO, taking the control
-// FIFO first at a burst boundary, and the LLR FIFO head register drives m_axis
-// with one credit returned per accepted beat.
+// burst. The merge moves whole bursts into the LLR FIFO. At a burst boundary
+// with both sides waiting it takes the side that did not send the last burst,
+// so each side waits behind at most one burst of the other. The LLR FIFO head
+// register drives m_axis with one credit returned per accepted beat.
 module vrx_out_merge #(
     parameter CTL_DEPTH = 64,
     parameter LLR_DEPTH = 256
@@ -84,6 +85,8 @@ module vrx_out_merge #(
 
   reg  [        1:0] owner_reg;
   reg  [        1:0] owner_next;
+  reg                last_ctl_reg;
+  reg                last_ctl_next;
   reg                fifo_pop_reg;
 
   wire [ENTRY_W-1:0] ctl_entry;
@@ -92,6 +95,7 @@ module vrx_out_merge #(
   wire               ctl_fifo_valid;
   wire               ctl_fifo_ready;
   wire [ENTRY_W-1:0] ctl_fifo_entry;
+  wire               ctl_first;
   wire               take_ctl;
   wire               take_llr;
   wire               merge_valid;
@@ -127,9 +131,10 @@ module vrx_out_merge #(
       .m_data (ctl_fifo_entry)
   );
 
-  // Burst merge
-  assign take_ctl = (owner_reg == OWNER_CTL) || (owner_reg == OWNER_NONE && ctl_fifo_valid);
-  assign take_llr = (owner_reg == OWNER_LLR) || (owner_reg == OWNER_NONE && !ctl_fifo_valid);
+  // Burst merge, control first unless it sent the last burst and LLR waits
+  assign ctl_first = ctl_fifo_valid && !(last_ctl_reg && s_llr_valid);
+  assign take_ctl = (owner_reg == OWNER_CTL) || (owner_reg == OWNER_NONE && ctl_first);
+  assign take_llr = (owner_reg == OWNER_LLR) || (owner_reg == OWNER_NONE && !ctl_first);
 
   assign merge_valid = take_ctl ? ctl_fifo_valid : (take_llr & s_llr_valid);
   assign merge_entry = take_ctl ? ctl_fifo_entry : llr_entry;
@@ -140,9 +145,11 @@ module vrx_out_merge #(
 
   always @* begin
     owner_next = owner_reg;
+    last_ctl_next = last_ctl_reg;
     if (merge_beat) begin
       if (merge_entry[LAST_BIT]) begin
         owner_next = OWNER_NONE;
+        last_ctl_next = take_ctl;
       end else if (take_ctl) begin
         owner_next = OWNER_CTL;
       end else begin
@@ -168,19 +175,23 @@ module vrx_out_merge #(
   always @(posedge clk) begin
     if (!rst_n) begin
       owner_reg    <= OWNER_NONE;
+      last_ctl_reg <= 1'b0;
       fifo_pop_reg <= 1'b0;
     end else begin
       owner_reg    <= owner_next;
+      last_ctl_reg <= last_ctl_next;
       fifo_pop_reg <= m_axis_tvalid & m_axis_tready;
     end
   end
 
   // Output stream
+  // Side bands are held low without a beat, because the FIFO head register has
+  // no reset and they must be known from reset on.
   assign m_axis_tdata = out_entry[DATA_W-1:0];
-  assign m_axis_tkeep = keep_mask(out_entry[KEEP_LSB+:KEEP_COUNT_W]);
-  assign m_axis_tlast = out_entry[LAST_BIT];
-  assign m_axis_tid = out_entry[CH_LSB+:3];
-  assign m_axis_tuser = out_entry[TYPE_LSB+:2];
+  assign m_axis_tkeep = keep_mask(out_entry[KEEP_LSB+:KEEP_COUNT_W]) & {8{m_axis_tvalid}};
+  assign m_axis_tlast = out_entry[LAST_BIT] & m_axis_tvalid;
+  assign m_axis_tid = out_entry[CH_LSB+:3] & {3{m_axis_tvalid}};
+  assign m_axis_tuser = out_entry[TYPE_LSB+:2] & {2{m_axis_tvalid}};
   assign fifo_pop = fifo_pop_reg;
 
 endmodule
