@@ -1,9 +1,9 @@
-// Shift-add CORDIC with 16 iterations, giving the angle of x + jy in vectoring mode or
-// (x + jy) exp(j 2 pi angle) in rotation mode, angles in 2^-16 turn. We bring the input to a
-// 16-bit mantissa with one shift for x and y, take out a quarter-turn part of the angle
+// Shift-add CORDIC with 24 iterations, giving the angle of x + jy in vectoring mode or
+// (x + jy) exp(j 2 pi angle) in rotation mode, angles in 2^-24 turn. We bring the input to a
+// 24-bit mantissa with one shift for x and y, take out a quarter-turn part of the angle
 // exactly, iterate once per cycle and remove the gain with a shift-add constant before the
 // shift is undone. Inputs on an axis and quarter-turn rotations skip the iterations, so they
-// are exact when no shift was needed. Done follows start by 21 cycles, starts are at least 17
+// are exact when no shift was needed. Done follows start by 32 cycles, starts are at least 25
 // cycles apart, and |x + jy| must stay below 2^(DATA_W-1).
 module vrx_cordic #(
     parameter DATA_W = 38
@@ -14,25 +14,25 @@ module vrx_cordic #(
     input  wire              vector,
     input  wire [DATA_W-1:0] in_x,
     input  wire [DATA_W-1:0] in_y,
-    input  wire [      15:0] in_angle,
+    input  wire [      23:0] in_angle,
     output wire              done,
     output wire [DATA_W-1:0] out_x,
     output wire [DATA_W-1:0] out_y,
-    output wire [      15:0] out_angle
+    output wire [      23:0] out_angle
 );
 
-  localparam ANGLE_W = 16;
-  localparam NORM_W = 16;
+  localparam ANGLE_W = 24;
+  localparam NORM_W = 24;
   localparam GUARD_W = 4;
   localparam CORE_W = NORM_W + GUARD_W + 4;
   localparam ROUND_W = CORE_W - GUARD_W;
-  localparam SHIFT_W = 5;
-  localparam LEAD_W = 6;
-  localparam Z_W = 20;
-  localparam COUNT_W = 4;
-  localparam [COUNT_W-1:0] COUNT_LAST = {COUNT_W{1'b1}};
-  localparam [Z_W-1:0] HALF_TURN = 20'h80000;
-  localparam signed [CORE_W-1:0] ROUND_HALF = 24'sd8;
+  localparam SHIFT_W = 4;
+  localparam Z_W = 28;
+  localparam COUNT_W = 5;
+  localparam [COUNT_W-1:0] COUNT_LAST = 5'd23;
+  localparam [Z_W-1:0] HALF_TURN = 28'h8000000;
+  localparam [Z_W-1:0] ROUND_ANGLE = 28'd8;
+  localparam signed [CORE_W-1:0] ROUND_HALF = 32'sd8;
 
   // Input stage
   reg                              input_valid_reg;
@@ -42,6 +42,15 @@ module vrx_cordic #(
   reg                              input_vector_reg;
   reg                              input_y_zero_reg;
   reg         [       SHIFT_W-1:0] input_shift_reg;
+
+  // Loaded operands
+  reg                              load_valid_reg;
+  reg         [        CORE_W-1:0] load_x_reg;
+  reg         [        CORE_W-1:0] load_y_reg;
+  reg         [           Z_W-1:0] load_z_reg;
+  reg                              load_vector_reg;
+  reg                              load_bypass_reg;
+  reg         [       SHIFT_W-1:0] load_shift_reg;
 
   // Iterations
   reg                              core_busy_reg;
@@ -56,21 +65,31 @@ module vrx_cordic #(
 
   // Gain removal and output
   reg                              scale_valid_reg;
+  reg                              merge_valid_reg;
   reg                              sum_valid_reg;
-  reg         [        CORE_W-1:0] scale_x_reg      [0:3];
-  reg         [        CORE_W-1:0] scale_y_reg      [0:3];
+  reg         [        CORE_W-1:0] scale_x_reg      [0:4];
+  reg         [        CORE_W-1:0] scale_y_reg      [0:4];
+  reg         [        CORE_W-1:0] merge_x_reg      [0:2];
+  reg         [        CORE_W-1:0] merge_y_reg      [0:2];
   reg         [        CORE_W-1:0] sum_x_reg        [0:1];
   reg         [        CORE_W-1:0] sum_y_reg        [0:1];
   reg         [           Z_W-1:0] scale_z_reg;
+  reg         [           Z_W-1:0] merge_z_reg;
   reg         [           Z_W-1:0] sum_z_reg;
   reg         [       SHIFT_W-1:0] scale_shift_reg;
+  reg         [       SHIFT_W-1:0] merge_shift_reg;
   reg         [       SHIFT_W-1:0] sum_shift_reg;
+  reg                              round_valid_reg;
+  reg         [       ROUND_W-1:0] round_x_reg;
+  reg         [       ROUND_W-1:0] round_y_reg;
+  reg         [       ANGLE_W-1:0] round_angle_reg;
+  reg         [       SHIFT_W-1:0] round_shift_reg;
   reg                              done_reg;
   reg         [        DATA_W-1:0] out_x_reg;
   reg         [        DATA_W-1:0] out_y_reg;
   reg         [       ANGLE_W-1:0] out_angle_reg;
 
-  reg         [        LEAD_W-1:0] lead;
+  reg         [       SHIFT_W-1:0] shift_wide;
   reg         [           Z_W-1:0] arctangent;
   reg         [        CORE_W-1:0] load_x;
   reg         [        CORE_W-1:0] load_y;
@@ -79,9 +98,8 @@ module vrx_cordic #(
   integer                          bit_index;
 
   wire        [        DATA_W-1:0] magnitude;
-  // The shift stays below 2^5, and only the top bits of the biased angle give the quadrant
+  // Only the top bits of the biased angle give the quadrant
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        [        LEAD_W-1:0] shift_wide;
   wire        [       ANGLE_W-1:0] quadrant_bias;
   /* verilator lint_on UNUSEDSIGNAL */
   // Only the bits that survive the shift are kept
@@ -100,7 +118,7 @@ module vrx_cordic #(
   wire        [        CORE_W-1:0] y_step;
   wire        [        CORE_W-1:0] total_x;
   wire        [        CORE_W-1:0] total_y;
-  // The rounded values are below 2^18 in magnitude, and the guard bits are dropped
+  // The rounded values are below 2^26 in magnitude, and the guard bits are dropped
   /* verilator lint_off UNUSEDSIGNAL */
   wire        [        CORE_W-1:0] rounded_x;
   wire        [        CORE_W-1:0] rounded_y;
@@ -112,17 +130,16 @@ module vrx_cordic #(
   assign out_y = out_y_reg;
   assign out_angle = out_angle_reg;
 
-  // Shift that leaves both magnitudes below 2^16; the ones' complement is close enough here
+  // Shift that leaves both magnitudes below 2^24; the ones' complement is close enough here
   assign magnitude = (in_x ^ {DATA_W{in_x[DATA_W-1]}}) | (in_y ^ {DATA_W{in_y[DATA_W-1]}});
 
+  // Only the bits above the mantissa are searched, which keeps the encoder short
   always @* begin
-    lead = {LEAD_W{1'b0}};
-    for (bit_index = 0; bit_index < DATA_W; bit_index = bit_index + 1) begin
-      if (magnitude[bit_index]) lead = bit_index[LEAD_W-1:0] + 1'b1;
+    shift_wide = {SHIFT_W{1'b0}};
+    for (bit_index = NORM_W; bit_index < DATA_W; bit_index = bit_index + 1) begin
+      if (magnitude[bit_index]) shift_wide = bit_index[SHIFT_W-1:0] - NORM_W[SHIFT_W-1:0] + 1'b1;
     end
   end
-
-  assign shift_wide = (lead > NORM_W[LEAD_W-1:0]) ? lead - NORM_W[LEAD_W-1:0] : {LEAD_W{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) input_valid_reg <= 1'b0;
@@ -136,7 +153,7 @@ module vrx_cordic #(
       input_angle_reg  <= in_angle;
       input_vector_reg <= vector;
       input_y_zero_reg <= (in_y == {DATA_W{1'b0}});
-      input_shift_reg  <= shift_wide[SHIFT_W-1:0];
+      input_shift_reg  <= shift_wide;
     end
   end
 
@@ -147,9 +164,9 @@ module vrx_cordic #(
   assign norm_y = shifted_y[CORE_W-1:0];
 
   // Nearest quarter turn, leaving a residual in [-1/8, 1/8) turn
-  assign quadrant_bias = input_angle_reg + 16'h2000;
+  assign quadrant_bias = input_angle_reg + 24'h200000;
   assign quadrant = quadrant_bias[ANGLE_W-1:ANGLE_W-2];
-  assign residual = input_angle_reg - {quadrant, 14'd0};
+  assign residual = input_angle_reg - {quadrant, 22'd0};
 
   always @* begin
     if (input_vector_reg) begin
@@ -188,25 +205,51 @@ module vrx_cordic #(
     end
   end
 
-  // atan(2^-i) in 2^-20 turn
+  // The loaded operands get a cycle of their own. With the shift, turn and load select in front
+  // of the iteration add, the path missed setup at the slow corner.
+  always @(posedge clk) begin
+    if (!rst_n) load_valid_reg <= 1'b0;
+    else load_valid_reg <= input_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (input_valid_reg) begin
+      load_x_reg      <= load_x;
+      load_y_reg      <= load_y;
+      load_z_reg      <= load_z;
+      load_vector_reg <= input_vector_reg;
+      load_bypass_reg <= load_bypass;
+      load_shift_reg  <= input_shift_reg;
+    end
+  end
+
+  // atan(2^-i) in 2^-28 turn
   always @* begin
     case (count_reg)
-      4'd0:    arctangent = 20'd131072;
-      4'd1:    arctangent = 20'd77376;
-      4'd2:    arctangent = 20'd40884;
-      4'd3:    arctangent = 20'd20753;
-      4'd4:    arctangent = 20'd10417;
-      4'd5:    arctangent = 20'd5213;
-      4'd6:    arctangent = 20'd2607;
-      4'd7:    arctangent = 20'd1304;
-      4'd8:    arctangent = 20'd652;
-      4'd9:    arctangent = 20'd326;
-      4'd10:   arctangent = 20'd163;
-      4'd11:   arctangent = 20'd81;
-      4'd12:   arctangent = 20'd41;
-      4'd13:   arctangent = 20'd20;
-      4'd14:   arctangent = 20'd10;
-      default: arctangent = 20'd5;
+      5'd0:    arctangent = 28'd33554432;
+      5'd1:    arctangent = 28'd19808338;
+      5'd2:    arctangent = 28'd10466182;
+      5'd3:    arctangent = 28'd5312797;
+      5'd4:    arctangent = 28'd2666708;
+      5'd5:    arctangent = 28'd1334654;
+      5'd6:    arctangent = 28'd667490;
+      5'd7:    arctangent = 28'd333765;
+      5'd8:    arctangent = 28'd166885;
+      5'd9:    arctangent = 28'd83443;
+      5'd10:   arctangent = 28'd41722;
+      5'd11:   arctangent = 28'd20861;
+      5'd12:   arctangent = 28'd10430;
+      5'd13:   arctangent = 28'd5215;
+      5'd14:   arctangent = 28'd2608;
+      5'd15:   arctangent = 28'd1304;
+      5'd16:   arctangent = 28'd652;
+      5'd17:   arctangent = 28'd326;
+      5'd18:   arctangent = 28'd163;
+      5'd19:   arctangent = 28'd81;
+      5'd20:   arctangent = 28'd41;
+      5'd21:   arctangent = 28'd20;
+      5'd22:   arctangent = 28'd10;
+      default: arctangent = 28'd5;
     endcase
   end
 
@@ -224,7 +267,7 @@ module vrx_cordic #(
       count_reg     <= {COUNT_W{1'b0}};
     end else begin
       core_done_reg <= core_busy_reg & (count_reg == COUNT_LAST);
-      if (input_valid_reg) begin
+      if (load_valid_reg) begin
         core_busy_reg <= 1'b1;
         count_reg     <= {COUNT_W{1'b0}};
       end else if (core_busy_reg) begin
@@ -235,13 +278,13 @@ module vrx_cordic #(
   end
 
   always @(posedge clk) begin
-    if (input_valid_reg) begin
-      x_reg           <= load_x;
-      y_reg           <= load_y;
-      z_reg           <= load_z;
-      core_vector_reg <= input_vector_reg;
-      core_bypass_reg <= load_bypass;
-      core_shift_reg  <= input_shift_reg;
+    if (load_valid_reg) begin
+      x_reg           <= load_x_reg;
+      y_reg           <= load_y_reg;
+      z_reg           <= load_z_reg;
+      core_vector_reg <= load_vector_reg;
+      core_bypass_reg <= load_bypass_reg;
+      core_shift_reg  <= load_shift_reg;
     end else if (core_busy_reg & ~core_bypass_reg) begin
       if (clockwise) begin
         x_reg <= x_reg + y_step;
@@ -255,17 +298,22 @@ module vrx_cordic #(
     end
   end
 
-  // Gain 1/1.64676 = 2^-1 + 2^-3 - 2^-6 - 2^-9 - 2^-13 - 2^-14 + 2^-16, with the rounding
-  // half folded in. A bypassed value has no gain to remove.
+  // Gain 1/1.6467603 = 2^-1 + 2^-3 + 2^-14 + 2^-16 - 2^-6 - 2^-9 - 2^-12 - 2^-20 - 2^-23 - 2^-26,
+  // summed in three stages of two-input adds, with the rounding half folded in. A bypassed
+  // value has no gain to remove.
   always @(posedge clk) begin
     if (!rst_n) begin
       scale_valid_reg <= 1'b0;
+      merge_valid_reg <= 1'b0;
       sum_valid_reg   <= 1'b0;
+      round_valid_reg <= 1'b0;
       done_reg        <= 1'b0;
     end else begin
       scale_valid_reg <= core_done_reg;
-      sum_valid_reg   <= scale_valid_reg;
-      done_reg        <= sum_valid_reg;
+      merge_valid_reg <= scale_valid_reg;
+      sum_valid_reg   <= merge_valid_reg;
+      round_valid_reg <= sum_valid_reg;
+      done_reg        <= round_valid_reg;
     end
   end
 
@@ -275,20 +323,24 @@ module vrx_cordic #(
         scale_x_reg[0] <= x_reg;
         scale_x_reg[1] <= {CORE_W{1'b0}};
         scale_x_reg[2] <= {CORE_W{1'b0}};
-        scale_x_reg[3] <= ROUND_HALF;
+        scale_x_reg[3] <= {CORE_W{1'b0}};
+        scale_x_reg[4] <= {CORE_W{1'b0}};
         scale_y_reg[0] <= y_reg;
         scale_y_reg[1] <= {CORE_W{1'b0}};
         scale_y_reg[2] <= {CORE_W{1'b0}};
-        scale_y_reg[3] <= ROUND_HALF;
+        scale_y_reg[3] <= {CORE_W{1'b0}};
+        scale_y_reg[4] <= {CORE_W{1'b0}};
       end else begin
         scale_x_reg[0] <= (x_signed >>> 1) + (x_signed >>> 3);
-        scale_x_reg[1] <= (x_signed >>> 6) + (x_signed >>> 9);
-        scale_x_reg[2] <= (x_signed >>> 13) + (x_signed >>> 14);
-        scale_x_reg[3] <= (x_signed >>> 16) + ROUND_HALF;
+        scale_x_reg[1] <= (x_signed >>> 14) + (x_signed >>> 16);
+        scale_x_reg[2] <= (x_signed >>> 6) + (x_signed >>> 9);
+        scale_x_reg[3] <= (x_signed >>> 12) + (x_signed >>> 20);
+        scale_x_reg[4] <= (x_signed >>> 23) + (x_signed >>> 26);
         scale_y_reg[0] <= (y_signed >>> 1) + (y_signed >>> 3);
-        scale_y_reg[1] <= (y_signed >>> 6) + (y_signed >>> 9);
-        scale_y_reg[2] <= (y_signed >>> 13) + (y_signed >>> 14);
-        scale_y_reg[3] <= (y_signed >>> 16) + ROUND_HALF;
+        scale_y_reg[1] <= (y_signed >>> 14) + (y_signed >>> 16);
+        scale_y_reg[2] <= (y_signed >>> 6) + (y_signed >>> 9);
+        scale_y_reg[3] <= (y_signed >>> 12) + (y_signed >>> 20);
+        scale_y_reg[4] <= (y_signed >>> 23) + (y_signed >>> 26);
       end
       scale_z_reg     <= z_reg;
       scale_shift_reg <= core_shift_reg;
@@ -297,27 +349,49 @@ module vrx_cordic #(
 
   always @(posedge clk) begin
     if (scale_valid_reg) begin
-      sum_x_reg[0]  <= scale_x_reg[0] - scale_x_reg[1];
-      sum_x_reg[1]  <= scale_x_reg[3] - scale_x_reg[2];
-      sum_y_reg[0]  <= scale_y_reg[0] - scale_y_reg[1];
-      sum_y_reg[1]  <= scale_y_reg[3] - scale_y_reg[2];
-      sum_z_reg     <= scale_z_reg;
-      sum_shift_reg <= scale_shift_reg;
+      merge_x_reg[0]  <= scale_x_reg[0] + scale_x_reg[1];
+      merge_x_reg[1]  <= scale_x_reg[2] + scale_x_reg[3];
+      merge_x_reg[2]  <= ROUND_HALF - scale_x_reg[4];
+      merge_y_reg[0]  <= scale_y_reg[0] + scale_y_reg[1];
+      merge_y_reg[1]  <= scale_y_reg[2] + scale_y_reg[3];
+      merge_y_reg[2]  <= ROUND_HALF - scale_y_reg[4];
+      merge_z_reg     <= scale_z_reg;
+      merge_shift_reg <= scale_shift_reg;
     end
   end
 
-  // Round off the guard bits and undo the input shift
+  always @(posedge clk) begin
+    if (merge_valid_reg) begin
+      sum_x_reg[0]  <= merge_x_reg[0] - merge_x_reg[1];
+      sum_x_reg[1]  <= merge_x_reg[2];
+      sum_y_reg[0]  <= merge_y_reg[0] - merge_y_reg[1];
+      sum_y_reg[1]  <= merge_y_reg[2];
+      sum_z_reg     <= merge_z_reg;
+      sum_shift_reg <= merge_shift_reg;
+    end
+  end
+
+  // Round off the guard bits, then undo the input shift a cycle later
   assign total_x   = sum_x_reg[0] + sum_x_reg[1];
   assign total_y   = sum_y_reg[0] + sum_y_reg[1];
   assign rounded_x = $signed(total_x) >>> GUARD_W;
   assign rounded_y = $signed(total_y) >>> GUARD_W;
-  assign rounded_z = sum_z_reg + 20'd8;
+  assign rounded_z = sum_z_reg + ROUND_ANGLE;
 
   always @(posedge clk) begin
     if (sum_valid_reg) begin
-      out_x_reg <= {{(DATA_W - ROUND_W) {rounded_x[ROUND_W-1]}}, rounded_x[ROUND_W-1:0]} << sum_shift_reg;
-      out_y_reg <= {{(DATA_W - ROUND_W) {rounded_y[ROUND_W-1]}}, rounded_y[ROUND_W-1:0]} << sum_shift_reg;
-      out_angle_reg <= rounded_z[Z_W-1:Z_W-ANGLE_W];
+      round_x_reg     <= rounded_x[ROUND_W-1:0];
+      round_y_reg     <= rounded_y[ROUND_W-1:0];
+      round_angle_reg <= rounded_z[Z_W-1:Z_W-ANGLE_W];
+      round_shift_reg <= sum_shift_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (round_valid_reg) begin
+      out_x_reg <= {{(DATA_W - ROUND_W) {round_x_reg[ROUND_W-1]}}, round_x_reg} << round_shift_reg;
+      out_y_reg <= {{(DATA_W - ROUND_W) {round_y_reg[ROUND_W-1]}}, round_y_reg} << round_shift_reg;
+      out_angle_reg <= round_angle_reg;
     end
   end
 

@@ -68,14 +68,14 @@ module vrx_ofdm #(
 
   // Issue spacing less one. Y and H are held from age 2 to the last product at age 8, so
   // pilots are six cycles apart. Data subcarriers and the pilots of the third pass follow the
-  // CORDIC, which takes a rotation every 17 cycles. In capture mode the equalized-symbol
-  // products end at age 37, after the rotation, so the next subcarrier's products may start at
-  // age 5 of a 33-cycle spacing.
-  localparam [PACE_W-1:0] PACE_DATA = 6'd16;
-  localparam [PACE_W-1:0] PACE_CAPTURE = 6'd32;
+  // CORDIC, which takes a rotation every 25 cycles. In capture mode the equalized-symbol
+  // products end at age 48, after the rotation, so the next subcarrier's products may start at
+  // age 5 of a 44-cycle spacing.
+  localparam [PACE_W-1:0] PACE_DATA = 6'd24;
+  localparam [PACE_W-1:0] PACE_CAPTURE = 6'd43;
   localparam [PACE_W-1:0] PACE_PILOT_SUM = 6'd5;
   localparam [PACE_W-1:0] PACE_PILOT_PAIR = 6'd7;
-  localparam [PACE_W-1:0] PACE_PILOT_ROTATE = 6'd16;
+  localparam [PACE_W-1:0] PACE_PILOT_ROTATE = 6'd24;
   localparam [PACE_W-1:0] PACE_STORE = 6'd0;
   localparam [PACE_W-1:0] PACE_ESTIMATE = RECIP_LATENCY;
 
@@ -634,8 +634,8 @@ module vrx_ofdm #(
   assign m_llr_type = job_capture_reg ? `VRX_BURST_EQ : `VRX_BURST_LLR;
 
   // Symbol record, sent after the burst has left and, in an estimate job, after psi. The
-  // reciprocal of the last subcarrier ends one cycle after psi at the earliest, so the gate
-  // only holds the order should either latency change.
+  // CORDIC gives psi at age 42 of the last subcarrier and its reciprocal ends at age 31 or
+  // later, so an estimate record usually waits here for psi.
   assign of_valid = (state_reg == ST_RECORD) & ~fine_busy;
   assign of_record = {
     mode_payload ? drift : 16'd0,

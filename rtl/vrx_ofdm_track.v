@@ -50,10 +50,13 @@ module vrx_ofdm_track #(
   localparam SUM_W = 38;
   localparam RHO_W = 32;
   localparam PILOT_W = 16;
+  localparam PILOT_SCALE_W = 8;
   localparam SHIFT_W = 5;
   localparam LEAD_W = 6;
-  localparam ANGLE_W = 16;
+  localparam ANGLE_W = 24;
+  localparam FINE_W = 16;
   localparam PHASE_W = ANGLE_W + 3;
+  localparam [ANGLE_W-1:0] FINE_HALF = 24'd128;
   localparam [LEAD_W-1:0] PILOT_BITS = 6'd14;
 
   // Ages of a pilot, counted from its issue like those of vrx_ofdm
@@ -94,8 +97,8 @@ module vrx_ofdm_track #(
 
   // Frequency and timing estimates for the record
   reg                   fine_wait_reg;
-  reg     [ANGLE_W-1:0] fine_reg;
-  reg     [ANGLE_W-1:0] drift_reg;
+  reg     [ FINE_W-1:0] fine_reg;
+  reg     [ FINE_W-1:0] drift_reg;
 
   // Angles
   reg                   theta_wait_reg;
@@ -104,6 +107,7 @@ module vrx_ofdm_track #(
   reg                   pilot_last_reg;
   reg                   pilot_final_reg;
   reg                   theta_begin_reg;
+  reg                   alpha_load_reg;
   reg                   pilot_load_reg;
   reg                   slope_ready_reg;
   reg                   phase_load_reg;
@@ -111,11 +115,13 @@ module vrx_ofdm_track #(
   reg     [ANGLE_W-1:0] theta_reg;
   reg     [ANGLE_W-1:0] alpha_reg;
   reg     [        1:0] edge_shift_reg;
+  reg     [PHASE_W-1:0] edge_phase_reg;
+  reg     [  ANGLE_W:0] drift_biased_reg;
   reg     [PHASE_W-1:0] phase_reg;
   reg     [ANGLE_W-1:0] angle_reg;
 
   // Products waiting for their rotation
-  reg     [       31:0] queue_reg         [0:1];
+  reg     [       31:0] queue_reg          [0:1];
   reg                   write_select_reg;
   reg                   read_select_reg;
   reg                   rotated_valid_reg;
@@ -140,15 +146,15 @@ module vrx_ofdm_track #(
   wire    [  SUM_W-1:0] product_wide;
   wire    [  SUM_W-1:0] fine_term;
   wire                  fine_start;
-  wire    [        2:0] drift_shift;
+  wire    [        3:0] drift_shift;
   wire    [  ANGLE_W:0] drift_half;
   wire    [  ANGLE_W:0] drift_biased;
-  // tau is within M/16 samples, so the bit above the field is a sign copy
+  // tau is within M/16 samples, so the bits above the field are sign copies
   /* verilator lint_off UNUSEDSIGNAL */
   wire    [  ANGLE_W:0] drift_rounded;
   /* verilator lint_on UNUSEDSIGNAL */
   wire    [PHASE_W-1:0] alpha_wide;
-  // The CORDIC takes the rounded phase in 2^-16 turn
+  // The CORDIC takes the rounded phase in 2^-24 turn
   /* verilator lint_off UNUSEDSIGNAL */
   wire    [PHASE_W-1:0] angle_rounded;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -164,6 +170,10 @@ module vrx_ofdm_track #(
   wire    [  SUM_W-1:0] cordic_out_y;
   /* verilator lint_on UNUSEDSIGNAL */
   wire    [ANGLE_W-1:0] cordic_angle;
+  // psi goes into the record in 2^-16 turn
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [ANGLE_W-1:0] fine_rounded;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // First pass: the largest magnitude, ones' complement like the CORDIC's own
   assign rho_select = ages[AT_PILOT_IM] ? rho_im : rho_re;
@@ -263,9 +273,18 @@ module vrx_ofdm_track #(
       cordic_x = slope_re_reg;
       cordic_y = slope_im_reg;
     end else if (pilot_rotate_start) begin
+      // Pilots go in at 2^8 times their value, so that C fills the CORDIC's mantissa for theta
       cordic_vector = 1'b0;
-      cordic_x = {{(SUM_W - PILOT_W) {pilot_re_reg[PILOT_W-1]}}, pilot_re_reg};
-      cordic_y = {{(SUM_W - PILOT_W) {pilot_im_reg[PILOT_W-1]}}, pilot_im_reg};
+      cordic_x = {
+        {(SUM_W - PILOT_W - PILOT_SCALE_W) {pilot_re_reg[PILOT_W-1]}},
+        pilot_re_reg,
+        {PILOT_SCALE_W{1'b0}}
+      };
+      cordic_y = {
+        {(SUM_W - PILOT_W - PILOT_SCALE_W) {pilot_im_reg[PILOT_W-1]}},
+        pilot_im_reg,
+        {PILOT_SCALE_W{1'b0}}
+      };
     end else if (rotate_start) begin
       cordic_vector = 1'b0;
       cordic_x = {{(SUM_W - RHO_W) {rho_re[RHO_W-1]}}, rho_re};
@@ -300,7 +319,7 @@ module vrx_ofdm_track #(
     end
   end
 
-  // Angles: alpha in 2^-19 turn is arg S in 2^-16 turn. The third pass starts at the lowest
+  // Angles: alpha in 2^-27 turn is arg S in 2^-24 turn. The third pass starts at the lowest
   // pilot k = -(3M/8 - 4) with the phase (3M/8 - 4) alpha, and the data pass at k = -3M/8
   // with -theta + (3M/8) alpha.
   assign alpha_wide = {{(PHASE_W - ANGLE_W) {alpha_reg[ANGLE_W-1]}}, alpha_reg};
@@ -316,7 +335,8 @@ module vrx_ofdm_track #(
   end
 
   // A vectoring has the CORDIC to itself, so its flag says whose result comes back. Pilot
-  // rotations overlap by four cycles, and C goes to the CORDIC the cycle after the last one is in.
+  // rotations overlap by seven cycles, and C goes to the CORDIC the cycle after the last one is in.
+  // The third pass waits one cycle more after alpha, for the registered edge phase.
   always @(posedge clk) begin
     if (!rst_n) begin
       theta_wait_reg   <= 1'b0;
@@ -325,6 +345,7 @@ module vrx_ofdm_track #(
       pilot_final_reg  <= 1'b0;
       theta_begin_reg  <= 1'b0;
       fine_wait_reg    <= 1'b0;
+      alpha_load_reg   <= 1'b0;
       pilot_load_reg   <= 1'b0;
       slope_ready_reg  <= 1'b0;
       phase_load_reg   <= 1'b0;
@@ -334,7 +355,8 @@ module vrx_ofdm_track #(
       else if (cordic_done) fine_wait_reg <= 1'b0;
       if (slope_begin) slope_wait_reg <= 1'b1;
       else if (cordic_done) slope_wait_reg <= 1'b0;
-      pilot_load_reg <= cordic_done & slope_wait_reg;
+      alpha_load_reg <= cordic_done & slope_wait_reg;
+      pilot_load_reg <= alpha_load_reg;
 
       if (job_start) pilot_final_reg <= 1'b0;
       else if (pilot_rotate_start) pilot_final_reg <= pilot_last_reg;
@@ -361,28 +383,34 @@ module vrx_ofdm_track #(
     if (pass_common & ages[AT_ROTATE]) pilot_last_reg <= last;
     if (cordic_done & theta_wait_reg) theta_reg <= cordic_angle;
     if (cordic_done & slope_wait_reg) alpha_reg <= cordic_angle;
-    if (cordic_done & fine_wait_reg) fine_reg <= cordic_angle;
+    if (cordic_done & fine_wait_reg) fine_reg <= fine_rounded[ANGLE_W-1:ANGLE_W-FINE_W];
   end
 
-  // tau = -M alpha in 2^-8 sample is alpha in 2^-19 turn times -M 2^-11, rounded half away
+  // psi rounded half up to the record's 2^-16 turn
+  assign fine_rounded = cordic_angle + FINE_HALF;
+
+  // tau = -M alpha in 2^-8 sample is alpha in 2^-27 turn times -M 2^-19, rounded half away
   // from zero. The bias is half less one for a positive alpha, whose tau is negative.
-  assign drift_shift = 3'd5 - {1'b0, edge_shift_reg};
+  assign drift_shift = 4'd13 - {2'b00, edge_shift_reg};
   assign drift_half = {{ANGLE_W{1'b0}}, 1'b1} << (drift_shift - 1'b1);
   assign drift_biased = drift_half - {{ANGLE_W{1'b0}}, ~alpha_reg[ANGLE_W-1] & (|alpha_reg)} -
       {alpha_reg[ANGLE_W-1], alpha_reg};
-  assign drift_rounded = $signed(drift_biased) >>> drift_shift;
+  assign drift_rounded = $signed(drift_biased_reg) >>> drift_shift;
 
+  // The edge phase and the biased drift follow alpha a cycle later, which the passes allow
   always @(posedge clk) begin
-    if (phase_load_reg) drift_reg <= drift_rounded[ANGLE_W-1:0];
+    edge_phase_reg   <= edge_phase;
+    drift_biased_reg <= drift_biased;
+    if (phase_load_reg) drift_reg <= drift_rounded[FINE_W-1:0];
   end
 
   // In the data pass the phase runs through every k, so it steps on every advance and not only
   // on issue. The third pass steps from pilot to pilot.
-  assign angle_rounded = phase_reg + 19'd4;
+  assign angle_rounded = phase_reg + 27'd4;
 
   always @(posedge clk) begin
-    if (pilot_load_reg) phase_reg <= edge_phase - (alpha_wide << 2);
-    else if (phase_load_reg) phase_reg <= edge_phase - {theta_reg, 3'b000};
+    if (pilot_load_reg) phase_reg <= edge_phase_reg - (alpha_wide << 2);
+    else if (phase_load_reg) phase_reg <= edge_phase_reg - {theta_reg, 3'b000};
     else if (pass_common & advance) phase_reg <= phase_reg - (alpha_wide << 3);
     else if (pass_data & advance) phase_reg <= phase_reg - alpha_wide;
     if ((pass_common | pass_data) & issue) angle_reg <= angle_rounded[PHASE_W-1:3];
