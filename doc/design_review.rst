@@ -275,10 +275,12 @@ reproduced the plan's own bias figures before reporting.
        its record can come back so late that D1 has 1,409 samples of slack,
        below the start bound of 1,565 samples; E2 after D2 likewise
      - medium
-     - none in this release; the overwrite guard still aborts such a window
-       and ends the packet with overflow status, so nothing is corrupted
-     - known issue; top-level ``overflow_abort`` shows an overwrite abort
-       ending a packet with overflow status while two other channels receive
+     - E1 and D1 are queued as one paired job, so D1 is offered when its data
+       is in, with 2,048 samples to its deadline; the chain bounds of the
+       specification (Start bound) show every window of a packet loaded in
+       time, against R = 100 samples instead of the start bound
+     - ``make chain-bound``; ``test-sched`` pair cases; ``test-sync``
+       ``pairs_in_one_packet`` and the pair abort and cancel cases
    * - CORDIC of 16 iterations starting at i = 0: a vector at 170 degrees
        comes out at 99.88 degrees
      - medium
@@ -303,10 +305,10 @@ reproduced the plan's own bias figures before reporting.
        windows of value 0 reach 3.2 times the preamble reference, so
        CAP_THR below 3.2 with CAP_K <= 2 drops a good packet
      - low
-     - none in this release; the reference comes from the detecting search
-       windows, which can be 6.3 dB below a clean window, and this is listed
-       as a known issue
-     - known issue, no test
+     - a CAP_THR below 72 (4.5) acts as 72 and reads back as written; the
+       model's worst case is 3.25 times the reference at f = -31.375
+     - ``test-model`` (value-0 header windows against the floor), top-level
+       ``cap_thr_low``
    * - SF7, f = -8.64: T reported from the biased search-window U is 55.947
        against 56.620
      - low
@@ -359,7 +361,9 @@ requirements before the sync unit used them, by a reader with no part in the
 change, with small calculations and runs of the reference model over an exact
 channel. The two faults marked fixed changed the specification before the RTL
 was integrated. The others are open and listed in the README's known issues.
-The last row was found afterwards, by the model study of the EVM channels.
+The row on the sinc resampler was found afterwards, by the model study of the
+EVM channels, the row on the tracking angles by the OFDM unit test, and the row
+on the wait for psi by asking which one-line faults the unit test would miss.
 
 .. list-table::
    :header-rows: 1
@@ -426,10 +430,10 @@ The last row was found afterwards, by the model study of the EVM channels.
        after the previous record, and the start bound alone does not show
        that the chain meets the ring
      - medium
-     - open: a response-time bound for the job with the earliest deadline,
-       or queue jobs 2 and 3 together
-     - open; the default build's cases run the chain, including
-       ``overflow_abort``
+     - jobs 2 and 3 are queued together, jobs 0 and 1 take the deadline of
+       the first training window less RING_LEN/8, and MAX_SF 8 and 9 serve
+       at most six channels (see the review of the job chains)
+     - ``make chain-bound``; ``test-sync`` training pair cases
    * - the slip margin was stated against the training position only
      - low
      - restated against the earliest path's symbol under OFDM windows
@@ -443,6 +447,32 @@ The last row was found afterwards, by the model study of the EVM channels.
        room whatever the back-off, so that case stays open (review of the
        window back-off)
      - ``make evm-study`` (model only); the EVM cases run on the exact channel
+   * - ``deep_saturate_tracked``, LLR_SHIFT 10 and 12 below the scaling that
+       brings typical LLRs near 60: with theta, alpha and the rotation angles
+       in 2^-16 turn an LLR near a decision boundary moves by up to 6, beyond
+       the tolerance of 2 + abs(e)/16, and the specification gave no range
+       of LLR_SHIFT in which the tracking fits the tolerance
+     - medium
+     - angles in 2^-24 turn from a CORDIC of 24 iterations on a 24-bit
+       mantissa, rotations within 2^-20 abs(p) + 2, and a tracking term of the
+       LLR tolerance derived in the specification (Equalizer and LLRs), which
+       covers an LLR_SHIFT up to 6 below that scaling, where the former angles
+       covered none. The rounding of H and of the pilot products stays outside
+       the term
+     - OFDM unit test, ``deep_saturate_tracked`` (largest error 2) and every
+       rotated product against 2^-20 abs(p) + 2; case ``cordic`` against the
+       CORDIC's own bounds
+   * - the record of an odd training job waits for psi, but psi was ready one
+       cycle before the last reciprocal, so the wait never acted and a fault
+       that removed it would pass every test
+     - low
+     - kept; with the CORDIC of 24 iterations psi comes eleven cycles after the
+       last reciprocal, so the wait holds every estimate record that the peak
+       side does not delay, and an assertion checks that no estimate record
+       leaves before psi
+     - OFDM unit test: every estimate record of case ``cycles`` (no peak
+       requests) must be held for psi, FINE is checked in every record, and
+       ``a_fine_before_record`` in the bound checker
 
 Review of the window back-off
 -----------------------------
@@ -503,6 +533,55 @@ path's prefix when e is right.
        the last instant, so the last receiver sample of a packet can be left
        zero (SF11, M = 64, +20 ppm: the last symbol reads -23.8 dB)
      - low
-     - open: end the packet at the ceiling; a change to the stimulus of every
-       case, so not made in this release
-     - open; the EVM cases at SF7 meet the target over whole packets
+     - the packet ends at the ceiling, so every receiver instant inside it is
+       sampled
+     - ``test-model`` check of the last sample; ``test-evm`` and the
+       top-level cases with a fractional delay or a clock offset run on the
+       new stimulus
+
+
+Review of the job chains
+------------------------
+
+Queuing windows known together as one paired job, the lead of the first
+training pair and the chain bounds of the specification (Scheduling, Start
+bound) were read against the requirements before the RTL, by a reviewer with
+no part in the change, who recomputed the bounds with an evaluation of its
+own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - eight channels, MAX_SF 9, M = 256: the demand bound counted a job only
+       when its data came in after the start of the interval, so a link
+       offered late (jobs 2 and 3 always are) was left out; seven other
+       channels' jobs 2 with equal deadlines and one blocking job put 88
+       samples of work ahead of a job 2 with 84 samples of slack
+     - high
+     - the demand bound counts every job by its latest offer, evaluated to a
+       fixed point with R; R stays at 100, 48 and 24 samples at MAX_SF 12, 11
+       and 10 with eight channels, but at MAX_SF 8 and 9 it is 278 samples at
+       eight channels and 91 at seven, so those builds serve at most six
+       channels (R = 14) and any other build stops at elaboration
+     - ``make chain-bound`` (six channels at MAX_SF 8 and 9, eight at 10 to 12,
+       the small build); ``make lint`` checks that NUM_CHANNELS 7 with
+       MAX_SF 9 stops at elaboration
+   * - disable while E1 is past its load: the abort record of D1 leaves when
+       E1 releases the FFT, E1's record comes later, vrx_sync retires the
+       channel on the abort, and after two enables the late record carries
+       the current generation again; the specification claimed a pending
+       enable could not reuse a generation in flight
+     - low
+     - the specification states that a pair retires on its abort record and
+       that a late first record is dropped by its generation or by its type,
+       because the channel then waits for a SEARCH record for a whole search
+       run; retiring on the later of the two records would need a flag on the
+       abort record and was not built
+     - ``test-sync`` ``pair_late_e1_record_dropped`` and
+       ``pair_late_training2_record_dropped`` (late record with the current
+       generation); a case with two enables in between is not written

@@ -126,6 +126,16 @@ bursts leave in the order metadata, LLR (or equalized symbols) for each payload
 symbol in order, end status. ``m_axis_tvalid`` stays high until the beat is
 accepted, and the beat does not change while it waits.
 
+Control bursts (metadata and end status) and data bursts (LLR or equalized
+symbols) come from different units and are merged into the output FIFO whole,
+in the order in which they leave m_axis. When bursts of both kinds wait, they
+take turns: after a control burst a waiting data burst goes next, and after a
+data burst a waiting control burst goes next. A burst that waits to start is
+therefore passed by at most one burst of the other kind, counting the one in
+progress, so a data burst waits behind at most four control beats and a
+control burst behind at most one data burst. The first time both kinds wait
+after reset, the control burst goes first.
+
 Metadata burst (TUSER 0), four beats:
 
 .. list-table::
@@ -199,7 +209,8 @@ packet with OK.
    * - 2
      - OUTPUT_OVERRUN, no room in the LLR FIFO before the deadline
    * - 3
-     - CAPTURE, a stronger preamble took over the channel
+     - reserved, never sent: a capture drops the packet before its metadata, so
+       the packet gets no end status
    * - 4
      - DISABLED, the channel was disabled
 
@@ -323,7 +334,8 @@ Channel registers, at ``0x400 + 0x80 c``:
      - CH_THRESHOLD
      - RW
      - 0x004000A0
-     - [11:0] PAR_THR, Q8.4; [27:16] CAP_THR, Q8.4
+     - [11:0] PAR_THR, Q8.4; [27:16] CAP_THR, Q8.4, values below 72 (4.5,
+       which includes the reset value) act as 72 and read back as written
    * - 0x0C
      - CH_NCO_FREQ
      - RW

@@ -368,8 +368,8 @@ Receive algorithm
 -----------------
 
 One shared state machine processes one FFT result at a time for the channel it
-belongs to, and writes that channel's next job. Each channel has at most one job
-outstanding. The states are SEARCH, ALIGN, SYNC, DOWN, HEADER, TRAINING and
+belongs to, and writes that channel's next job. Each channel has at most one job,
+or one pair of jobs (see Scheduling), outstanding. The states are SEARCH, ALIGN, SYNC, DOWN, HEADER, TRAINING and
 PAYLOAD, plus IDLE while disabled.
 
 Search and detection
@@ -451,7 +451,9 @@ padding bits are zero, and the first one is symbol ``h_p = ceil(26 / (SF - 2))``
 a fraction.
 
 Two windows follow the sync word, then one of two more, all down-dechirped
-without frequency removal:
+without frequency removal. E1 and D1 are queued together on the record of the
+second sync-word window (see Scheduling), and the third window on the record
+of D1:
 
 .. list-table::
    :header-rows: 1
@@ -550,8 +552,11 @@ a stronger preamble has arrived. The packet is dropped and counted in
 CH_CAPTURE, and because no metadata has been sent it gets no end status. The 5
 reserved beats are returned. The check of a header window comes before its
 word is used, so a capture on the eighth window wins over the header check.
-CAP_K 0 turns capture off. A capture does not count as a detection in
-CH_DETECT. CAP_K and CAP_THR are read when a header record is
+CAP_K 0 turns capture off. A CAP_THR below 72 (4.5) acts as 72, because on a
+clean channel the packet's own aligned header windows of value 0 reach up to
+3.25 times a reference that a peak between bins, fractional timing and an
+offset near B/4 have weakened (``test-model``). A capture does not count as a
+detection in CH_DETECT. CAP_K and CAP_THR are read when a header record is
 processed and are not sampled at the enable.
 
 The capturing window takes the place of a detecting window. With the capturing
@@ -567,7 +572,7 @@ follow. RSSI and SNR of the new packet come from the capturing window alone
 reported against the aligned grid ``A_m`` of the dropped packet, on which
 ``A_{j+2+h}`` lies.
 
-For example, at SF 7 with f = 5, CAP_THR 4.0 and CAP_K 2, a preamble 16 times
+For example, at SF 7 with f = 5, CAP_THR 4.5 and CAP_K 2, a preamble 16 times
 stronger at f = -9 that starts 50 samples into header window 2 puts its peak at
 bin 64 in windows 2 and 3. Both are stronger, so the packet is dropped after
 window 3 and the next aligned window starts at ``A_{j+5} + N + 64``.
@@ -635,10 +640,10 @@ solution. vrx_ofdm keeps Y1 of the first and, in the second, forms
 stored, whatever the two exponents. Each component of every product is halved
 and rounded toward minus infinity before the sum, which keeps Z below 2^37 in
 magnitude for any mantissas without a pass to find a shift. Its angle psi
-(CORDIC vectoring, 2^-16 turn) is the phase that the residual frequency offset
-adds over 9M/8 samples, and the record of the second job carries it (FINE,
-signed). For verification psi matches when it is within 2 LSB of ``arg Z``. vrx_sync
-then sets the channel's OFDM frequency to ``nu = nu_c - psi 2^19 / (9M)``, with
+(CORDIC vectoring, rounded half up from 2^-24 turn to 2^-16 turn) is the phase
+that the residual frequency offset adds over 9M/8 samples, and the record of
+the second job carries it (FINE, signed). For verification psi matches when it
+is within 2 LSB of ``arg Z``. vrx_sync then sets the channel's OFDM frequency to ``nu = nu_c - psi 2^19 / (9M)``, with
 the division by 9 written as ``x/8 - x/64 + x/512 - x/4096 + x/32768``, and
 queues the second pair (TRAIN_INDEX 2 and 3) over the same two windows, still
 in the ring, with the new nu, ``phi0 = 0`` for the first and ``nu 9M/8`` for the
@@ -650,15 +655,18 @@ about -20 dB of intercarrier interference in H.
 The jobs carry TRAIN_INDEX in two bits of AUX. vrx_ofdm treats jobs 0 and 2
 alike (keep Y1) and jobs 1 and 3 alike (form Z and psi, then H), so the record
 of job 3 carries the psi left after the correction; vrx_sync uses FINE of job 1
-only. vrx_sync queues job 2 when the record of job 1 arrives, job 3 when the
-record of job 2 arrives, and the first payload window, 9M/8 after the second
-training window, when the record of job 3 arrives. The corrected nu is kept in
-the channel context and serves every later window of the packet. Jobs 2 and 3
-are ordinary TRAINING jobs: their deadlines follow from their windows as for
-any job, so they are earlier than those of jobs 0 and 1 by the time already
-spent, and a window about to be overwritten before its job is loaded aborts the
-packet with OVERFLOW as any other. A channel disabled while job 2 or 3 is queued
-or running ends its open packet with DISABLED, as at any job boundary.
+only. Each pair is queued as one paired job (see Scheduling): jobs 0 and 1 on
+the record of the last header window, jobs 2 and 3 on the record of job 1, and
+the first payload window, 9M/8 after the second training window, on the record
+of job 3. The records of jobs 0 and 2 only count. The corrected nu is kept in
+the channel context and serves every later window of the packet. Jobs 0 and 1
+take their deadline from the first training window, less a lead that leaves
+room for the second pair (see Start bound), because the record of job 1 must
+come back before that window is overwritten. Jobs 2 and 3 take their deadlines
+from their own windows as for any job. A window about to be overwritten before
+its job is loaded aborts the packet with OVERFLOW as any other. A channel
+disabled while a training job is queued or running ends its open packet with
+DISABLED, as at any job boundary.
 
 The second pair gives ``Y1`` and ``Y2``. The estimate on every used
 subcarrier is ``H_k = X_k (Y1_k + Y2_k) / 2``, in ring units at the training
@@ -681,9 +689,9 @@ forms
 
 Before the products of S, every c_k is shifted right by one amount common to
 the symbol, chosen so that the largest component fits 16 bits, and rounded.
-Both angles come from a CORDIC in vectoring mode and are kept in 2^-16 turn.
-Neighbouring pilots are 8 subcarriers apart across DC as well (k = -4 and +4),
-so every pair counts.
+Both angles come from a CORDIC in vectoring mode and are kept in 2^-24 turn
+(alpha as 8 alpha, so alpha itself in 2^-27 turn). Neighbouring pilots are 8
+subcarriers apart across DC as well (k = -4 and +4), so every pair counts.
 
 C needs alpha, so it takes a second pass over the pilots once S is known. Each
 shifted c_k is rotated by ``-k alpha`` with the CORDIC in rotation mode, the
@@ -700,14 +708,23 @@ the equalized values in capture mode) are formed from the rotated product as
 in the next section. The angle starts at ``theta - (3M/8) alpha`` (a constant
 scaling, written as shifts and adds) for ``k = -3M/8`` and steps by alpha once
 per subcarrier index, pilots and DC included, so no product is needed for
-``k alpha``. The CORDIC runs 16 iterations, which converge only within about
-plus or minus 100 degrees, so both modes first rotate by a multiple of a
-quarter turn: vectoring brings the vector into the right half-plane and adds
-the quarter turns to the angle, and rotation takes the quarter turns from the
-top two bits of the angle. Its gain of about 1.6468 is removed by a constant
-scaling written as shifts and adds. The rotated product is within
-``2^-12 |p_k| + 2`` LSB of the exact rotation, which the LLR tolerance below
-absorbs.
+``k alpha``. The angle runs in 2^-27 turn and is rounded to 2^-24 turn for
+each rotation.
+
+The CORDIC brings its input to a 24-bit mantissa and runs 24 iterations with
+an angle table in 2^-28 turn. The iterations converge only within about plus
+or minus 100 degrees, so both modes first rotate by a multiple of a quarter
+turn: vectoring brings the vector into the right half-plane and adds the
+quarter turns to the angle, and rotation takes the quarter turns from the top
+two bits of the angle. Its gain of about 1.6468 is removed by a constant
+scaling written as shifts and adds. A rotation is within ``2^-21 |v| + 2`` LSB
+of the exact rotation of v by its angle, and a vectoring gives the angle of v
+within ``2^-23 + 1 / (2 min(|v|, 2^23))`` turn, the second term being the
+guard bits' share for a vector too small to fill the mantissa. With the
+rounding of the angle to 2^-24 turn, every rotated product is within
+``2^-20 |p_k| + 2`` LSB of the exact rotation by ``-(theta + k alpha)`` with
+theta and alpha as kept. The pilots are rotated at 2^8 times their shifted
+value, so that C, like S, fills the CORDIC's mantissa.
 
 Sample slip
 ~~~~~~~~~~~
@@ -735,10 +752,10 @@ given under OFDM windows, with a step of ``nu (9M/8 + 1)`` or ``nu (9M/8 - 1)``.
 The capture mode takes the same path. For verification a record with DRIFT
 within 2 LSB of the limit may move the next window in either way.
 
-Per symbol the tracking adds three pilot passes (6, 8 and 17 cycles per
-pilot), two vectorings and one CORDIC rotation per data subcarrier (17 cycles,
+Per symbol the tracking adds three pilot passes (6, 8 and 25 cycles per
+pilot), two vectorings and one CORDIC rotation per data subcarrier (25 cycles,
 overlapped with the equalizer pipeline). A tracked symbol at M = 64 sends its
-record 1,030 cycles after the hand-off starts (3,754 at M = 256, ``make
+record 1,448 cycles after the hand-off starts (5,328 at M = 256, ``make
 test-ofdm``), within the 10,800 cycles that one 72-sample symbol of each of
 eight 500 kHz channels leaves.
 
@@ -766,6 +783,27 @@ A positive value favours bit 0. The LLR of bit i is
 squared as defined above, round is half away from zero and sat127 clamps to
 ``[-127, 127]``. LLRs leave in subcarrier order, b0 first. For verification an
 LLR matches when it is within ``2 + |expected|/16`` of the model's value.
+
+The tolerance takes the rounding of the LLR arithmetic and up to one LSB from
+the tracking's own arithmetic. An error d in the rotated product moves
+``g m_i`` by at most ``2 d / a``, because ``g u = p / a`` and every metric has a
+slope of 1 or 2 in Re u and Im u. When S and C fill the CORDIC's mantissa
+(2^23 or more, which pilot products of about 2^11 give), 8 alpha is within
+2^-22 turn of ``arg S`` and theta within 2^-21 turn of the angle that C would
+have with alpha exact. An error of alpha also turns C, by the pilots'
+power-weighted mean index, so the angle of data subcarrier k is off the exact
+angles of the same pilot products by at most ``2^-21 + (3M/4 + 1) 2^-25``
+turn, counting the rounding to 2^-24 turn. At M = 256 that is 2^-17.3 turn, or
+``2^-14.6 |p|`` in the product. With the rotation's ``2^-20 |p| + 2``, an LLR
+then moves by at most ``2^-13.5 |u| g 2^-LLR_SHIFT + 4 l / a``, where l is one
+LSB of the rotated product in LLR units, ``2^(e_Y + e_T - 8 - LLR_SHIFT)``
+with the exponents of the symbol and of the training. This stays below one
+while ``|u| g 2^-LLR_SHIFT`` is below 2^12 and l is at most 2^-5, which covers
+an LLR_SHIFT up to 6 below the scaling that brings typical LLRs near 60. The
+rounding of H to its stored mantissas and of the pilot products to 16 bits
+belongs to the algorithm, not to this term, and far past that range it can
+also move an LLR near a decision boundary by more than the tolerance.
+
 Because ``g m(z/a)`` is linear in ``Y conj(H)`` and g for every metric, the LLRs
 are formed from those two directly, which keeps the reciprocal's rounding out
 of them. The stored reciprocal gives z itself for the capture mode, in which a
@@ -807,9 +845,12 @@ that follow it are defined in the unit document.
      - preempts search
 
 A job is ready when its window is in the ring. Its deadline, in base ticks, is
-``tick + ((RING_LEN - (W - S)) << rate)``, computed when the job becomes ready,
+``tick + ((RING_LEN - G - (W - S)) << rate)``, or tick when that sum is below
+it, computed when the job becomes ready,
 where the tick counts TICK_CYCLES clock cycles and rate is 0, 1 or 2 for 500,
-250 or 125 kHz. TICK_CYCLES must be the clock cycles of one sample at 500 kHz
+250 or 125 kHz. The lead G is 0 for every job except the first training pair:
+``G = RING_LEN/8`` for TRAIN_INDEX 0 and ``RING_LEN/8 + 9M/8`` for TRAIN_INDEX
+1, so both take the deadline of the first training window less RING_LEN/8. TICK_CYCLES must be the clock cycles of one sample at 500 kHz
 (1,200 at 600 MHz, the reset value), so that a tick is one sample at rate 0.
 Deadlines are compared modulo 2^16. A ready job is eligible when it needs no
 output room or the room is there. The queue dispatches the eligible job with
@@ -836,22 +877,225 @@ A packet is open from its metadata burst, and only an open packet gets an end
 status. At every cycle the free credits, the reserved beats not yet written
 and the beats in the two FIFOs add up to 256.
 
+A job ends without a result when it is aborted before its load ends (window
+overwrite, output overrun) or cancelled by a disable. The abort falls due in
+the cycle the scheduler decides it, and the scheduler then holds it for the
+state machine, at most one per channel, because a channel takes no new job
+until its abort record has been taken. The records leave one at a time on the
+abort port. A new record is loaded in every cycle in which an abort is held
+and the port is empty or its record is being taken, and it is the first channel
+holding an abort after the channel of the previous record, counting upwards
+and wrapping from NUM_CHANNELS - 1 to 0 (after reset, channel 0 counts as the
+previous one). For example, with the previous record from channel 5 and aborts
+held for channels 2, 3 and 6, and no further abort, the records leave in the
+order 6, 2, 3. An abort therefore waits for at most NUM_CHANNELS - 1 records
+of other channels. Its record is loaded within the first NUM_CHANNELS cycles
+after the one it falls due in, counting only cycles in which the port can take
+a new record, so it appears at most NUM_CHANNELS + 1 cycles after it falls due
+(9 in the default build) when the state machine takes every record in the
+cycle it appears.
+
+Paired jobs
+~~~~~~~~~~~
+
+Three pairs of windows are known together, so their jobs are queued together:
+E1 with D1, training job 0 with job 1, and job 2 with job 3. vrx_sync writes
+such a pair in one transfer, and the channel's slot holds both windows. Each
+window has its own readiness, deadline and overwrite guard, exactly as a
+single job. The slot offers the first window to the queue until it has been
+dispatched and the second one after that, so the two run in order, and the
+second competes in deadline order from the moment its data is in, without
+waiting for the first record. For example, at SF12 D1 is ready at
+``A_j + 4,096`` whatever happened to E1, and keeps 2,048 samples to its
+overwrite point.
+
+vrx_sync counts both jobs of a pair as outstanding. The record of the first
+window is taken into the context and queues nothing, and the record of the
+second window plans the next job as before. The record of the first job can
+reach vrx_sync after the abort record of its pair (below), so vrx_sync drops
+any record whose type
+is not the one that the channel's state waits for (SEARCH in SEARCH, SYNC in
+ALIGN, SYNC and DOWN, HEADER in HEADER, TRAINING in TRAINING, PAYLOAD in
+PAYLOAD), besides records of an old generation and records of a channel with
+nothing outstanding.
+
+A pair ends with at most one abort record, which ends every job of the pair
+that has not ended:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - First window overwritten while queued or in its load
+     - both dropped, one abort record (OVERWRITE or OVERRUN as for a single job)
+   * - Second window overwritten while queued
+     - the second is dropped at once, and its abort record follows when the first
+       job has left the FFT (at once if it has already)
+   * - Cancel (the channel is disabled) with the first window queued or in its
+       load
+     - both dropped, one abort record CANCEL
+   * - Cancel with the first job past its load
+     - the first job finishes and sends its record, the second is dropped, and
+       its abort record CANCEL follows when the first job has left the FFT
+
+The abort record comes only once no job of the pair holds the FFT, so a
+disable waits for the whole pair to leave the FFT, and a generation change
+never meets a pair still queued. The record of a first job that finished can
+still reach vrx_sync after the abort record of its pair, because vrx_peak
+forms it after the read-out and vrx_sync takes abort records first. vrx_sync
+retires the pair on the abort record. The late record is then dropped: by its
+generation after an enable, and by its type otherwise, even after two enables
+have brought the generation back. It is a SYNC or TRAINING record, and the
+channel waits for a SEARCH record from the abort on, or from the enable, until
+a whole search run has passed. A capture ends a packet only on a HEADER
+record, when no pair is outstanding. An abort ends the packet as for any job
+(OVERFLOW or OUTPUT_OVERRUN), and the fresh grid after it starts from the second window
+of the pair, not the first.
+
 Start bound
 ~~~~~~~~~~~
 
-Let ``T_max = 2 L_max (l_max + 2) + 24 l_max + 64 + ceil(4 L_max / 7)`` be the
-longest job including its read-out and the ring-write stalls of its load
-(L_max = 2^MAX_SF), 117,381 cycles at MAX_SF 12. A ready job of a channel at rate code r starts within
+Every figure in this section assumes TICK_CYCLES 1,200, input samples at
+their nominal rate and a sink that keeps ``m_axis_tready`` high, so that no
+job waits for output room. Times in samples are samples of a 500 kHz channel
+(1,200 cycles). A channel at a lower rate is never the worst case, because its
+windows are longer in time and the work per window is the same.
+
+A CSS job of ``L = 2^l`` points holds the FFT for at most
+``T_CSS(L) = 2L (l + 2) + 24 l + 64 + ceil(4L / 7)`` cycles from dispatch to
+the release of the buffer, including its read-out and the ring-write stalls of
+its load. An OFDM job of M points holds it for at most
+``T_OFDM(M) = 2M (m + 1) + 24 m + 64 + ceil(4M / 7) + 32 M``, because the
+hand-off to vrx_ofdm takes at most 32M cycles (an odd training job at M = 256
+asks the reciprocal for each of 192 subcarriers). A payload job in capture mode
+takes up to 36M cycles (8,441 at M = 256), because each equalized value waits
+for the whole tracking rotation before its products. The bounds below leave
+capture mode out. It is a measurement mode, and with it the six-channel builds
+at MAX_SF 8 and 9 would miss the retransform chain by a few samples. The load ends at most
+``4L + ceil(4L / 7)`` cycles after dispatch. The longest job is
+``T_max = max(T_CSS(2^MAX_SF), T_OFDM(256))``, 117,381 cycles at MAX_SF 12 and
+13,203 at MAX_SF 8 and 9. vrx_sync writes a channel's next job at most
+``P = 2,048`` cycles after the last job of the link before it released the
+FFT, or after the link's abort record. Assertions check the hand-off and P.
+
+A ready job of a channel at rate code r starts within
 
 ``B_start = 2 NUM_CHANNELS T_max 2^r``
 
-cycles, 1,878,096 for a 500 kHz channel in the default build, against the
-smallest deadline slack of 2,048 samples at 500 kHz (2,457,600 cycles). The
-argument: a job passes a waiting job only with an earlier overwrite time. Every
-other channel holds at most ``2^r`` rings' worth of such windows, which is at most
-``2^(r+1) T_max`` of work, the running job finishes first, and a preempted search
-job is repeated at most once. An assertion checks the bound on every ready job,
-counting only the cycles in which the job was eligible.
+cycles, 1,878,096 for a 500 kHz channel in the default build, counting only
+the cycles in which the job was eligible. The argument: a job passes a waiting
+job only with an earlier overwrite time. Every other channel holds at most
+``2^r`` rings' worth of such windows, which is at most ``2^(r+1) T_max`` of
+work, the first window of a pair is the one job of the own channel that can be
+ahead, the running job finishes first, and a preempted search job is repeated
+at most once. An assertion checks the bound on every ready job, the second
+window of a pair counted from its own readiness. The chain bounds below do not
+depend on B_start.
+
+B_start bounds the wait of one job, but not a chain, in which each link is
+queued only when the record of the link before it is back. The links of a
+packet are: each search window, each aligned window, E1 with D1, DF or E2,
+each header window, jobs 0 with 1, jobs 2 with 3, and each payload window. Two
+further bounds cover chains.
+
+Demand bound. Each window has a latest offer: the time its data is in, or,
+when that is later, the latest time at which the record of the link before it
+can be back (below). Let ``D(x)`` be the largest total cost of the jobs of one
+channel whose latest offer is at or after some time t and whose deadline
+(overwrite point less G) is at or before ``t + x``, over every t and every packet
+at every SF and M, with each SEARCH job counted twice for a preemption. A job
+whose data came in before t but which is offered after t still runs after t,
+which is why the latest offer counts and not the data. Let R
+be the smallest x from which on
+
+``T_max + 2,400 + NUM_CHANNELS D(x) <= x``
+
+(in cycles, the 2,400 covering the deadline's rounding to ticks). Then a window
+offered to the queue at least R before its deadline is loaded before it,
+because the FFT can only serve jobs with earlier deadlines and one job started
+before. The latest offers depend on R, so R and the offers are evaluated
+together, starting from the arrival of the data, until R no longer grows. R is
+100 samples in the default build, 48 at MAX_SF 11, 24 at MAX_SF 10, and 14 at
+MAX_SF 8 and 9 with at most six channels.
+
+Interference bound. Let ``W(x)`` be the largest total cost of the jobs of one
+channel, SEARCH counted twice, whose window starts after ``t - RING_LEN - T_max``
+and is complete by ``t + x``. In any interval of length x the FFT serves the
+other channels for at most ``I(x) = T_max + (NUM_CHANNELS - 1) W(x)``. A link k
+of a chain is then loaded by the latest, over the links j up to k, of the time
+its data is in plus the smallest x with
+``x >= I(x) + sum over links j to k of (T + P)``.
+
+A link is offered when its data is in and the record of the link before it is
+back, which is at most ``T - 4L - ceil(4L/7) + P`` after the earlier link's
+load ends, its deadline if the demand bound is used for it. A window is shown
+to be loaded in time when it is offered at least R before its deadline, or
+when the interference bound loads it before its overwrite point. The first
+pair's lead G exists for the link from job 1 to jobs 2 and 3, whose windows
+are older than job 1's. Without it the record of job 1 can come back after the
+first training window is overwritten at six channels and MAX_SF 9, where jobs 2
+with 3 miss their deadline by 99 samples (``chain_bound.py --no-lead``).
+
+``make chain-bound`` evaluates both bounds over every link of a packet at
+every SF from 7 to MAX_SF, M of 64, 128 and 256, and T_c, e and the edge case
+at their extremes, for eight channels at MAX_SF 10 to 12, six channels at
+MAX_SF 8 and 9, and the small build. It gives, for every chain, the least slack between the time a window is
+offered and its deadline, which must not be below R. Every window of the
+table is shown by the demand bound, and the interference bound serves to
+bound the time at which records come back:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Chain
+     - 8 channels, MAX_SF 12
+     - 1 channel, MAX_SF 8
+     - 6 channels, MAX_SF 9
+   * - R
+     - 100
+     - 14
+     - 14
+   * - search windows
+     - 2,048
+     - 512
+     - 256
+   * - aligned windows
+     - 2,048
+     - 512
+     - 256
+   * - E1 with D1
+     - 2,048
+     - 512
+     - 256
+   * - DF or E2
+     - 2,048
+     - 512
+     - 256
+   * - header windows
+     - 1,858
+     - 512
+     - 245
+   * - jobs 0 with 1
+     - 2,111
+     - 128
+     - 128
+   * - jobs 2 with 3
+     - 2,374
+     - 199
+     - 84
+   * - payload windows
+     - 2,926
+     - 512
+     - 422
+
+Every chain therefore meets the ring at these builds, and a packet at full
+load is never aborted for overwrite. The bounds hold for NUM_CHANNELS from 1
+to 8 at MAX_SF 10 to 12, and from 1 to 6 at MAX_SF 8 and 9, because fewer
+channels only lower every term. The 768-sample ring of MAX_SF 8 and 9 is too
+short for more: at seven channels R grows to 91 samples against the 84 that
+jobs 2 with 3 keep, and at eight to 278. A build outside that range stops at
+elaboration.
 
 Errors and mode changes
 -----------------------
@@ -914,6 +1158,7 @@ channel's ENABLE bit is that channel's own reset as described above. The
 generation bit toggles when the channel becomes active. When ENABLE is cleared,
 a queued job or one in its load is cancelled. A job past its load finishes and
 sends its burst and record. The job has retired once its record or abort has
-been taken by the state machine, and only then is the DISABLED end status of an
+been taken by the state machine (a pair once its second record or its abort
+record has, see Paired jobs), and only then is the DISABLED end status of an
 open packet queued, the channel deactivated and a pending enable allowed to
 take effect.

@@ -35,14 +35,22 @@ Unit tests
        preemption once and only before the transform ends, credits, overrun,
        cancel, deadlines across 2^16, abort records held by their consumer
        while further aborts fall due (``abort_stall`` and a random storm, each
-       aborted job exactly one record, in order within its channel), and two
-       random runs
+       aborted job exactly one record, in order within its channel, and across
+       channels in the turn and within the bound of the specification, which
+       ``vrx_sched_abort_sva`` asserts), paired jobs (``pair_order``,
+       ``pair_cancel``, ``pair_overwrite``, ``pair_preempt``: order and own
+       deadlines, a cancel queued, in the first load and between the two
+       windows, each window's own overwrite abort, preemption of and by either
+       window), and two random runs with pairs
    * - ``test-sync``
      - vrx_sync
      - detection runs, averaging across bin 0, alignment, sync word, offset
        solution at and near plus and minus B/4, header checks, metadata fields,
        OFDM window positions, aborts, credits, disable and pending re-enable,
-       capture, clamping of mode fields
+       capture, clamping of mode fields, and paired jobs: E1 with D1 and both
+       training pairs in one transfer with the second window checked against
+       the reference, cancels between the windows, aborts of either window,
+       and a late first record dropped by its type
    * - ``test-ofdm``
      - vrx_ofdm, vrx_recip
      - channel estimate and LLRs for every modulation and M against the
@@ -53,11 +61,18 @@ Unit tests
      - vrx_regs
      - reset values and access types, unmapped addresses, W1C and counters
        meeting events, atomic timestamp read and load, interrupts, output
-       merge, and agreement of ``sw/vrx_regs.h`` with the RTL address map
+       merge (its bound checker asserts the turns), the control FIFO filled
+       to its depth behind an open LLR burst, and agreement of
+       ``sw/vrx_regs.h`` with the RTL address map
    * - ``test-model``
      - reference model
-     - CRC, Gray mapping, LFSR, constellations, and that the model receives
-       every case's transmitted packets
+     - CRC, Gray mapping, LFSR, constellations, that a delayed or drifted
+       packet keeps its last receiver sample, the header windows of value 0
+       against the CAP_THR floor in the worst noise-free cases, that CAP_THR
+       below 4.5 acts as 4.5 (a packet whose own header windows reach 3.1
+       times the reference is received at CAP_THR 0, 2.5 and 4.4 and dropped
+       when the register value is taken as it stands), and that the model
+       receives every case's transmitted packets
 
 Top-level tests
 ---------------
@@ -75,12 +90,13 @@ the tolerance band crosses zero.
 Most cases send their samples faster than real time to keep the run short.
 The case's gap between samples is written to TICK_CYCLES as well, so
 deadlines still count samples and only the FFT's spare time between jobs
-shrinks. Only the ``multi8_*`` cases other than ``multi8_mixed_fast`` run in
-real time (1,200 cycles per sample at 500 kHz), because FFT occupancy is
-measured there, and ``overflow_abort`` sets TICK_CYCLES apart from the gap on
-purpose. A single SF12 channel needs a gap of at least about 48 cycles: the
-E1 window ends 3N/4 into D1, and at 40 cycles per sample the ring overwrites
-D1 before the FFT can start it. The SF12 packet cases use 64.
+shrinks. Only the ``multi8_*`` cases other than ``multi8_mixed_fast`` and the
+``chain_*`` cases run in real time (1,200 cycles per sample at 500 kHz),
+because FFT occupancy is measured there or the jobs of several channels must
+meet as they would in service, and ``overflow_abort`` sets TICK_CYCLES apart
+from the gap on purpose. A single SF12 channel needs a gap of at least about
+48 cycles: the E1 window ends 3N/4 into D1, and at 40 cycles per sample the
+ring overwrites D1 before the FFT can start it. The SF12 packet cases use 64.
 
 .. list-table::
    :header-rows: 1
@@ -97,6 +113,10 @@ D1 before the FFT can start it. The SF12 packet cases use 64.
    * - ``hdr_crc_fail``, ``hdr_field_fail``
      - bad CRC and invalid fields: no output, counters move, a later packet is
        received
+   * - ``hdr_mcode_pad_fail``
+     - the same with M_CODE 3, then with a padding bit set, each under a CRC
+       that checks. The padding bit lies in symbol 5, so symbol h_p = 6 still
+       gives the fine solution its zero
    * - ``sync_mismatch``
      - wrong s1, then wrong s2, then a good packet
    * - ``foff_edge_sf7``, ``foff_edge_sf12``
@@ -127,6 +147,10 @@ D1 before the FFT can start it. The SF12 packet cases use 64.
        120 cycles per sample. At 40 the window of the third training job is
        overwritten before it loads, which the specification allows outside
        real time
+   * - ``training_overflow``
+     - the packet of ``small_m256`` at 40 cycles per sample, where a training
+       window is overwritten before its job loads, so the packet ends with
+       OVERFLOW after its metadata and before any payload symbol
    * - ``multi8_sf7``
      - eight channels at SF7 and 500 kHz in real time, no input overflow (no
        search window skipped, no overflow flag), FFT occupancy read from the
@@ -144,6 +168,30 @@ D1 before the FFT can start it. The SF12 packet cases use 64.
      - all eight channels reach header decode in the same symbol
    * - ``capture_stronger``
      - a preamble 10 dB stronger arrives during a header and takes over
+   * - ``capture_floor``
+     - CAP_THR 2.5 and CAP_K 2 at SF7 with f = -28.625 and 0.375 sample of
+       delay, where the packet's own header windows reach about 3.1 times the
+       detecting window's peak. CAP_THR acts as 4.5, so the packet must be
+       received with its LLRs and no capture counted
+   * - ``chain_sf12`` (full)
+     - eight SF12 channels at 500 kHz in real time. Six receive a packet each,
+       placed so that their E1 windows become ready within 15 samples of one
+       another (well inside one 98-sample FFT job), and so do their D1
+       windows. The other two search, and their grid puts a search window
+       due 50 samples ahead of every E1, so two search jobs run first. No
+       abort, no search window skipped, no overflow flag, every packet's LLRs
+       against the model, and FFT occupancy at most 50%
+   * - ``chain_m256``
+     - eight SF7 channels at 500 kHz in real time, each with an M = 256
+       packet, placed so that every channel's training windows start at the
+       same sample. The eight first training pairs and the eight
+       retransforms fall due together. No abort, no overflow flag, LLRs
+       against the model
+   * - ``chain_m256_six9`` (full)
+     - six channels with SF9 packets on the ``six9`` build (NUM_CHANNELS 6,
+       MAX_SF 9, the widest build at that MAX_SF in the specification's
+       range), whose 768-sample ring leaves the third training job of every
+       channel about 220 samples after its first pair is ready
    * - ``sink_stall``
      - TREADY held low while two channels stream payload and a third passes
        its header; a fourth channel is still detected, waiting packets end
@@ -166,6 +214,16 @@ D1 before the FFT can start it. The SF12 packet cases use 64.
    * - ``disable_mid_packet``, ``reenable_immediate``
      - a channel disabled in its payload, and disabled and enabled again at
        once in its header, while others receive
+   * - ``search_overflow``
+     - eight SF9 search channels without packets at 16 cycles per sample,
+       several times the FFT's capacity, until search windows are skipped
+       (their count and the OVERFLOW flag are not checked, because the
+       model does not schedule)
+   * - ``disable_each_state``
+     - five SF7 channels, each disabled in one of SEARCH, ALIGN, SYNC, DOWN
+       and HEADER (at samples 600, 1,200, 1,620, 1,810 and 2,300 of a packet
+       that starts at 400), then enabled again to receive a packet against
+       the model
    * - ``disable_retrain``
      - an SF7 channel at M = 256 disabled while its second training pair is
        queued or running, beside two 125 kHz channels that receive packets.
@@ -200,9 +258,32 @@ D1 before the FFT can start it. The SF12 packet cases use 64.
      - reset in the middle of an LLR burst, and a channel's enable cleared and
        set in mid-traffic, each with an APB access and an input sample in the
        first cycle after
+   * - ``tb_enable_each``
+     - every channel in turn at SF7: ENABLE cleared while its samples arrive
+       every 40 cycles, CH_DROPPED of the samples after the disable, then
+       ENABLE set under samples of that channel in every cycle and CH_STATUS
+       reads, so that a sample is presented in the first cycle in which the
+       channel is active again. SEARCH must follow within 260 cycles of the
+       write, some samples are dropped and the eight after SEARCH is read are
+       taken, and no burst leaves
    * - ``tb_regs``, ``tb_regs_small``, ``tb_irq``
      - every register's reset value and access type on both builds, and each
        interrupt cause raised, masked and cleared
+
+``chain_sf12`` loads the E1 and D1 windows of six channels at once, but it
+cannot tell whether D1 is queued with E1 or only after E1's record. When D1
+is queued late, it loses at most one job, to a window of another channel that
+was ready when E1 handed over the FFT. A window that becomes ready later and
+is due before D1 would have to start before D1 does, and a 4,096-sample
+window that starts there is ready before D1 is. That one job makes D1 miss
+its load only when E1 itself loads within one job of its own deadline and a
+job lasts more than 512 samples, which at SF12 means a gap below about 229
+cycles. Eight SF12 channels at 500 kHz then ask more of the FFT than it has,
+so no gap at which every search window is served makes this case end a
+packet with OVERFLOW when D1 waits for E1's record. With a shorter window in
+the mix (an SF11 search job, say), the late D1 can also wait behind a header
+job that preempts that search job. Such a case would show the order, and it
+is not written yet.
 
 EVM at the port
 ---------------
@@ -275,7 +356,11 @@ apart are checked for EVM only. The runner prints how many there were.
    * - ``track_drift_m64``
      - two channels at SF7, M = 64, 16-QAM, 5 ppm and 128 symbols, with taps
        within the prefix. Channel 0 sends LLRs and channel 1 equalized values,
-       both checked against the model. Not shortened.
+       both checked against the model. Not shortened. The samples come every
+       80 cycles, 15 times faster than real time. At 48 cycles a symbol of
+       both channels (3,456 cycles) is shorter than their two transforms and
+       tracked hand-offs (about 5,440 cycles), and bursts are still queued
+       when the testbench stops waiting.
 
 Pilot tracking
 ~~~~~~~~~~~~~~
@@ -295,7 +380,7 @@ channel 0 leave the tolerance, the first in symbol 34.
 rendering of the specification in ``vrx_track.py``: pilots in increasing k,
 the normalizing shift with rounding before the pair products, pairs across
 DC, the common phase from the shifted pilot products rotated by -k alpha,
-angles in 2^-16 turn from a 16-iteration CORDIC with the quarter-turn
+angles in 2^-24 turn from a 24-iteration CORDIC with the quarter-turn
 pre-rotation in both modes, and the angle stepped by alpha once per
 subcarrier index from ``theta - (3M/8) alpha``. Symbols with their common
 phase all round the circle and slopes up to 0.4 turn in 8 alpha, at every M,
@@ -564,15 +649,20 @@ Block invariants
 
 The checker bound to ``vrx_top`` asserts that no FFT ring read returns a
 sample that has been overwritten, that every ready and eligible job starts
-within the start bound of the specification, and that every accepted sample
-of an active channel is written to its ring exactly once. Each unit's checker
+within the start bound of the specification (the second window of a pair from
+its own readiness), and that every accepted sample of an active channel is
+written to its ring exactly once. At the nominal tick and with a sink that has
+never held the output, it asserts one chain bound per chain of a packet
+(search, sync, header, training, payload): every window is offered at least R
+samples before its deadline. It also asserts the OFDM hand-off bound of 32M
+cycles and the record latency P of 2,048 cycles that the chain bounds assume. Each unit's checker
 covers its own handshakes, FIFOs and records.
 
 Formal proofs
 -------------
 
-``make formal`` runs the SymbiYosys proofs of ``dv/formal``, one at a time,
-and prints one line per proof with its engine and depth. Each property module
+``make formal`` runs the SymbiYosys proofs of ``dv/formal`` side by side, one
+engine each, and prints one line per proof with its engine and depth. Each property module
 wraps one unit at a small size and keeps the little history its one-line
 assertions need, because the formal front end takes no implications or
 sequences. The same properties are written as concurrent SVA in the unit's
@@ -589,14 +679,23 @@ bound checker, so every simulation checks them too.
        valid flag and tag follow the leaves
      - k-induction at depth 5, unbounded
    * - ``sched.accounting`` (two channels, MAX_SF 9)
-     - every queued job ends exactly once, by its transform or by its abort
-       record, at most one preemption per job, exactly one running slot, and
-       a ready job starts within 4 cycles of a free FFT
+     - every queued job ends exactly once, by its transform or by the abort
+       record of its channel (a transfer queues one window or a pair), no
+       abort record while a job of its channel holds the FFT, the windows of
+       a pair dispatched in order, at most one preemption per job, exactly
+       one running slot, and a ready job starts within 4 cycles of a free FFT
      - abc pdr, unbounded
    * - ``sched.order``
      - each dispatched job is the earliest of those eligible over the last 4
        cycles, with the tie rule
-     - k-induction at depth 16, unbounded
+     - bounded to depth 28 (k-induction does not close at 16 or 28 since the
+       slot holds a pair)
+   * - ``sched_abort`` (eight channels, MAX_SF 9)
+     - each abort record is the first channel holding an abort after the
+       channel of the previous record, a record is loaded in every cycle after
+       a free one while an abort is held, and a held abort waits for fewer than
+       eight free cycles
+     - abc pdr, unbounded
    * - ``fifo`` (depth 4)
      - count, order and data of a tracked word, no write when full, no read
        when empty, a held word reaches the output within 3 cycles
@@ -605,9 +704,16 @@ bound checker, so every simulation checks them too.
      - beat count, each beat into the LLR FIFO from exactly one source,
        bursts leave whole
      - abc pdr, unbounded
+   * - ``out_merge.turns``
+     - while the head of one side waits, at most one burst of the other side
+       ends
+     - abc pdr, unbounded
    * - ``out_merge.marked``
-     - one marked beat leaves exactly once, with its own fields
-     - bounded to depth 12
+     - one marked beat leaves exactly once, with its own fields, and is never
+       lost while beats are held; the marked beat is the one input beat with
+       data bit 0 set, and only that data bit is followed (the bound checker
+       compares whole words in simulation)
+     - abc pdr, unbounded
    * - ``recip_arbiter``
      - exclusive grant, each result to the side that started it, a waiting
        side sees at most one start of the other side
@@ -617,8 +723,12 @@ Deadlines compare modulo 2^16, so the order proofs cover every window of half
 that range with a free base, and do not show that the scheduler keeps live
 deadlines within it. The start bound of the specification is a system
 property and is not proved; the bound checker of ``vrx_top`` asserts it in
-simulation. The output merge has no fairness bound in the specification, so
-none is proved. ``make formal-bugs`` applies seven deliberate test bugs
+simulation. The abort proof reads the scheduler's internal abort set to know
+when an abort falls due, so it follows that signal if the scheduler changes.
+The checker ``vrx_sched_abort_sva`` asserts the same order and bound in every
+simulation that contains the scheduler, and the checker of the output merge
+asserts the turns and that the waiting side takes the next burst.
+``make formal-bugs`` applies thirteen deliberate test bugs
 (``dv/formal/test_bugs.tsv``) to copies of the RTL, and every one makes its
 proof fail. The abort bug among them also fails ``test-sched`` since
 ``abort_stall`` was added.
@@ -626,15 +736,365 @@ proof fail. The abort bug among them also fails ``test-sched`` since
 Coverage
 --------
 
-``make coverage`` builds every unit testbench and the top-level testbench with
-Verilator line coverage (``VRX_COVERAGE_FLAGS``, empty in every other build),
-runs the same tests as ``make test``, and merges the coverage files of all
-builds. A point counts as covered when any build or instance reaches it. The
-report counts rtl/ alone, and fails below 90% of line or branch points, on a
-test that fails or leaves no coverage file, on an unparsed line, and on an
-exclusion without a reason or one that no longer matches an uncovered point.
-``dv/coverage/exclusions.txt`` holds the exclusions: the three generated
-tables, the instance-only top level, and the constant functions of the RAM
-wrappers that run only during elaboration. Each simulation writes its own
-coverage file through Verilator's user finish hook, so parallel runs do not
-overwrite one another. The test plan has no cover points of its own yet.
+Coverage is taken from the simulations of ``make test`` themselves. When
+``coverage`` is among the goals of a make run, every unit testbench and the
+top-level testbench are built with Verilator line and user coverage into
+``build/coverage`` (``VRX_COVERAGE_FLAGS``, empty in every other build), so
+``make test coverage`` runs each simulation once and ``coverage`` only merges
+the coverage files and reports. ``make coverage`` alone runs the tests first.
+Each simulation writes its own coverage file through Verilator's user finish
+hook, so the simulations that run side by side do not overwrite one another.
+
+The report counts rtl/ alone, and a point counts as covered when any build or
+instance reaches it. Verilator's line points are statement blocks rather than
+source lines. ``make coverage`` fails below 90% of line or of branch points,
+on a test target that failed or left no coverage file, on a simulation that
+stopped before ``$finish`` (unless its case is a listed known failure), on an
+unparsed line of the merged database, and on an exclusion without a reason or
+one that no longer matches an uncovered point. ``dv/coverage/exclusions.txt``
+holds the exclusions: the three generated tables, the instance-only top
+level, and the constant functions of the RAM wrappers that run only during
+elaboration.
+
+The cover points are SVA ``cover property`` statements in the bound checkers
+``dv/sva/vrx_cover_*.sv``, each labelled with a name that starts with
+``cover_``, and the section below lists them in a table whose first column is
+the label. ``make coverage`` reads the hit count of every label from the merged
+database, summed over every instance and build, and prints one line per point
+with the hits of the top-level testbench and of the unit testbenches apart. It
+fails on a point without hits unless ``dv/coverage/cover_waivers.txt`` gives it
+with a reason, on a waiver whose point is hit, on a label that is not in the
+database (its checker was not compiled or not bound), and when the labels in
+``dv/sva`` and those of the table differ.
+
+Cover points
+------------
+
+Each cover point is a ``cover property`` in one of the ``dv/sva/vrx_cover_*.sv``
+files, bound to the unit whose signals it reads. The files are listed in
+``dv/sva/vrx_sva.f``, so the top-level testbench compiles every point, and the
+FFT, peak and register unit builds also compile the file of their own unit.
+The scheduler, sync and OFDM unit builds do not compile theirs yet, so the
+points that only those unit tests reach are waived until they do.
+
+Most points sit where a unit takes its decision, so they show that the
+decision went each way and not only that a stimulus was sent. A job counts when
+the scheduler starts it, an abort when the scheduler raises its record, with
+the cause and the type of the job in the channel's slot, and a disable when
+ENABLE falls, with CH_STATUS.STATE of that cycle. The SF, bandwidth, M and
+modulation points read the descriptor that the FFT accepts: a HEADER job of
+N = 2^SF shows a packet at that SF reaching its header, and a PAYLOAD job
+carries the rate, M and modulation of its packet. The state before the first
+reset is random, so the reset points count only resets after the first
+release.
+
+A few combinations cannot happen, and they are not points:
+
+- Only a SEARCH job can be preempted, and only by a HEADER or a PAYLOAD job,
+  so there is one preemption point for each of those two.
+- Only the first HEADER job of a packet and the PAYLOAD jobs reserve output
+  room, so only they can be aborted with output overrun. SEARCH, SYNC and
+  TRAINING jobs never wait for room.
+- The end status CAPTURE (3) is never sent. A capture happens only in the
+  header, before the metadata burst opens the packet, and only an open packet
+  gets an end status (specification, Capture).
+- A channel in IDLE has no job and no packet, so a disable there is not a
+  point.
+- Neither FIFO of the output merge may refuse a beat, which its checker
+  asserts. The control FIFO is full when it holds 64 beats, its depth, and the
+  LLR FIFO when it holds all 256 credits' worth, the words of the output stage
+  counted in both.
+- The ring requests of the FFT's operand load claim a place in its
+  eight-sample FIFO when they are raised, and no request is raised while all
+  eight are claimed. In the FFT unit test and the first top-level cases run
+  the words present never reached eight, because the words of the last
+  requests are still on their way when the load pops. Its full point is
+  every place claimed, which holds the next request back.
+
+The test named for each point hits it in its coverage build. A point marked
+waived is hit by no test of ``make test``, and ``dv/coverage/cover_waivers.txt``
+gives the stimulus that would hit it and why that is not in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Label
+     - What it shows
+     - Test
+   * - cover_dispatch_search
+     - a SEARCH job starts on the FFT
+     - ``smoke``
+   * - cover_dispatch_sync
+     - a SYNC job starts
+     - ``smoke``
+   * - cover_dispatch_header
+     - a HEADER job starts
+     - ``smoke``
+   * - cover_dispatch_training
+     - a TRAINING job starts
+     - ``smoke``
+   * - cover_dispatch_payload
+     - a PAYLOAD job starts
+     - ``smoke``
+   * - cover_preempt_by_header
+     - a HEADER job preempts a running SEARCH job
+     - ``overflow_abort``
+   * - cover_preempt_by_payload
+     - a PAYLOAD job preempts a running SEARCH job
+     - ``overflow_abort``, ``sink_stall``
+   * - cover_overflow_search
+     - a SEARCH job aborted because its window is about to be overwritten (a
+       skipped search window)
+     - ``search_overflow``
+   * - cover_overflow_sync
+     - the same for a SYNC job
+     - ``test-sched``
+   * - cover_overflow_header
+     - the same for a HEADER job
+     - ``test-sched``
+   * - cover_overflow_training
+     - the same for a TRAINING job
+     - ``training_overflow``
+   * - cover_overflow_payload
+     - the same for a PAYLOAD job
+     - ``overflow_abort``
+   * - cover_overrun_header
+     - a first HEADER job aborted with output overrun while it waits for room
+     - waived
+   * - cover_overrun_payload
+     - a PAYLOAD job aborted with output overrun
+     - ``sink_stall``
+   * - cover_cancel_search
+     - a queued or loading SEARCH job cancelled by a disable
+     - ``tb_enable_each``, ``disable_each_state``
+   * - cover_cancel_sync
+     - the same for a SYNC job
+     - ``disable_each_state``
+   * - cover_cancel_header
+     - the same for a HEADER job
+     - ``disable_each_state``, ``reenable_immediate``
+   * - cover_cancel_training
+     - the same for a TRAINING job
+     - ``test-sched``
+   * - cover_cancel_payload
+     - the same for a PAYLOAD job
+     - ``disable_mid_packet``
+   * - cover_end_ok
+     - an end-status burst with OK
+     - ``smoke``
+   * - cover_end_overflow
+     - an end-status burst with OVERFLOW
+     - ``overflow_abort``, ``training_overflow``
+   * - cover_end_overrun
+     - an end-status burst with OUTPUT_OVERRUN
+     - ``sink_stall``
+   * - cover_end_disabled
+     - an end-status burst with DISABLED
+     - ``disable_mid_packet``
+   * - cover_header_crc
+     - a header fails its CRC
+     - ``hdr_crc_fail``
+   * - cover_header_mod
+     - a header with a good CRC fails on MOD = 3
+     - ``hdr_field_fail``
+   * - cover_header_m_code
+     - a header with a good CRC fails on M_CODE = 3
+     - ``hdr_mcode_pad_fail``
+   * - cover_header_reserved
+     - a header with a good CRC fails on reserved bits
+     - ``hdr_field_fail``
+   * - cover_header_padding
+     - a header with a good CRC fails on padding bits
+     - ``hdr_mcode_pad_fail``
+   * - cover_capture
+     - a stronger preamble captures a channel during its header
+     - ``capture_stronger``
+   * - cover_header_sf7
+     - a packet reaches its header at SF7 (a HEADER job of N = 128 starts)
+     - ``smoke``
+   * - cover_header_sf8
+     - the same at SF8
+     - ``pkt_sf8``
+   * - cover_header_sf9
+     - the same at SF9
+     - ``pkt_sf9``
+   * - cover_header_sf10
+     - the same at SF10
+     - ``pkt_sf10``
+   * - cover_header_sf11
+     - the same at SF11
+     - ``pkt_sf11``
+   * - cover_header_sf12
+     - the same at SF12
+     - ``pkt_sf12``
+   * - cover_payload_500k
+     - a PAYLOAD job of a 500 kHz channel starts
+     - ``smoke``
+   * - cover_payload_250k
+     - the same at 250 kHz
+     - ``overflow_abort``
+   * - cover_payload_125k
+     - the same at 125 kHz
+     - ``disable_retrain``
+   * - cover_payload_m64
+     - a PAYLOAD job at M = 64 starts
+     - ``smoke``
+   * - cover_payload_m128
+     - the same at M = 128
+     - ``pkt_sf8``
+   * - cover_payload_m256
+     - the same at M = 256
+     - ``pkt_sf9``
+   * - cover_payload_bpsk
+     - a BPSK PAYLOAD job starts
+     - ``smoke``
+   * - cover_payload_qpsk
+     - a QPSK PAYLOAD job starts
+     - ``pkt_sf7``
+   * - cover_payload_qam16
+     - a 16-QAM PAYLOAD job starts
+     - ``pkt_sf8``
+   * - cover_slip
+     - a DRIFT above 160 moves the next payload window one sample later
+     - ``slip_in_pilot``
+   * - cover_repeat
+     - a DRIFT below -160 moves it one sample earlier
+     - ``repeat_in_pilot``
+   * - cover_edge_e1
+     - near the B/4 edges E1 is stronger than E2, so f is negative
+     - ``foff_edge_sf7``
+   * - cover_edge_e2
+     - near the edges E2 is stronger, so f is positive
+     - ``foff_edge_sf7``
+   * - cover_edge_tie
+     - E1 and E2 have the same peak power and exponent, which counts as E1
+     - ``test-sync``
+   * - cover_peak_wrap_left
+     - a peak at bin 0, whose left neighbour is bin L - 1
+     - ``test-peak``, ``smoke``
+   * - cover_peak_wrap_right
+     - a peak at bin L - 1, whose right neighbour is bin 0
+     - ``test-peak``, ``peak_wrap``
+   * - cover_fft_sample_fifo_full
+     - every place of the FFT's ring sample FIFO is claimed by a request, so
+       the next request waits
+     - ``tb_enable_each``, ``search_overflow``
+   * - cover_fft_sample_fifo_empty
+     - the ring sample FIFO runs empty after holding samples
+     - ``test-fft``, ``smoke``
+   * - cover_ofdm_llr_fifo_full
+     - the four-beat output FIFO of vrx_ofdm is full
+     - ``test-ofdm``
+   * - cover_ofdm_llr_fifo_empty
+     - it runs empty after holding beats
+     - ``smoke``
+   * - cover_ctl_fifo_full
+     - the control FIFO of the output merge holds 64 beats
+     - ``test-regs``
+   * - cover_ctl_fifo_empty
+     - the control FIFO runs empty after holding beats
+     - ``test-regs``, ``smoke``
+   * - cover_llr_fifo_full
+     - the LLR FIFO holds 256 beats, every credit
+     - ``test-regs``
+   * - cover_llr_fifo_empty
+     - the LLR FIFO runs empty after holding beats
+     - ``test-regs``, ``smoke``
+   * - cover_recip_saturate
+     - the shared reciprocal starts on an OFDM value of zero (H = 0), which
+       saturates
+     - ``test-ofdm``
+   * - cover_disable_search
+     - ENABLE cleared while the channel is in SEARCH
+     - ``tb_enable_each``, ``disable_each_state``
+   * - cover_disable_align
+     - the same in ALIGN
+     - ``disable_each_state``
+   * - cover_disable_sync
+     - the same in SYNC
+     - ``disable_each_state``
+   * - cover_disable_down
+     - the same in DOWN
+     - ``disable_each_state``
+   * - cover_disable_header
+     - the same in HEADER
+     - ``disable_each_state``, ``reenable_immediate``
+   * - cover_disable_training
+     - the same in TRAINING
+     - ``disable_retrain``
+   * - cover_disable_payload
+     - the same in PAYLOAD
+     - ``disable_mid_packet``
+   * - cover_reset_mid_traffic
+     - rst_n asserted while an output beat waits or the FFT holds a job
+     - ``tb_reset``
+   * - cover_reset_first_apb
+     - an APB setup phase in the first cycle after rst_n is released
+     - ``tb_reset``
+   * - cover_reset_first_sample
+     - a sample presented in the first cycle after rst_n is released
+     - ``tb_reset``
+   * - cover_enable_cut_ch0
+     - ENABLE of channel 0 cleared while the channel is active and has a job
+       queued or running
+     - ``tb_enable_each``
+   * - cover_enable_cut_ch1
+     - ENABLE of channel 1 cleared while the channel is active and has a job
+       queued or running
+     - ``tb_enable_each``
+   * - cover_enable_cut_ch2
+     - ENABLE of channel 2 cleared while the channel is active and has a job
+       queued or running
+     - ``tb_enable_each``
+   * - cover_enable_cut_ch3
+     - ENABLE of channel 3 cleared while the channel is active and has a job
+       queued or running
+     - ``tb_enable_each``
+   * - cover_enable_cut_ch4
+     - ENABLE of channel 4 cleared while the channel is active and has a job
+       queued or running
+     - ``tb_enable_each``
+   * - cover_enable_cut_ch5
+     - ENABLE of channel 5 cleared while the channel is active and has a job
+       queued or running
+     - ``tb_enable_each``
+   * - cover_enable_cut_ch6
+     - ENABLE of channel 6 cleared while the channel is active and has a job
+       queued or running
+     - ``tb_enable_each``
+   * - cover_enable_cut_ch7
+     - ENABLE of channel 7 cleared while the channel is active and has a job
+       queued or running
+     - ``tb_enable_each``
+   * - cover_enable_first_access_ch0
+     - after such a cut, an APB setup phase or a sample of channel 0 in the
+       first cycle in which the channel is active again
+     - ``tb_enable_each``
+   * - cover_enable_first_access_ch1
+     - after such a cut, an APB setup phase or a sample of channel 1 in the
+       first cycle in which the channel is active again
+     - ``tb_enable_each``
+   * - cover_enable_first_access_ch2
+     - after such a cut, an APB setup phase or a sample of channel 2 in the
+       first cycle in which the channel is active again
+     - ``tb_enable_each``
+   * - cover_enable_first_access_ch3
+     - after such a cut, an APB setup phase or a sample of channel 3 in the
+       first cycle in which the channel is active again
+     - ``tb_enable_each``
+   * - cover_enable_first_access_ch4
+     - after such a cut, an APB setup phase or a sample of channel 4 in the
+       first cycle in which the channel is active again
+     - ``tb_enable_each``
+   * - cover_enable_first_access_ch5
+     - after such a cut, an APB setup phase or a sample of channel 5 in the
+       first cycle in which the channel is active again
+     - ``tb_enable_each``
+   * - cover_enable_first_access_ch6
+     - after such a cut, an APB setup phase or a sample of channel 6 in the
+       first cycle in which the channel is active again
+     - ``tb_enable_each``
+   * - cover_enable_first_access_ch7
+     - after such a cut, an APB setup phase or a sample of channel 7 in the
+       first cycle in which the channel is active again
+     - ``tb_enable_each``

@@ -202,6 +202,10 @@ vrx_sched:
      - in, out, in
      - 1, 1, JOB_W
      - new job from vrx_sync; ready when the channel's slot is free
+   * - job_pair, job_second
+     - in
+     - 1, JOB_W
+     - the transfer carries a paired job, and job_second is its second window
    * - ch_active, ch_cancel
      - in
      - NC
@@ -229,7 +233,8 @@ vrx_sched:
    * - abort_valid, abort_ready
      - out, in
      - 1
-     - a job ended without a result
+     - a job ended without a result; for a paired job, every job of the pair
+       that had not ended
    * - abort_ch, abort_gen, abort_cause
      - out
      - 3, 1, 2
@@ -366,9 +371,9 @@ vrx_sync:
      - out
      - NC, NC, 3 NC
      - effective enable, enable held pending, state
-   * - job_valid, job_ready, job_desc, ch_cancel
-     - out, in, out, out
-     - 1, 1, JOB_W, NC
+   * - job_valid, job_ready, job_desc, job_pair, job_second, ch_cancel
+     - out, in, out, out, out, out
+     - 1, 1, JOB_W, 1, JOB_W, NC
      - to vrx_sched
    * - abort_valid, abort_ready, abort_ch, abort_gen, abort_cause
      - in, out, in, in, in
@@ -424,10 +429,15 @@ vrx_sync keeps one context word per channel and runs one shared machine over
 all channels. The machine takes one event at a time: enable changes first, then
 abort, peak and symbol records, in that order. It copies the channel's context
 into a working word and drops a record that does not answer the channel's
-outstanding job. A record that does goes to the step unit of the channel's
-state, and an abort record restarts the search instead. The plan that comes
+outstanding job, or whose type is not the one the channel's state waits for. A
+record that does goes to the step unit of the channel's state, and an abort
+record restarts the search instead. The plan that comes
 back moves the window, may ask for a metadata or end-status burst, and gives
-the next job. The working word is then written back, and the plan's notes
+the next job. When the plan asks for a pair, the machine forms the second
+window from the first (moved by N/4 for D1 and by 9M/8 for a training window,
+with the generator phase advanced by nu 9M/8), and both go to vrx_sched in one
+transfer. The record of the first window of a pair only updates the context.
+The working word is then written back, and the plan's notes
 become event pulses. The unit is split as follows.
 
 .. list-table::
@@ -502,31 +512,39 @@ In the same pass it forms ``Y2 conj(Y1)`` on the multiplier at ages 3 to 6, ahea
 of the squares of H, with Y1 from the context word in the place that H takes
 in a payload job. vrx_ofdm_track adds each component, halved, into the
 registers that hold S in a payload job, and starts the CORDIC on Z at age 10
-of the last subcarrier. psi is ready 21 cycles later, which in every case of
-the unit test came before the reciprocal of that subcarrier had returned, so
-FINE adds no cycle to the job. The record still waits for psi, in case either
-latency changes.
-In the case cycles of ``make test-ofdm`` the record follows the hand-off by 29
-cycles at every M, as it did before FINE was formed.
+of the last subcarrier. psi is ready 32 cycles later, at age 42, and rounded
+from 2^-24 to the record's 2^-16 turn. The reciprocal of that subcarrier
+returns at age 31 unless the peak side holds the reciprocal, so the record
+usually waits about eleven cycles for psi. In the case cycles of ``make
+test-ofdm``, which sends no peak requests, the testbench requires every
+estimate record to be held this way, and the bound checker asserts that no
+estimate record leaves before psi (``a_fine_before_record``). There the record
+follows the hand-off by 40 cycles at every M.
 
 A payload job rounds ``-M alpha`` into DRIFT once alpha is known, before its
 data pass, and sends it with the record.
 
-The unit test checks every FINE and DRIFT field. Z must equal, bit for bit,
-the sum that the testbench forms from the buffer words, and DRIFT must be the
-unit's own alpha rounded as specified, which 19 ties (6 with tau negative)
-exercise. Every payload record is also held against theta, which the generator
+The unit test checks every FINE and DRIFT field. Z must equal, bit for bit, the
+sum that the testbench forms from the buffer words, and DRIFT must be the
+unit's own alpha rounded as specified. With alpha in 2^-27 turn an exact tie of
+that rounding comes up about once in 2^11 to 2^13 symbols, and none of the 266
+payload symbols of the unit test is one, so the tie rule itself is not
+exercised. Every payload record is also held against theta, which the generator
 forms as ``arg C`` from the pilots with H as stored. The case fine applies
 residual offsets of 0.05, 0.2, 0.35 and 0.44 subcarrier of both signs, and the
-case drift applies timing shifts growing to
-1.8 samples at M = 64 and 2.25 samples at M = 256 in both directions. The
-cases second_pair and second_pair_turns send all four training jobs, the first
-pair turned by an extra residual of up to 0.35 subcarrier, and check that H,
-the LLRs and the equalized values after job 3 come from jobs 2 and 3 alone,
-with two channels alternating job by job in the second. The case track_skew
-sends two taps, one of 0.7 and one of 1.0j or -1.0j, six samples apart at
-M = 64 and 30 at M = 256, so ``|H_k|`` slopes across the band, with timing
-shifts of 0.5 to 0.6 sample per symbol.
+case drift applies timing shifts growing to 1.8 samples at M = 64 and 2.25
+samples at M = 256 in both directions. The cases second_pair and
+second_pair_turns send all four training jobs, the first pair turned by an
+extra residual of up to 0.35 subcarrier, and check that H, the LLRs and the
+equalized values after job 3 come from jobs 2 and 3 alone, with two channels
+alternating job by job in the second. The case track_skew sends two taps, one
+of 0.7 and one of 1.0j or -1.0j, six samples apart at M = 64 and 30 at M = 256,
+so ``|H_k|`` slopes across the band, with timing shifts of 0.5 to 0.6 sample
+per symbol. The cases deep_saturate and deep_saturate_tracked run at an
+LLR_SHIFT 10 to 12 below the scaling that brings typical LLRs near 60, with
+flat pilots and with tracking. That is past the range that the specification's
+tracking term covers, and in both the largest LLR error is 2, at the edge of
+the tolerance.
 
 .. list-table::
    :header-rows: 1
@@ -535,13 +553,16 @@ shifts of 0.5 to 0.6 sample per symbol.
      - Measured
      - Bound
    * - FINE against ``arg Z``, worst over 99 estimate jobs
-     - 0.82 LSB
+     - 0.49 LSB
      - 2 LSB
+   * - Estimate records held for psi, of 99 (all 3 of case cycles)
+     - 62
+     - every one without peak requests
    * - DRIFT against ``-M alpha`` with H as stored, worst over 266 payload symbols
-     - 0.58 LSB
+     - 0.50 LSB
      - 1 LSB
    * - theta against ``arg C`` with H as stored, worst over 266 payload symbols
-     - 8.6 LSB of 2^-16 turn
+     - 4.95 LSB of 2^-16 turn
      - 16 LSB, the testbench's own limit
    * - psi against 9/8 of the applied offset (case fine)
      - 5.6e-4 turn
@@ -556,41 +577,53 @@ the pilot products below 2^14 in magnitude, which leaves them within 16 bits
 after rounding. The second reads them again eight cycles apart, rounds each
 c_k with that shift and sums the pair products of S on the multiplier in the
 cycles that no other age uses. The CORDIC gives 8 alpha from S, and the third
-pass reads the pilots once more, 17 cycles apart, forms the same rounded c_k
+pass reads the pilots once more, 25 cycles apart, forms the same rounded c_k
 and rotates each on the CORDIC by ``-k alpha``, starting at
-``(3M/8 - 4) alpha`` and stepping by ``-8 alpha``. The rotated pilots are summed
-into C, and the CORDIC gives theta from C once the last rotation is in. We
-re-read the pilots rather than keep the rounded c_k, because the third pass
-needs only a pass code and a pace, while a buffer would take 24 words of 32
-bits. The data pass then issues one data subcarrier every 17 cycles.
-vrx_ofdm_track keeps the phase ``-(theta + k alpha)`` in 2^-19 turn and steps it
-by alpha at every k, pilots and DC included, and each data product is rotated
-by that phase rounded to 2^-16 turn. The rotated product and ``|H|^2`` then go
-to vrx_ofdm_llr. The unit test compares every rotated product with the exact
+``(3M/8 - 4) alpha`` and stepping by ``-8 alpha``. Each c_k goes in at 2^8 times
+its value, so that C fills the CORDIC's mantissa as S does. The rotated pilots
+are summed into C, and the CORDIC gives theta from C once the last rotation is
+in. We re-read the pilots rather than keep the rounded c_k, because the third
+pass needs only a pass code and a pace, while a buffer would take 24 words of
+32 bits. The data pass then issues one data subcarrier every 25 cycles.
+vrx_ofdm_track keeps theta and 8 alpha in 2^-24 turn and the phase
+``-(theta + k alpha)`` in 2^-27 turn, steps it by alpha at every k, pilots and
+DC included, and each data product is rotated by that phase rounded to 2^-24
+turn. The rotated product and ``|H|^2`` then go to vrx_ofdm_llr. The unit test compares every rotated product with the exact
 rotation by the unit's own theta and alpha, and the worst error over all cases
-of ``make test-ofdm`` is 0.43 of the specification's bound ``2^-12 |p| + 2``. In capture mode the data pass
-slows to 33 cycles per subcarrier, because the equalized values borrow the
-multiplier for the stored reciprocal.
+of ``make test-ofdm`` is 0.40 of the specification's bound ``2^-20 |p| + 2``.
+In capture mode the data pass slows to 44 cycles per subcarrier, because the
+equalized values borrow the multiplier for the stored reciprocal after the
+rotation.
 
 CORDIC
 ~~~~~~
 
-vrx_cordic is a shift-add CORDIC of 16 iterations, one per cycle, used for
+vrx_cordic is a shift-add CORDIC of 24 iterations, one per cycle, used for
 both modes. It takes a 38-bit complex input, which one shift common to x and
-y brings to a 16-bit mantissa with four guard bits. In vectoring mode a vector
-in the left half-plane is first turned by a half turn, and in rotation mode
-the nearest quarter turn is taken out of the angle exactly, so the iterations
-only see a residual within 1/8 turn. Angles are kept in 2^-20 turn inside and
-in 2^-16 turn at the ports. The gain of 1.64676 is removed with the constant
-``2^-1 + 2^-3 - 2^-6 - 2^-9 - 2^-13 - 2^-14 + 2^-16``, after which the guard
-bits are rounded off and the input shift is undone. An input on an axis, or a
-rotation by a whole number of quarter turns, skips the iterations and is
-exact when no shift was needed.
+y brings to a 24-bit mantissa with four guard bits, so the iteration adders
+are 32 bits wide. In vectoring mode a vector in the left half-plane is first
+turned by a half turn, and in rotation mode the nearest quarter turn is taken
+out of the angle exactly, so the iterations only see a residual within 1/8
+turn. Angles are kept in 2^-28 turn inside and in 2^-24 turn at the ports. The
+gain of 1.6467603 is removed with the constant
+``2^-1 + 2^-3 + 2^-14 + 2^-16 - 2^-6 - 2^-9 - 2^-12 - 2^-20 - 2^-23 - 2^-26``
+(relative error 9e-9), summed over three stages of two-input adds, after which
+the guard bits are rounded off and the input shift is undone. An input on an
+axis, or a rotation by a whole number of quarter turns, skips the iterations
+and is exact when no shift was needed.
 
-Done follows start by 21 cycles, and a new start may come every 17 cycles, so
-two rotations can be in flight. This spacing sets the 17-cycle pace of the
-data pass. The unit test drives random vectors of every size in both modes,
-with axes and quarter turns among them.
+An iteration shifts by up to 23 places, with five select bits, and adds 32
+bits. The loaded operands (the shifted input, turned by the half or quarter
+turn) are registered a cycle before the first iteration, which keeps the load
+select out of the iteration add. The gain removal takes three stages, so that
+every stage keeps a single two-input add, and the last add with the rounding
+is registered before the input shift is undone. The input shift needs four
+select bits, and its encoder looks only at the 14 bits above the mantissa.
+Done follows start by 32 cycles, and a new start may come every 25 cycles, so
+two rotations can be in flight. This spacing sets the 25-cycle pace of the
+data pass and of the third pilot pass.
+The unit test drives random vectors of every size in both modes, with axes and
+quarter turns among them.
 
 .. list-table::
    :header-rows: 1
@@ -599,11 +632,21 @@ with axes and quarter turns among them.
      - Measured
      - Bound
    * - Rotation error, worst over 10,053 rotations
-     - ``2 + 5.2e-5 |v|`` LSB
-     - ``2 + 2^-12 |v|`` LSB
-   * - Vectoring angle error, worst over 9,968 vectors
-     - 1.17 LSB of 2^-16 turn
-     - 2 LSB for ``|v| >= 4096``, the testbench's own limit
+     - ``2 + 2.1e-7 |v|`` LSB
+     - ``2 + 2^-21 |v|`` LSB (``2^-21`` is 4.8e-7)
+   * - Vectoring angle error for ``|v| >= 2^23``, worst over 9,968 vectors of
+       every size
+     - 0.92 LSB of 2^-24 turn
+     - 3 LSB
+   * - Vectoring angle error below 2^23, as ``(error - 2) |v|``
+     - 7.3e5 LSB
+     - 2^23 LSB
+
+The bounds are the specification's (Pilot tracking). The rotation bound adds
+the guard bits' truncation over 24 iterations, about 2.5 mantissa LSB on a
+mantissa of at least 2^23, and the last iteration's 2^-23 radian. Below 2^23 a
+vector keeps its integer scale, and the same truncation leaves an angle error
+of about 2.5 / |v| radian.
 
 Shared reciprocal
 ~~~~~~~~~~~~~~~~~
@@ -657,25 +700,26 @@ LLR beat.
      - 42
      - 168
    * - Hand-off
-     - 986 cycles
-     - 3,711 cycles
+     - 1,393 cycles
+     - 5,274 cycles
    * - Record after res_valid
-     - 1,030 cycles
-     - 3,754 cycles
+     - 1,448 cycles
+     - 5,328 cycles
    * - Hand-off per data subcarrier
-     - 23.48 cycles
-     - 22.09 cycles
+     - 33.17 cycles
+     - 31.39 cycles
    * - Data pass per data subcarrier
-     - 17.00 cycles
-     - 17.00 cycles
+     - 25.00 cycles
+     - 25.00 cycles
    * - Budget per symbol, eight channels at 500 kHz
      - 10,800 cycles
      - 43,200 cycles
 
-At M = 64 a symbol thus takes 9.5% of its budget. The data pass takes 17
-cycles per data subcarrier, and the rest of the hand-off (about 270 cycles at
-M = 64, 850 at M = 256) goes to the three pilot passes, the pilot rotations,
-the two vectorings and the pipeline drains.
+At M = 64 a symbol thus takes 13.4% of its budget. The data pass takes 25
+cycles per data subcarrier, and the rest of the hand-off (about 343 cycles at
+M = 64, 1,074 at M = 256) goes to the three pilot passes, the pilot rotations,
+the two vectorings and the pipeline drains. A capture symbol takes a hand-off
+of 2,211 cycles at M = 64 and 8,441 at M = 256.
 
 Output path
 -----------
