@@ -50,6 +50,8 @@ module vrx_ofdm_sva #(
     input logic                                rotate_start,
     input logic                                rotation_done,
     input logic                                fine_start,
+    input logic                                fine_busy,
+    input logic                                job_end,
     input logic                                llr_in_valid,
     input logic                                eq_in_valid,
     input logic                                eq_in_imag,
@@ -64,7 +66,7 @@ module vrx_ofdm_sva #(
   localparam RECIP_LATENCY = 18;
   localparam OFDM_REQUEST_GAP = 13;
   localparam OFDM_WAIT_LIMIT = RECIP_LATENCY + RECIP_LATENCY - OFDM_REQUEST_GAP;
-  localparam CORDIC_SPACING = 17;
+  localparam CORDIC_SPACING = 25;
 
   default clocking @(posedge clk);
   endclocking
@@ -222,6 +224,8 @@ module vrx_ofdm_sva #(
   assert property (fine_start |-> estimate_job);
   a_fine_once :
   assert property (of_valid && estimate_job |-> fine_starts == 2'd1);
+  a_fine_before_record :
+  assert property (of_valid && estimate_job |-> !fine_busy);
   a_no_rotation_in_estimate :
   assert property (rotation_done |-> job_type == `VRX_TYPE_PAYLOAD);
 
@@ -286,7 +290,7 @@ module vrx_ofdm_sva #(
   a_ofdm_done_owner :
   assert property (recip_done |-> $past(recip_start && !peak_recip_ack, RECIP_LATENCY));
 
-  // CORDIC: starts 17 cycles apart, alpha known before the third pass, C complete before its
+  // CORDIC: starts 25 cycles apart, alpha known before the third pass, C complete before its
   // vectoring, at most two rotations in flight
   always_ff @(posedge clk) begin
     if (!rst_n || accept) rotations_in_flight <= 3'd0;
@@ -338,6 +342,8 @@ module vrx_ofdm_sva #(
   cover property (of_valid && of_ready && estimate_job && $signed(record_fine) < -16'sd8192);
   c_fine_positive :
   cover property (of_valid && of_ready && estimate_job && $signed(record_fine) > 16'sd8192);
+  c_fine_after_job_end :
+  cover property (job_end && estimate_job && fine_busy);
   c_fine_second_pair :
   cover property (of_valid && of_ready && estimate_job && job_aux[`VRX_AUX_TRAIN_INDEX] == 2'd3);
   c_drift_slip :

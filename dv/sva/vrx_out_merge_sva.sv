@@ -1,4 +1,4 @@
-// Checker for vrx_out_merge: input streams, burst ownership and FIFO room
+// Checker for vrx_out_merge: input streams, burst ownership, turns and FIFO room
 module vrx_out_merge_sva (
     input logic        clk,
     input logic        rst_n,
@@ -20,6 +20,9 @@ module vrx_out_merge_sva (
     input logic        merge_ready,
     input logic        take_ctl,
     input logic        take_llr,
+    input logic        ctl_fifo_valid,
+    input logic        ctl_fifo_ready,
+    input logic [72:0] ctl_fifo_entry,
     input logic        m_axis_tvalid,
     input logic        m_axis_tready,
     input logic [63:0] m_axis_tdata,
@@ -32,6 +35,7 @@ module vrx_out_merge_sva (
   localparam logic [1:0] OWNER_LLR = 2'd2;
   localparam logic [1:0] BURST_META = 2'd0;
   localparam logic [1:0] BURST_END = 2'd3;
+  localparam int LAST_BIT = 67;
 
   logic       llr_open;
   logic [2:0] llr_ch_open;
@@ -79,6 +83,38 @@ module vrx_out_merge_sva (
   assert property (owner_reg <= OWNER_LLR);
   a_one_source :
   assert property (!(take_ctl && take_llr));
+
+  // Turns. While the head of one side waits, at most one burst of the other side
+  // ends, the one in progress or the one that started at the boundary.
+  logic ctl_end;
+  logic llr_end;
+  logic ctl_waiting;
+  logic llr_waiting;
+  logic ctl_passed;
+  logic llr_passed;
+
+  assign ctl_end = ctl_fifo_valid && ctl_fifo_ready && ctl_fifo_entry[LAST_BIT];
+  assign llr_end = s_llr_valid && s_llr_ready && s_llr_last;
+  assign ctl_waiting = ctl_fifo_valid && !ctl_fifo_ready;
+  assign llr_waiting = s_llr_valid && !s_llr_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !llr_waiting) ctl_passed <= 1'b0;
+    else if (ctl_end) ctl_passed <= 1'b1;
+    if (!rst_n || !ctl_waiting) llr_passed <= 1'b0;
+    else if (llr_end) llr_passed <= 1'b1;
+  end
+
+  a_llr_turn :
+  assert property (llr_waiting && ctl_end |-> !ctl_passed);
+  a_ctl_turn :
+  assert property (ctl_waiting && llr_end |-> !llr_passed);
+
+  // The waiting side takes the next burst
+  a_llr_next :
+  assert property (llr_waiting && ctl_end |=> take_llr);
+  a_ctl_next :
+  assert property (ctl_waiting && llr_end |=> take_ctl);
 
   // Reservations keep both FIFOs from filling
   a_llr_fifo_room :

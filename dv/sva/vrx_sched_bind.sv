@@ -7,6 +7,8 @@ bind vrx_sched vrx_sched_sva #(
     .job_valid     (job_valid),
     .job_ready     (job_ready),
     .job_desc      (job_desc),
+    .job_pair      (job_pair),
+    .job_second    (job_second),
     .ch_active     (ch_active),
     .ch_cancel     (ch_cancel),
     .disp_valid    (disp_valid),

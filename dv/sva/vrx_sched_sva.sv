@@ -9,6 +9,8 @@ module vrx_sched_sva #(
     input logic                       job_valid,
     input logic                       job_ready,
     input logic [     `VRX_JOB_W-1:0] job_desc,
+    input logic                       job_pair,
+    input logic [     `VRX_JOB_W-1:0] job_second,
     input logic [   NUM_CHANNELS-1:0] ch_active,
     input logic [   NUM_CHANNELS-1:0] ch_cancel,
     input logic                       disp_valid,
@@ -155,41 +157,80 @@ module vrx_sched_sva #(
     $display("PREEMPTED_TWICE %0d", preempted_twice);
   end
 
-  // Every queued job ends exactly once, by its fft_done or by its abort record.
-  // The count per channel runs from the accepted job to that end.
+  // Every queued job ends exactly once, by its fft_done or by the abort record of
+  // its channel, which ends every job of the channel left. A paired transfer
+  // queues two. The count per channel runs from the accepted transfer to the end.
   localparam int NC = NUM_CHANNELS;
-  localparam logic [1:0] SLOT_RUN = 2'd2;
 
   logic [1:0] outstanding[NC];
   logic [NC-1:0] queued;
-  logic [NC-1:0] ended;
+  logic [NC-1:0] done;
+  logic [NC-1:0] recorded;
   logic [NC-1:0] holds_job;
   logic [NC-1:0] preempted_since_queued;
   logic [NC-1:0] slot_running;
+  logic [NC-1:0] running;
+
+  // Order within a pair, windows told apart by type and start
+  logic [34:0] first_tag[NC];
+  logic [34:0] second_tag[NC];
+  logic [NC-1:0] paired;
+  logic [NC-1:0] first_done;
+  logic [NC-1:0] first_running;
+  logic [34:0] disp_tag;
+  assign disp_tag = {disp_desc[`VRX_JOB_TYPE], disp_desc[`VRX_JOB_START]};
 
   for (genvar c = 0; c < NC; c++) begin : g_account
     assign queued[c] = job_valid && job_ready && job_ch == c;
-    assign ended[c] = (finished && run_ch_reg == c) || (abort_valid && abort_ready && abort_ch == c);
+    assign done[c] = finished && run_ch_reg == c;
+    assign recorded[c] = abort_valid && abort_ready && abort_ch == c;
+    assign running[c] = run_valid_reg && run_ch_reg == c;
     assign holds_job[c] = slot_busy[c] || pending_reg[c] || (abort_valid && abort_ch == c);
-    assign slot_running[c] = vrx_sched.g_slot[c].u_slot.state_reg == SLOT_RUN;
+    assign slot_running[c] = vrx_sched.g_slot[c].u_pair.u_first.running ||
+        vrx_sched.g_slot[c].u_pair.u_second.running;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         outstanding[c] <= 2'd0;
         preempted_since_queued[c] <= 1'b0;
+        paired[c] <= 1'b0;
+        first_done[c] <= 1'b0;
+        first_running[c] <= 1'b0;
       end else begin
-        outstanding[c] <= outstanding[c] + queued[c] - ended[c];
-        if (queued[c]) preempted_since_queued[c] <= 1'b0;
+        if (queued[c]) outstanding[c] <= job_pair ? 2'd2 : 2'd1;
+        else if (recorded[c]) outstanding[c] <= 2'd0;
+        else if (done[c]) outstanding[c] <= outstanding[c] - 2'd1;
+        if (queued[c] || (done[c] && first_running[c])) preempted_since_queued[c] <= 1'b0;
         else if (preempt && run_ch_reg == c) preempted_since_queued[c] <= 1'b1;
+        if (queued[c]) begin
+          paired[c] <= job_pair;
+          first_done[c] <= 1'b0;
+          first_running[c] <= 1'b0;
+          first_tag[c] <= {job_desc[`VRX_JOB_TYPE], job_desc[`VRX_JOB_START]};
+          second_tag[c] <= {job_second[`VRX_JOB_TYPE], job_second[`VRX_JOB_START]};
+        end else begin
+          if (start && win_ch == c) first_running[c] <= !first_done[c];
+          if (done[c] && first_running[c]) first_done[c] <= 1'b1;
+          if (recorded[c]) paired[c] <= 1'b0;
+        end
       end
     end
 
-    a_job_once :
-    assert property (outstanding[c] <= 2'd1);
+    a_job_count :
+    assert property (outstanding[c] <= (paired[c] ? 2'd2 : 2'd1));
     a_job_held :
-    assert property ((outstanding[c] == 2'd1) == holds_job[c]);
+    assert property ((outstanding[c] != 2'd0) == holds_job[c]);
+    a_job_end_once :
+    assert property (!(done[c] && outstanding[c] == 2'd0));
+    a_abort_after_fft :
+    assert property ((pending_reg[c] || (abort_valid && abort_ch == c)) |-> !running[c]);
+    a_pair_order :
+    assert property (disp_valid && disp_ready && disp_ch == c && paired[c] |->
+        disp_tag == (first_done[c] ? second_tag[c] : first_tag[c]));
     a_preempt_per_job :
     assert property (!(preempt && run_ch_reg == c && preempted_since_queued[c]));
+    c_pair_second :
+    cover property (disp_valid && disp_ready && disp_ch == c && paired[c] && first_done[c]);
   end
 
   // Exactly one slot runs, the one the FFT works for
@@ -259,6 +300,8 @@ module vrx_sched_sva #(
   cover property (abort_valid && abort_ready && abort_cause == 2'd0);
   c_abort_stall :
   cover property (abort_valid && !abort_ready);
+  c_pair :
+  cover property (job_valid && job_ready && job_pair);
 
 endmodule
 

@@ -15,6 +15,8 @@ bind vrx_sync vrx_sync_sva #(
     .job_valid           (job_valid),
     .job_ready           (job_ready),
     .job_desc            (job_desc),
+    .job_pair            (job_pair),
+    .job_second          (job_second),
     .abort_valid         (abort_valid),
     .abort_ready         (abort_ready),
     .abort_ch            (abort_ch),

@@ -16,6 +16,8 @@ module vrx_sync_sva #(
     input logic                      job_valid,
     input logic                      job_ready,
     input logic [    `VRX_JOB_W-1:0] job_desc,
+    input logic                      job_pair,
+    input logic [    `VRX_JOB_W-1:0] job_second,
     input logic                      abort_valid,
     input logic                      abort_ready,
     input logic [               2:0] abort_ch,
@@ -53,7 +55,7 @@ module vrx_sync_sva #(
   localparam int RING_LOG2 = (MAX_SF > 9) ? MAX_SF : 9;
   localparam longint RING_LEN = 3 << (RING_LOG2 - 1);
   localparam longint INDEX_MOD = 64'hC000_0000;
-  localparam int LAST_STEP = 11;
+  localparam int LAST_STEP = 13;
   localparam int ACTIVATION_LIMIT = 256;
   localparam int CHECK_STEP = 2;
   localparam int STORE_STEP = 11;
@@ -152,6 +154,8 @@ module vrx_sync_sva #(
 
   // Outstanding jobs, window positions and open packets per channel
   logic [NC-1:0] outstanding;
+  // The first record of a pair leaves its second window outstanding
+  logic [NC-1:0] pair_first;
   logic [NC-1:0] outstanding_gen;
   logic [NC-1:0] seen;
   logic [NC-1:0] open_packet;
@@ -182,6 +186,7 @@ module vrx_sync_sva #(
   always @(posedge clk) begin
     if (!rst_n) begin
       outstanding <= '0;
+      pair_first <= '0;
       outstanding_gen <= '0;
       seen <= '0;
       open_packet <= '0;
@@ -196,7 +201,14 @@ module vrx_sync_sva #(
       if (abort_take || pk_take || of_take) begin
         rc = abort_take ? abort_ch : pk_take ? pk_record[`VRX_PK_CH] : of_record[`VRX_OF_CH];
         rg = abort_take ? abort_gen : pk_take ? pk_record[`VRX_PK_GEN] : of_record[`VRX_OF_GEN];
-        if (rc < NC && outstanding[rc] && outstanding_gen[rc] == rg) outstanding[rc] <= 1'b0;
+        if (rc < NC && outstanding[rc] && outstanding_gen[rc] == rg) begin
+          if (pair_first[rc] && !abort_take) begin
+            pair_first[rc] <= 1'b0;
+          end else begin
+            outstanding[rc] <= 1'b0;
+            pair_first[rc]  <= 1'b0;
+          end
+        end
       end
 
       // FINE arrives in the record of TRAIN_INDEX 1
@@ -327,9 +339,35 @@ module vrx_sync_sva #(
         end
         if (job_desc[`VRX_JOB_TYPE] != `VRX_TYPE_TRAINING) fine_seen[job_ch] <= 1'b0;
         outstanding[job_ch] <= 1'b1;
+        pair_first[job_ch] <= job_pair;
         outstanding_gen[job_ch] <= job_desc[`VRX_JOB_GEN];
         seen[job_ch] <= 1'b1;
         last_end[job_ch] <= (start + window_length(job_desc)) % INDEX_MOD;
+
+        // A pair: D1 N/4 after E1, or the next training window 9M/8 on with the
+        // next TRAIN_INDEX. The sequence checks go on from the second window.
+        if (job_pair) begin
+          longint second_start, n;
+          logic [15:0] aux, second_aux;
+          second_start = longint'(job_second[`VRX_JOB_START]);
+          n = window_length(job_desc);
+          aux = job_desc[`VRX_JOB_AUX];
+          second_aux = job_second[`VRX_JOB_AUX];
+          a_pair_second :
+          assert (job_second[`VRX_JOB_TYPE] == job_desc[`VRX_JOB_TYPE] &&
+                  job_second[`VRX_JOB_CH] == job_desc[`VRX_JOB_CH] &&
+                  job_second[`VRX_JOB_GEN] == job_desc[`VRX_JOB_GEN] &&
+                  ((job_desc[`VRX_JOB_TYPE] == `VRX_TYPE_SYNC) ?
+                   behind(second_start, start) == n / 4 && job_desc[`VRX_JOB_MODE] == `VRX_MODE_DOWN :
+                   job_desc[`VRX_JOB_TYPE] == `VRX_TYPE_TRAINING &&
+                   behind(second_start, start) == 9 * n / 8 &&
+                   second_aux[`VRX_AUX_TRAIN_INDEX] == aux[`VRX_AUX_TRAIN_INDEX] + 2'd1))
+          else $error("vrx_sync: second window of a pair on channel %0d", job_ch);
+          if (job_desc[`VRX_JOB_TYPE] == `VRX_TYPE_SYNC) down_count[job_ch] <= down_count[job_ch] + 2;
+          last_start[job_ch] <= second_start;
+          last_train[job_ch] <= second_aux[`VRX_AUX_TRAIN_INDEX];
+          last_end[job_ch] <= (second_start + n) % INDEX_MOD;
+        end
       end
 
       // Exactly one end status for every accepted header

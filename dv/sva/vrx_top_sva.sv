@@ -1,5 +1,6 @@
 // Block invariants across units: ring reads stay inside the ring, ready jobs
-// start within the start bound, and every accepted sample is written once
+// start within the start bound, chains meet their bounds, and every accepted
+// sample is written once
 `include "vrx_defs.vh"
 
 module vrx_top_sva #(
@@ -17,6 +18,17 @@ module vrx_top_sva #(
     input logic                                 job_valid,
     input logic                                 job_ready,
     input logic [               `VRX_JOB_W-1:0] job_desc,
+    input logic                                 job_pair,
+    input logic [               `VRX_JOB_W-1:0] job_second,
+    input logic [                         15:0] cfg_tick_cycles,
+    input logic                                 m_axis_tvalid,
+    input logic                                 m_axis_tready,
+    input logic                                 of_res_valid,
+    input logic                                 of_res_done,
+    input logic [               `VRX_JOB_W-1:0] res_desc,
+    input logic                                 abort_valid,
+    input logic                                 abort_ready,
+    input logic [                          2:0] abort_ch,
     input logic                                 disp_valid,
     input logic                                 disp_ready,
     input logic [               `VRX_JOB_W-1:0] disp_desc,
@@ -36,7 +48,14 @@ module vrx_top_sva #(
   localparam longint RING_LEN = 3 << (RING_LOG2 - 1);
   localparam longint INDEX_MOD = 64'h0_C000_0000;
   localparam longint L_MAX = 1 << MAX_SF;
-  localparam longint T_MAX = 2 * L_MAX * (MAX_SF + 2) + 24 * MAX_SF + 64 + L_MAX / 2;
+  localparam longint T_CSS = 2 * L_MAX * (MAX_SF + 2) + 24 * MAX_SF + 64 + (4 * L_MAX + 6) / 7;
+  localparam longint T_OFDM = 2 * 256 * 9 + 24 * 8 + 64 + (4 * 256 + 6) / 7 + 32 * 256;
+  localparam longint T_MAX = (T_CSS > T_OFDM) ? T_CSS : T_OFDM;
+  // Demand bound R of the specification at eight channels, in samples
+  localparam longint R_DEMAND = (MAX_SF >= 12) ? 100 : (MAX_SF == 11) ? 48 :
+      (MAX_SF == 10) ? 24 : 14;
+  localparam longint RECORD_CYCLES = 2048;
+  localparam logic [15:0] NOMINAL_TICK = 16'd1200;
   // Cycles from acceptance to the step of W, with room for a slower ingest
   localparam longint WRITE_LATENCY = 32;
 
@@ -100,51 +119,246 @@ module vrx_top_sva #(
   assert property (read_fire && running |-> read_age < RING_LEN);
 
   // (b) Start bound of ready jobs ---------------------------------------------
+  // Each channel keeps a first and a second window. The second of a pair is
+  // counted from its own readiness, also while the first runs.
   genvar gc;
   generate
     for (gc = 0; gc < NC; gc++) begin : g_start
-      logic          queued;
-      logic   [31:0] start;
-      longint        length;
-      logic   [ 1:0] rate;
-      logic   [ 7:0] reserve;
-      longint        waited;
+      logic          queued      [2];
+      logic   [31:0] start       [2];
+      longint        length      [2];
+      logic   [ 1:0] rate        [2];
+      logic   [ 7:0] reserve     [2];
+      longint        waited      [2];
+      longint        distance    [2];
+      logic          waiting     [2];
+      logic          run_second;
       longint        bound;
-      longint        distance;
 
-      assign distance = index_distance(count_of(gc), start);
-      assign bound = 2 * NC * T_MAX << rate;
+      assign bound = 2 * NC * T_MAX << rate[0];
+      for (genvar w = 0; w < 2; w++) begin : g_window
+        assign distance[w] = index_distance(count_of(gc), start[w]);
+        assign waiting[w] = queued[w] && distance[w] >= length[w] &&
+            distance[w] < RING_LEN - 1 && {1'b0, reserve[w]} <= sched_credit && !ch_cancel[gc];
+      end
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
-          queued <= 1'b0;
-          waited <= 0;
+          queued[0] <= 1'b0;
+          queued[1] <= 1'b0;
+          waited[0] <= 0;
+          waited[1] <= 0;
+          run_second <= 1'b0;
         end else begin
           if (job_valid && job_ready && job_desc[`VRX_JOB_CH] == gc) begin
-            queued <= 1'b1;
-            waited <= 0;
-            start <= job_desc[`VRX_JOB_START];
-            length <= longint'(1) << job_desc[`VRX_JOB_LOG2N];
-            rate <= job_desc[`VRX_JOB_RATE];
-            reserve <= job_desc[`VRX_JOB_RESERVE];
-          end else if ((disp_valid && disp_ready && disp_desc[`VRX_JOB_CH] == gc) ||
-                       sched_abort_set[gc]) begin
-            queued <= 1'b0;
-            waited <= 0;
-          end else if (sched_preempt && running && run_ch == gc) begin
-            queued <= 1'b1;
-            waited <= 0;
-          end else if (queued && distance >= length && distance < RING_LEN - 1 &&
-                       {1'b0, reserve} <= sched_credit && !ch_cancel[gc]) begin
-            waited <= waited + 1;
+            queued[0] <= 1'b1;
+            waited[0] <= 0;
+            start[0] <= job_desc[`VRX_JOB_START];
+            length[0] <= longint'(1) << job_desc[`VRX_JOB_LOG2N];
+            rate[0] <= job_desc[`VRX_JOB_RATE];
+            reserve[0] <= job_desc[`VRX_JOB_RESERVE];
+            queued[1] <= job_pair;
+            waited[1] <= 0;
+            start[1] <= job_second[`VRX_JOB_START];
+            length[1] <= longint'(1) << job_second[`VRX_JOB_LOG2N];
+            rate[1] <= job_second[`VRX_JOB_RATE];
+            reserve[1] <= job_second[`VRX_JOB_RESERVE];
+          end else if (sched_abort_set[gc]) begin
+            queued[0] <= 1'b0;
+            queued[1] <= 1'b0;
+            waited[0] <= 0;
+            waited[1] <= 0;
+          end else begin
+            if (disp_valid && disp_ready && disp_desc[`VRX_JOB_CH] == gc) begin
+              run_second <= !queued[0];
+              if (queued[0]) begin
+                queued[0] <= 1'b0;
+                waited[0] <= 0;
+              end else begin
+                queued[1] <= 1'b0;
+                waited[1] <= 0;
+              end
+            end else if (sched_preempt && running && run_ch == gc) begin
+              queued[run_second] <= 1'b1;
+              waited[run_second] <= 0;
+            end
+            for (int w = 0; w < 2; w++) if (waiting[w]) waited[w] <= waited[w] + 1;
           end
         end
       end
 
       a_start_bound :
-      assert property (waited <= bound);
+      assert property (waited[0] <= bound);
+      a_start_bound_second :
+      assert property (waited[1] <= (2 * NC * T_MAX << rate[1]));
     end
   endgenerate
+
+  // (b2) Chains -----------------------------------------------------------------
+  // At the nominal tick and input rate and with a sink that has never held the
+  // output, every
+  // window is offered (written and its data in) at least R samples before its
+  // deadline, the overwrite point less the lead G of the first training pair.
+  // One assertion per chain of a packet.
+  logic sink_held;
+  always_ff @(posedge clk) begin
+    if (!rst_n) sink_held <= 1'b0;
+    else if (m_axis_tvalid && !m_axis_tready) sink_held <= 1'b1;
+  end
+
+  // The bounds assume samples at their nominal rate. A testbench that feeds a
+  // channel faster, on average since its enable, turns the chain checks off.
+  logic [NC-1:0] fed_fast;
+  generate
+    for (gc = 0; gc < NC; gc++) begin : g_rate
+      longint      since_on;
+      logic [31:0] first_count;
+      logic [ 1:0] rate_seen;
+      longint      samples;
+
+      assign samples = index_distance(count_of(gc), first_count);
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || !ch_active[gc]) begin
+          since_on <= 0;
+          first_count <= count_of(gc);
+          rate_seen <= 2'd0;
+        end else begin
+          since_on <= since_on + 1;
+          if (job_valid && job_ready && job_desc[`VRX_JOB_CH] == gc)
+            rate_seen <= job_desc[`VRX_JOB_RATE];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) fed_fast[gc] <= 1'b0;
+        else if (ch_active[gc] && since_on + 24000 < ((samples * 1188) << rate_seen))
+          fed_fast[gc] <= 1'b1;
+      end
+    end
+  endgenerate
+
+  function automatic longint lead_of(logic [`VRX_JOB_W-1:0] d);
+    logic [15:0] aux;
+    aux = d[`VRX_JOB_AUX];
+    if (d[`VRX_JOB_TYPE] != `VRX_TYPE_TRAINING || aux[`VRX_AUX_TRAIN_INDEX] > 2'd1) return 0;
+    return RING_LEN / 8 + ((aux[`VRX_AUX_TRAIN_INDEX] == 2'd1) ?
+        9 * (longint'(1) << d[`VRX_JOB_LOG2N]) / 8 : 0);
+  endfunction
+
+  generate
+    for (gc = 0; gc < NC; gc++) begin : g_chain
+      logic   [`VRX_JOB_W-1:0] window      [2];
+      logic                    unchecked   [2];
+      logic                    offered     [2];
+      longint                  slack       [2];
+      logic   [           2:0] kind        [2];
+      logic                    nominal;
+
+      assign nominal = cfg_tick_cycles == NOMINAL_TICK && !sink_held && fed_fast == '0;
+      for (genvar w = 0; w < 2; w++) begin : g_window
+        longint distance;
+        assign distance = index_distance(count_of(gc), window[w][`VRX_JOB_START]);
+        assign offered[w] = unchecked[w] && ch_active[gc] && !ch_cancel[gc] &&
+            distance >= (longint'(1) << window[w][`VRX_JOB_LOG2N]);
+        assign slack[w] = (RING_LEN - lead_of(window[w]) - distance) << window[w][`VRX_JOB_RATE];
+        assign kind[w] = window[w][`VRX_JOB_TYPE];
+
+        a_chain_search :
+        assert property (offered[w] && nominal && kind[w] == `VRX_TYPE_SEARCH |->
+            slack[w] >= R_DEMAND);
+        a_chain_sync :
+        assert property (offered[w] && nominal && kind[w] == `VRX_TYPE_SYNC |->
+            slack[w] >= R_DEMAND);
+        a_chain_header :
+        assert property (offered[w] && nominal && kind[w] == `VRX_TYPE_HEADER |->
+            slack[w] >= R_DEMAND);
+        a_chain_training :
+        assert property (offered[w] && nominal && kind[w] == `VRX_TYPE_TRAINING |->
+            slack[w] >= R_DEMAND);
+        a_chain_payload :
+        assert property (offered[w] && nominal && kind[w] == `VRX_TYPE_PAYLOAD |->
+            slack[w] >= R_DEMAND);
+      end
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          unchecked[0] <= 1'b0;
+          unchecked[1] <= 1'b0;
+        end else if (job_valid && job_ready && job_desc[`VRX_JOB_CH] == gc) begin
+          window[0] <= job_desc;
+          window[1] <= job_second;
+          unchecked[0] <= 1'b1;
+          unchecked[1] <= job_pair;
+        end else begin
+          for (int w = 0; w < 2; w++) if (offered[w] || !ch_active[gc]) unchecked[w] <= 1'b0;
+        end
+      end
+    end
+  endgenerate
+
+  // (b3) Record latency P and the OFDM hand-off -----------------------------------
+  // A channel whose last job of a link ends, by its end or its abort record,
+  // has its next job written within P cycles while it stays active.
+  generate
+    for (gc = 0; gc < NC; gc++) begin : g_record
+      logic [1:0] outstanding;
+      logic       timing;
+      longint     elapsed;
+      logic       ends_one;
+
+      assign ends_one = running && run_ch == gc && fft_done;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || !ch_active[gc] || ch_cancel[gc]) begin
+          outstanding <= 2'd0;
+          timing <= 1'b0;
+          elapsed <= 0;
+        end else if (job_valid && job_ready && job_desc[`VRX_JOB_CH] == gc) begin
+          outstanding <= job_pair ? 2'd2 : 2'd1;
+          timing <= 1'b0;
+          elapsed <= 0;
+        end else if (abort_valid && abort_ready && abort_ch == gc) begin
+          outstanding <= 2'd0;
+          timing <= 1'b1;
+          elapsed <= 0;
+        end else if (ends_one && outstanding != 2'd0) begin
+          outstanding <= outstanding - 2'd1;
+          timing <= outstanding == 2'd1;
+          elapsed <= 0;
+        end else if (timing) begin
+          elapsed <= elapsed + 1;
+        end
+      end
+
+      a_record_latency :
+      assert property (elapsed <= RECORD_CYCLES);
+    end
+  endgenerate
+
+  logic   handoff;
+  longint handoff_cycles;
+  longint handoff_bound;
+  always_ff @(posedge clk) begin
+    logic [15:0] handoff_aux;
+    if (!rst_n) begin
+      handoff <= 1'b0;
+      handoff_cycles <= 0;
+    end else if (of_res_done) begin
+      handoff <= 1'b0;
+    end else if (of_res_valid && !handoff) begin
+      handoff <= 1'b1;
+      handoff_cycles <= 1;
+      handoff_aux = res_desc[`VRX_JOB_AUX];
+      handoff_bound <= (handoff_aux[`VRX_AUX_EQ_CAPTURE] ? 36 : 32) *
+          (longint'(1) << res_desc[`VRX_JOB_LOG2N]);
+    end else if (handoff) begin
+      handoff_cycles <= handoff_cycles + 1;
+    end
+  end
+
+  a_ofdm_handoff :
+  assert property (handoff |-> handoff_cycles <= handoff_bound);
 
   // (c) Every accepted sample of an active channel is written once ------------
   // Each channel keeps the acceptance cycles of its samples in flight. A +1 step
