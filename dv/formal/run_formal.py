@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Run every SymbiYosys proof in dv/formal, or the deliberate test bugs against them."""
 import argparse
+import concurrent.futures
 import configparser
 import os
 import re
@@ -13,7 +14,8 @@ from pathlib import Path
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
 TOOLS = ["sby", "yosys", "yosys-abc", "yices-smt2", "bitwuzla"]
-TIME_LIMIT = 600
+# Per proof, with the proofs side by side and beside the tests in CI
+TIME_LIMIT = 1800
 
 
 def sections(path):
@@ -124,7 +126,7 @@ def missing_tools():
     return [tool for tool in TOOLS if shutil.which(tool) is None]
 
 
-def main_proofs(build):
+def main_proofs(build, jobs):
     known = set()
     known_file = HERE / "known_failures.txt"
     for line in known_file.read_text().splitlines():
@@ -133,17 +135,21 @@ def main_proofs(build):
     print("known failures: " + (" ".join(sorted(known)) if known else "none"))
     passed = failed = 0
     total = 0.0
-    for name, path, task in proofs():
-        ok, note, seconds = run(name, path, task, ROOT / "rtl", build)
-        total += seconds
-        label = "PASS" if ok else "FAIL"
-        if not ok and name in known:
-            label = "FAIL (known)"
-        text = f"{label} {name}: {describe(path, task)}, {seconds:.0f} s"
-        print(text + (f", {note}" if note else ""), flush=True)
-        passed += ok
-        failed += not ok
-    print(f"total {total:.0f} s")
+    start = time.time()
+    # Each proof runs one engine, so they run side by side and report in order
+    found = proofs()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+        results = pool.map(lambda proof: run(proof[0], proof[1], proof[2], ROOT / "rtl", build), found)
+        for (name, path, task), (ok, note, seconds) in zip(found, results):
+            total += seconds
+            label = "PASS" if ok else "FAIL"
+            if not ok and name in known:
+                label = "FAIL (known)"
+            text = f"{label} {name}: {describe(path, task)}, {seconds:.0f} s"
+            print(text + (f", {note}" if note else ""), flush=True)
+            passed += ok
+            failed += not ok
+    print(f"total {total:.0f} s, wall time {time.time() - start:.0f} s on {jobs} jobs")
     print(f"{passed} passed, {failed} failed")
     return failed == 0
 
@@ -185,6 +191,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--bugs", action="store_true", help="run the deliberate test bugs")
     parser.add_argument("--build", default=os.environ.get("FORMAL_BUILD", "build/formal"))
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)), help="proofs at once")
     args = parser.parse_args()
     build = Path(args.build).resolve()
     missing = missing_tools()
@@ -193,7 +200,7 @@ def main():
         print("0 passed, 1 failed")
         return 1
     build.mkdir(parents=True, exist_ok=True)
-    ok = main_bugs(build / "bugs") if args.bugs else main_proofs(build)
+    ok = main_bugs(build / "bugs") if args.bugs else main_proofs(build, args.jobs)
     return 0 if ok else 1
 
 

@@ -1,4 +1,4 @@
-// Formal properties of vrx_out_merge with two-word FIFOs: each beat leaves once, whole bursts
+// Formal properties of vrx_out_merge with two-word FIFOs: each beat leaves once, whole bursts, turns
 `include "vrx_defs.vh"
 module vrx_out_merge_props (
     input wire        clk,
@@ -108,26 +108,15 @@ module vrx_out_merge_props (
 
   always @(posedge clk) count <= rst_n ? count + ctl_beat + llr_beat - out_beat : 4'd0;
 
-  // One beat is marked by a data word that no other input beat carries. The marker
-  // is a register with no reset, so it starts free and keeps its value.
-  reg [63:0] marker;
+  // The marked beat is the one input beat with data bit 0 set, so any beat can be
+  // the marked one. Only that bit of the data word is followed, which keeps the
+  // state small enough for pdr. The bound checker compares whole words in simulation.
   reg marker_in;
   reg marker_out;
   reg [13:0] marker_fields;
-  wire [63:0] llr_masked = s_llr_data & {{8{s_llr_keep[7]}}, {8{s_llr_keep[6]}},
-      {8{s_llr_keep[5]}}, {8{s_llr_keep[4]}}, {8{s_llr_keep[3]}}, {8{s_llr_keep[2]}},
-      {8{s_llr_keep[1]}}, {8{s_llr_keep[0]}}};
-  wire ctl_marker = ctl_beat && s_ctl_data == marker;
-  wire llr_marker = llr_beat && llr_masked == marker;
-  wire out_marker = out_beat && m_axis_tdata == marker;
-
-  always @(posedge clk) marker <= marker;
-
-`ifdef VRX_MERGE_MARKED
-  // Only the marker matters here, so the other data bits are held at zero to keep the
-  // unrolled problem small
-  always @* assume (s_ctl_data[63:4] == 60'd0 && s_llr_data[63:4] == 60'd0);
-`endif
+  wire ctl_marker = ctl_beat && s_ctl_data[0];
+  wire llr_marker = llr_beat && s_llr_data[0] && s_llr_keep[0];
+  wire out_marker = out_beat && m_axis_tdata[0];
 
   always @* assume (!((ctl_marker || llr_marker) && marker_in) && !(ctl_marker && llr_marker));
 
@@ -148,6 +137,22 @@ module vrx_out_merge_props (
     end
   end
 
+  // Turns at a burst boundary. Count the bursts of one side that end while the
+  // head of the other side waits.
+  wire ctl_end = ctl_taken && u_merge.ctl_fifo_entry[u_merge.LAST_BIT];
+  wire llr_end = llr_beat && s_llr_last;
+  wire llr_waiting = s_llr_valid && !s_llr_ready;
+  wire ctl_waiting = u_merge.ctl_fifo_valid && !u_merge.ctl_fifo_ready;
+  reg [1:0] ctl_passed;
+  reg [1:0] llr_passed;
+
+  always @(posedge clk) begin
+    if (!rst_n || !llr_waiting) ctl_passed <= 2'd0;
+    else if (ctl_end && ctl_passed != 2'd3) ctl_passed <= ctl_passed + 2'd1;
+    if (!rst_n || !ctl_waiting) llr_passed <= 2'd0;
+    else if (llr_end && llr_passed != 2'd3) llr_passed <= llr_passed + 2'd1;
+  end
+
   // Bursts leave whole
   reg       out_open;
   reg [4:0] out_fields;
@@ -161,13 +166,72 @@ module vrx_out_merge_props (
     end
   end
 
-  // The marked beat is checked apart, by bounded model checking
+`ifdef VRX_MERGE_MARKED
+  // Places that can hold the marked beat in each FIFO: the head and tail registers,
+  // the RAM read register while a fetch is in flight, and the RAM words between the
+  // pointers. Counting them, and checking their fields, makes the proof inductive.
+  function automatic [7:0] mask_of(input [2:0] count);
+    mask_of = (count == 3'd0) ? 8'hFF : (8'hFF >> (4'd8 - {1'b0, count}));
+  endfunction
+
+  function automatic place_ok(input [72:0] entry);
+    place_ok = entry[72:67] == marker_fields[13:8] && mask_of(entry[66:64]) == marker_fields[7:0];
+  endfunction
+
+  wire [72:0] ctl_place[5];
+  wire [ 4:0] ctl_used;
+  wire [72:0] llr_place[5];
+  wire [ 4:0] llr_used;
+
+  assign ctl_place[0] = u_merge.u_ctl_fifo.head_data_reg;
+  assign ctl_place[1] = u_merge.u_ctl_fifo.tail_data_reg;
+  assign ctl_place[2] = u_merge.u_ctl_fifo.u_ram.g_regs.rd_data_reg;
+  assign ctl_place[3] = u_merge.u_ctl_fifo.u_ram.g_regs.mem[u_merge.u_ctl_fifo.rd_ptr_reg[0]];
+  assign ctl_place[4] = u_merge.u_ctl_fifo.u_ram.g_regs.mem[~u_merge.u_ctl_fifo.rd_ptr_reg[0]];
+  assign ctl_used = {u_merge.u_ctl_fifo.ram_used == 2'd2, u_merge.u_ctl_fifo.ram_used != 2'd0,
+      u_merge.u_ctl_fifo.fetch_reg, u_merge.u_ctl_fifo.tail_valid_reg,
+      u_merge.u_ctl_fifo.head_valid_reg};
+  assign llr_place[0] = u_merge.u_llr_fifo.head_data_reg;
+  assign llr_place[1] = u_merge.u_llr_fifo.tail_data_reg;
+  assign llr_place[2] = u_merge.u_llr_fifo.u_ram.g_regs.rd_data_reg;
+  assign llr_place[3] = u_merge.u_llr_fifo.u_ram.g_regs.mem[u_merge.u_llr_fifo.rd_ptr_reg[0]];
+  assign llr_place[4] = u_merge.u_llr_fifo.u_ram.g_regs.mem[~u_merge.u_llr_fifo.rd_ptr_reg[0]];
+  assign llr_used = {u_merge.u_llr_fifo.ram_used == 2'd2, u_merge.u_llr_fifo.ram_used != 2'd0,
+      u_merge.u_llr_fifo.fetch_reg, u_merge.u_llr_fifo.tail_valid_reg,
+      u_merge.u_llr_fifo.head_valid_reg};
+
+  reg [3:0] marked_places;
+  reg       places_ok;
+  integer   place;
+
+  always @* begin
+    marked_places = 4'd0;
+    places_ok = 1'b1;
+    for (place = 0; place < 5; place = place + 1) begin
+      if (ctl_used[place] && ctl_place[place][0]) begin
+        marked_places = marked_places + 4'd1;
+        if (!place_ok(ctl_place[place])) places_ok = 1'b0;
+      end
+      if (llr_used[place] && llr_place[place][0]) begin
+        marked_places = marked_places + 4'd1;
+        if (!place_ok(llr_place[place])) places_ok = 1'b0;
+      end
+    end
+  end
+`endif
+
+  // Turns and the marked beat are proved apart
   always @(posedge clk) begin
     if (!init && rst_n) begin
-`ifdef VRX_MERGE_MARKED
+`ifdef VRX_MERGE_TURNS
+      assert (!(llr_waiting && ctl_end) || ctl_passed == 2'd0);
+      assert (!(ctl_waiting && llr_end) || llr_passed == 2'd0);
+`elsif VRX_MERGE_MARKED
       assert (!out_marker || (marker_in && !marker_out));
       assert (!out_marker || {m_axis_tuser, m_axis_tid, m_axis_tlast, m_axis_tkeep} == marker_fields);
       assert (!(marker_in && !marker_out) || count != 4'd0);
+      assert (marked_places == {3'd0, marker_in && !marker_out});
+      assert (places_ok);
 `else
       // Count, routing and whole bursts
       assert (count == ctl_held + llr_held);

@@ -6,6 +6,8 @@ module vrx_sched_props (
     input wire                      rst_n,
     input wire                      job_valid,
     input wire [    `VRX_JOB_W-1:0] job_desc,
+    input wire                      job_pair,
+    input wire [    `VRX_JOB_W-1:0] job_second,
     input wire [               1:0] ch_active,
     input wire [               1:0] ch_cancel,
     input wire [2*`VRX_INDEX_W-1:0] write_count,
@@ -50,6 +52,8 @@ module vrx_sched_props (
       .job_valid           (job_valid),
       .job_ready           (job_ready),
       .job_desc            (job_desc),
+      .job_pair            (job_pair),
+      .job_second          (job_second),
       .ch_active           (ch_active),
       .ch_cancel           (ch_cancel),
       .write_count         (write_count),
@@ -100,26 +104,35 @@ module vrx_sched_props (
     else if (fft_done) fft_phase_reg <= FFT_IDLE;
   end
 
-  // Job accounting per channel
+  // Job accounting per channel. A transfer queues one or two jobs, fft_done ends
+  // one, and an abort record ends every job of its channel that is left.
   wire    [   2:0] job_ch = job_desc[`VRX_JOB_CH];
+  reg [NC-1:0] paired;
+  reg [NC-1:0] first_done;
+  reg [NC-1:0] first_running;
   reg     [NC-1:0] slot_running;
   reg     [   1:0] outstanding                    [NC];
   reg     [NC-1:0] preempted_once;
   reg     [NC-1:0] holds_job;
   reg     [NC-1:0] queued;
-  reg     [NC-1:0] ended;
+  reg     [NC-1:0] finished;
+  reg     [NC-1:0] recorded;
+  reg     [NC-1:0] running;
   integer          c;
 
   always @* begin
     for (c = 0; c < NC; c = c + 1) begin
       queued[c] = job_valid && job_ready && job_ch == c;
-      ended[c] = (u_sched.finished && u_sched.run_ch_reg == c) ||
-          (abort_valid && abort_ready && abort_ch == c);
+      finished[c] = u_sched.finished && u_sched.run_ch_reg == c;
+      recorded[c] = abort_valid && abort_ready && abort_ch == c;
+      running[c] = u_sched.run_valid_reg && u_sched.run_ch_reg == c;
       holds_job[c] = u_sched.slot_busy[c] || u_sched.pending_reg[c] ||
           (abort_valid && abort_ch == c);
     end
-    slot_running[0] = u_sched.g_slot[0].u_slot.state_reg == SLOT_RUN;
-    slot_running[1] = u_sched.g_slot[1].u_slot.state_reg == SLOT_RUN;
+    slot_running[0] = u_sched.g_slot[0].u_pair.u_first.running |
+        u_sched.g_slot[0].u_pair.u_second.running;
+    slot_running[1] = u_sched.g_slot[1].u_pair.u_first.running |
+        u_sched.g_slot[1].u_pair.u_second.running;
   end
 
   always @(posedge clk) begin
@@ -128,9 +141,38 @@ module vrx_sched_props (
         outstanding[c] <= 2'd0;
         preempted_once[c] <= 1'b0;
       end else begin
-        outstanding[c] <= outstanding[c] + queued[c] - ended[c];
-        if (queued[c]) preempted_once[c] <= 1'b0;
+        if (queued[c]) outstanding[c] <= job_pair ? 2'd2 : 2'd1;
+        else if (recorded[c]) outstanding[c] <= 2'd0;
+        else if (finished[c]) outstanding[c] <= outstanding[c] - 2'd1;
+        if (queued[c] || (finished[c] && first_running[c])) preempted_once[c] <= 1'b0;
         else if (u_sched.preempt && u_sched.run_ch_reg == c) preempted_once[c] <= 1'b1;
+      end
+    end
+  end
+
+  // Order within a pair: the first window is dispatched until it has finished,
+  // the second only after that. Windows are told apart by start and type.
+  reg [NC-1:0] first_slot_running;
+
+  always @* begin
+    first_slot_running[0] = u_sched.g_slot[0].u_pair.u_first.running;
+    first_slot_running[1] = u_sched.g_slot[1].u_pair.u_first.running;
+  end
+
+  always @(posedge clk) begin
+    for (c = 0; c < NC; c = c + 1) begin
+      if (!rst_n) begin
+        paired[c] <= 1'b0;
+        first_done[c] <= 1'b0;
+        first_running[c] <= 1'b0;
+      end else if (queued[c]) begin
+        paired[c] <= job_pair;
+        first_done[c] <= 1'b0;
+        first_running[c] <= 1'b0;
+      end else begin
+        if (u_sched.start && u_sched.win_ch == c) first_running[c] <= !first_done[c];
+        if (finished[c] && first_running[c]) first_done[c] <= 1'b1;
+        if (recorded[c]) paired[c] <= 1'b0;
       end
     end
   end
@@ -184,15 +226,24 @@ module vrx_sched_props (
     if (!init && rst_n) assert (!u_sched.start || !window_ok || order_ok);
 `else
     if (!init && rst_n) begin
-      // Each queued job ends once, by fft_done or by its abort record
+      // Each queued job ends once, by fft_done or by the abort record of its
+      // channel, and an abort record never leaves while a job of its channel
+      // holds the FFT
       for (c = 0; c < NC; c = c + 1) begin
-        assert (outstanding[c] <= 2'd1);
-        assert ((outstanding[c] == 2'd1) == holds_job[c]);
+        assert (outstanding[c] <= 2'd2);
+        assert ((outstanding[c] != 2'd0) == holds_job[c]);
+        assert (!(finished[c] && outstanding[c] == 2'd0));
+        assert (!((u_sched.pending_reg[c] || (abort_valid && abort_ch == c)) && running[c]));
         assert (!(u_sched.preempt && u_sched.run_ch_reg == c && preempted_once[c]));
+        // Order within a pair: until the first window has finished, only its
+        // own slot runs for the channel
+        if (running[c] && paired[c]) assert (first_done[c] != first_slot_running[c]);
       end
       // One running slot, the one the FFT works for
       assert (u_sched.run_valid_reg ? slot_running == (2'b01 << u_sched.run_ch_reg) :
               slot_running == 2'b00);
+      // A single job queues one
+      for (c = 0; c < NC; c = c + 1) assert (paired[c] || outstanding[c] <= 2'd1);
       assert (!(&idle_history && !u_sched.run_valid_reg && disp_ready && settled_pick) ||
               u_sched.start);
     end
