@@ -1,12 +1,12 @@
 # FFT engine unit test
-FFT_DIR := build/fft
+FFT_DIR := $(BUILD_ROOT)/fft
 FFT_RTL := rtl/vrx_mult.v rtl/vrx_ram_sp.v rtl/vrx_sin_table.v rtl/vrx_fft_trig.v \
 	rtl/vrx_fft_gen.v rtl/vrx_fft_path.v rtl/vrx_fft.v
-FFT_SVA := dv/sva/vrx_fft_sva.sv dv/sva/vrx_fft_bind.sv
+FFT_SVA := dv/sva/vrx_fft_sva.sv dv/sva/vrx_fft_bind.sv dv/sva/vrx_cover_fft.sv
 FFT_TB := dv/fft/tb_fft.sv
 FFT_SIM := $(FFT_DIR)/obj/sim
 
-$(FFT_SIM): $(FFT_RTL) $(FFT_SVA) $(FFT_TB) rtl/vrx_defs.vh
+$(FFT_SIM): $(FFT_RTL) $(FFT_SVA) $(FFT_TB) rtl/vrx_defs.vh $(COVERAGE_DEPS)
 	@mkdir -p $(FFT_DIR)
 	verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
 	  -Irtl --top-module tb_fft --x-assign unique --x-initial unique --Mdir $(FFT_DIR)/obj -o sim $(VRX_COVERAGE_FLAGS) \

@@ -1,5 +1,5 @@
 # vrx_ingest unit test and RAM wrapper test, run from the repository root
-INGEST_BUILD ?= build/ingest
+INGEST_BUILD ?= $(BUILD_ROOT)/ingest
 # INGEST_FLAGS passes options such as --jobs to run_ingest.py
 INGEST_FLAGS ?=
 

@@ -1,9 +1,9 @@
 # vrx_mult unit test
-MULT_DIR := build/mult
+MULT_DIR := $(BUILD_ROOT)/mult
 MULT_TB := dv/mult/tb_mult_lane.sv dv/mult/tb_mult.sv
 MULT_SIM := $(MULT_DIR)/obj/sim
 
-$(MULT_SIM): rtl/vrx_mult.v $(MULT_TB)
+$(MULT_SIM): rtl/vrx_mult.v $(MULT_TB) $(COVERAGE_DEPS)
 	@mkdir -p $(MULT_DIR)
 	verilator --binary --timing --assert -j 4 -Wall -Wno-fatal --top-module tb_mult \
 	  --Mdir $(MULT_DIR)/obj -o sim $(VRX_COVERAGE_FLAGS) rtl/vrx_mult.v $(MULT_TB) > $(MULT_DIR)/build.log 2>&1 \

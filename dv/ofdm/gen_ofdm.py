@@ -520,8 +520,7 @@ def all_channels(rng):
 
 def extra_cases():
     # Far past saturation, where only LLRs near a decision boundary stay inside [-127, 127].
-    # Flat pilots leave the tracking out, because at these gains an angle error of 2^-16 turn
-    # moves such an LLR by more than the tolerance.
+    # Flat pilots leave the tracking out, so these cases hold the LLR arithmetic alone.
     untracked = {"flat_pilots": True, "phases": [0.0] * 8, "drift": 0.0, "cfo": 0.0}
     yield "deep_saturate", 60, 60, 300, [
         config(0, 128, 2, exps=[5, 5, 5], noise=0.25, shift_offset=-12, nsym=4, **untracked),
@@ -594,7 +593,8 @@ def tracking_cases():
         config(5, 256, 0, exps=[6, 6, 6], nsym=8, drift=0.0, cfo=0.0, noise=0.01, phases=quadrants,
                capture_symbols=[0, 2, 5]),
     ]
-    # The same far past saturation with tracking, listed as a known failure
+    # The same far past saturation with tracking, beyond the LLR_SHIFT range that the
+    # specification's tracking term covers
     yield "deep_saturate_tracked", 60, 60, 300, [
         config(0, 128, 2, exps=[5, 5, 5], noise=0.25, shift_offset=-12, nsym=4),
         config(1, 256, 2, exps=[6, 6, 6], noise=0.3, shift_offset=-10, nsym=3),

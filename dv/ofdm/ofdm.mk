@@ -1,26 +1,26 @@
 # vrx_ofdm, vrx_recip and vrx_cordic unit tests, run from the repository root
-OFDM_BUILD := build/ofdm
+OFDM_BUILD := $(BUILD_ROOT)/ofdm
 OFDM_RTL := rtl/vrx_mult.v rtl/vrx_ram_sp.v rtl/vrx_recip.v rtl/vrx_cordic.v rtl/vrx_ofdm_recip.v \
     rtl/vrx_ofdm_track.v rtl/vrx_ofdm_estimate.v rtl/vrx_ofdm_products.v rtl/vrx_ofdm_llr.v rtl/vrx_ofdm.v
-OFDM_SVA := dv/sva/vrx_ofdm_sva.sv dv/sva/vrx_ofdm_bind.sv
+OFDM_SVA := dv/sva/vrx_ofdm_sva.sv dv/sva/vrx_ofdm_bind.sv dv/sva/vrx_cover_ofdm.sv
 OFDM_VFLAGS := --binary --timing --timescale 1ns/1ps --assert -Wall -Wno-fatal -Irtl --x-assign unique --x-initial unique \
     $(VRX_COVERAGE_FLAGS)
 # Cases that fail for a reason written beside them; they still count as failed
 OFDM_KNOWN := dv/ofdm/known_failures.txt
 
-$(OFDM_BUILD)/obj_ofdm/tb_ofdm: $(OFDM_RTL) $(OFDM_SVA) dv/ofdm/tb_ofdm.sv rtl/vrx_defs.vh
+$(OFDM_BUILD)/obj_ofdm/tb_ofdm: $(OFDM_RTL) $(OFDM_SVA) dv/ofdm/tb_ofdm.sv rtl/vrx_defs.vh $(COVERAGE_DEPS)
 	@mkdir -p $(OFDM_BUILD)
 	verilator $(OFDM_VFLAGS) --top-module tb_ofdm --Mdir $(OFDM_BUILD)/obj_ofdm -o tb_ofdm \
 	    $(OFDM_RTL) $(OFDM_SVA) dv/ofdm/tb_ofdm.sv > $(OFDM_BUILD)/build_ofdm.log 2>&1 || \
 	    (cat $(OFDM_BUILD)/build_ofdm.log; exit 1)
 
-$(OFDM_BUILD)/obj_recip/tb_recip: rtl/vrx_recip.v dv/ofdm/tb_recip.sv
+$(OFDM_BUILD)/obj_recip/tb_recip: rtl/vrx_recip.v dv/ofdm/tb_recip.sv $(COVERAGE_DEPS)
 	@mkdir -p $(OFDM_BUILD)
 	verilator $(OFDM_VFLAGS) --top-module tb_recip --Mdir $(OFDM_BUILD)/obj_recip -o tb_recip \
 	    rtl/vrx_recip.v dv/ofdm/tb_recip.sv > $(OFDM_BUILD)/build_recip.log 2>&1 || \
 	    (cat $(OFDM_BUILD)/build_recip.log; exit 1)
 
-$(OFDM_BUILD)/obj_cordic/tb_cordic: rtl/vrx_cordic.v dv/ofdm/tb_cordic.sv
+$(OFDM_BUILD)/obj_cordic/tb_cordic: rtl/vrx_cordic.v dv/ofdm/tb_cordic.sv $(COVERAGE_DEPS)
 	@mkdir -p $(OFDM_BUILD)
 	verilator $(OFDM_VFLAGS) --top-module tb_cordic --Mdir $(OFDM_BUILD)/obj_cordic -o tb_cordic \
 	    rtl/vrx_cordic.v dv/ofdm/tb_cordic.sv > $(OFDM_BUILD)/build_cordic.log 2>&1 || \

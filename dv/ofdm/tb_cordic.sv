@@ -6,8 +6,14 @@
 module tb_cordic;
 
   localparam DATA_W = 38;
-  localparam LATENCY = 21;
-  localparam SPACING = 17;
+  localparam LATENCY = 32;
+  localparam SPACING = 25;
+  localparam ANGLE_W = 24;
+  localparam real ANGLE_ONE = 16777216.0;
+  // Bounds: 2^-21 |v| + 2 on a result, and 2^-23 turn + 1/(2 min(|v|, 2^23)) turn on an angle
+  localparam real MAGNITUDE_SCALE = 2097152.0;
+  localparam real ANGLE_LSB = 2.0;
+  localparam real ANGLE_SMALL = 8388608.0;
   localparam RANDOM_COUNT = 20000;
   localparam real TURN = 6.283185307179586;
 
@@ -17,11 +23,11 @@ module tb_cordic;
   logic              vector = 1'b0;
   logic [DATA_W-1:0] in_x = '0;
   logic [DATA_W-1:0] in_y = '0;
-  logic [      15:0] in_angle = '0;
+  logic [ANGLE_W-1:0] in_angle = '0;
   logic              done;
   logic [DATA_W-1:0] out_x;
   logic [DATA_W-1:0] out_y;
-  logic [      15:0] out_angle;
+  logic [ANGLE_W-1:0] out_angle;
 
   typedef struct {
     longint start_cycle;
@@ -41,6 +47,7 @@ module tb_cordic;
   int exact_checked = 0;
   real worst_rotation = 0.0;
   real worst_angle = 0.0;
+  real worst_small = 0.0;
 
   always #1 clk = ~clk;
 
@@ -102,6 +109,7 @@ module tb_cordic;
     real error;
     real phase;
     real got_phase;
+    real limit;
     if (queue.size() == 0) begin
       fail("done without a start");
       return;
@@ -115,25 +123,29 @@ module tb_cordic;
       vectorings++;
       if (request.exact) begin
         exact_checked++;
-        if (request.y == 0 && (out_angle != ((request.x < 0) ? 16'h8000 : 16'h0000) ||
+        if (request.y == 0 && (out_angle != ((request.x < 0) ? 24'h800000 : 24'h000000) ||
                                got_x != ((request.x < 0) ? -request.x : request.x)))
           fail($sformatf("vector (%0d, 0): angle %04x, x %0d", request.x, out_angle, got_x));
       end
       error = magnitude(real'(got_x) - length);
-      if (error > length / 4096.0 + 2.0) fail($sformatf("vector (%0d, %0d): magnitude %0d, expected %f", request.x, request.y, got_x, length));
-      if (length >= 4096.0) begin
-        phase = $atan2(real'(request.y), real'(request.x)) / TURN * 65536.0;
+      if (error > length / MAGNITUDE_SCALE + 2.0) fail($sformatf("vector (%0d, %0d): magnitude %0d, expected %f", request.x, request.y, got_x, length));
+      if (length > 0.0) begin
+        phase = $atan2(real'(request.y), real'(request.x)) / TURN * ANGLE_ONE;
         got_phase = real'(out_angle);
         error = got_phase - phase;
-        while (error > 32768.0) error = error - 65536.0;
-        while (error < -32768.0) error = error + 65536.0;
+        while (error > ANGLE_ONE / 2.0) error = error - ANGLE_ONE;
+        while (error < -ANGLE_ONE / 2.0) error = error + ANGLE_ONE;
         error = magnitude(error);
-        if (error > worst_angle) worst_angle = error;
-        if (error > 2.0) fail($sformatf("vector (%0d, %0d): angle %04x, expected %f", request.x, request.y, out_angle, phase));
+        limit = ANGLE_LSB + ANGLE_SMALL / ((length < ANGLE_SMALL) ? length : ANGLE_SMALL);
+        if (length >= ANGLE_SMALL && error > worst_angle) worst_angle = error;
+        if (length < ANGLE_SMALL && error > ANGLE_LSB && (error - ANGLE_LSB) * length > worst_small)
+          worst_small = (error - ANGLE_LSB) * length;
+        if (error > limit)
+          fail($sformatf("vector (%0d, %0d): angle %06x, expected %f", request.x, request.y, out_angle, phase));
       end
     end else begin
       rotations++;
-      phase = real'(request.angle) / 65536.0 * TURN;
+      phase = real'(request.angle) / ANGLE_ONE * TURN;
       exact_x = real'(request.x) * $cos(phase) - real'(request.y) * $sin(phase);
       exact_y = real'(request.x) * $sin(phase) + real'(request.y) * $cos(phase);
       if (request.exact) begin
@@ -144,7 +156,7 @@ module tb_cordic;
       end
       error = $sqrt((real'(got_x) - exact_x) ** 2 + (real'(got_y) - exact_y) ** 2);
       if (length > 0.0 && (error - 2.0) / length > worst_rotation) worst_rotation = (error - 2.0) / length;
-      if (error > length / 4096.0 + 2.0)
+      if (error > length / MAGNITUDE_SCALE + 2.0)
         fail($sformatf("rotate (%0d, %0d) by %04x: (%0d, %0d), expected (%f, %f)", request.x, request.y, request.angle,
                        got_x, got_y, exact_x, exact_y));
     end
@@ -159,13 +171,13 @@ module tb_cordic;
     vector <= is_vector;
     in_x <= DATA_W'(x);
     in_y <= DATA_W'(y);
-    in_angle <= 16'(angle);
+    in_angle <= ANGLE_W'(angle);
     start <= 1'b1;
     @(posedge clk);
     start <= 1'b0;
     in_x <= DATA_W'({$urandom, $urandom});
     in_y <= DATA_W'({$urandom, $urandom});
-    in_angle <= 16'($urandom);
+    in_angle <= ANGLE_W'($urandom);
     // The shortest spacing most of the time
     repeat (SPACING - 1 + (($urandom_range(0, 3) == 0) ? $urandom_range(1, 30) : 0)) @(posedge clk);
   endtask
@@ -184,22 +196,22 @@ module tb_cordic;
     issue(1'b1, -(longint'(1) << 35), 0, 0, 1'b1);
     issue(1'b0, 0, 0, 'h1234, 1'b0);
     for (int q = 0; q < 4; q++) begin
-      issue(1'b0, 1000, -7, q << 14, 1'b1);
-      issue(1'b0, random_value(16), random_value(16), q << 14, 1'b1);
-      issue(1'b0, -(longint'(1) << 16), (longint'(1) << 16) - 1, q << 14, 1'b1);
-      issue(1'b0, -(longint'(1) << 31) + 1, (longint'(1) << 31) - 1, q << 14, 1'b0);
+      issue(1'b0, 1000, -7, q << 22, 1'b1);
+      issue(1'b0, random_value(24), random_value(24), q << 22, 1'b1);
+      issue(1'b0, -(longint'(1) << 24), (longint'(1) << 24) - 1, q << 22, 1'b1);
+      issue(1'b0, -(longint'(1) << 31) + 1, (longint'(1) << 31) - 1, q << 22, 1'b0);
     end
 
     // Random vectors of every size, in both modes
     for (int i = 0; i < RANDOM_COUNT; i++) begin
       bits = $urandom_range(1, 36);
-      issue(1'($urandom_range(0, 1)), random_value(bits), random_value(bits), $urandom_range(0, 65535), 1'b0);
+      issue(1'($urandom_range(0, 1)), random_value(bits), random_value(bits), $urandom_range(0, (1 << ANGLE_W) - 1), 1'b0);
     end
     repeat (LATENCY + 2) @(posedge clk);
 
     if (queue.size() != 0) fail($sformatf("%0d results missing", queue.size()));
-    $display("cordic: %0d rotations, %0d vectorings, %0d exact, worst rotation error 2 + %e |v|, worst angle error %f LSB",
-             rotations, vectorings, exact_checked, worst_rotation, worst_angle);
+    $display("cordic: %0d rotations, %0d vectorings, %0d exact, worst rotation error 2 + %e |v|, worst angle error %f LSB at |v| of 2^23 or more, worst excess %e LSB times |v| below",
+             rotations, vectorings, exact_checked, worst_rotation, worst_angle, worst_small);
     if (failures == 0) begin
       $display("TEST PASSED cordic");
       $finish;

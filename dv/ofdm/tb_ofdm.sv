@@ -569,7 +569,7 @@ module tb_ofdm;
   end
 
   // Rotation of every data product against the exact rotation by -(theta + k alpha), with
-  // theta and 8 alpha as the unit's CORDIC gave them in 2^-16 turn
+  // theta and 8 alpha as the unit's CORDIC gave them in 2^-24 turn, within 2^-20 |p| + 2
   typedef struct {
     real re;
     real im;
@@ -586,6 +586,7 @@ module tb_ofdm;
   real rotation_theta = 0.0;
   real rotation_alpha = 0.0;
   real rotation_worst = 0.0;
+  localparam real ROTATION_SCALE = 1048576.0;
 
   function automatic int next_data_k(input int k);
     int next;
@@ -615,8 +616,8 @@ module tb_ofdm;
     error = $sqrt((real'($signed(dut.u_track.rotated_re)) - exact_re) ** 2 +
                   (real'($signed(dut.u_track.rotated_im)) - exact_im) ** 2);
     rotations_checked++;
-    if (error / (length / 4096.0 + 2.0) > rotation_worst) rotation_worst = error / (length / 4096.0 + 2.0);
-    if (error > length / 4096.0 + 2.0) begin
+    if (error / (length / ROTATION_SCALE + 2.0) > rotation_worst) rotation_worst = error / (length / ROTATION_SCALE + 2.0);
+    if (error > length / ROTATION_SCALE + 2.0) begin
       if (rotation_bad < 5)
         fail($sformatf("job %0d k %0d: rotated (%0d, %0d), expected (%f, %f)", rotation_job, request.k,
                        $signed(dut.u_track.rotated_re), $signed(dut.u_track.rotated_im), exact_re, exact_im));
@@ -624,11 +625,11 @@ module tb_ofdm;
     end
   endtask
 
-  // Angles in 2^-16 turn, alpha in 2^-19 turn as 8 alpha in 2^-16
+  // Angles in 2^-24 turn, alpha in 2^-27 turn as 8 alpha in 2^-24
   task automatic load_angles();
     rotation_job = hand_job;
-    rotation_theta = real'($signed(dut.u_track.theta_reg)) / 65536.0;
-    rotation_alpha = real'($signed(dut.u_track.alpha_reg)) / 524288.0;
+    rotation_theta = real'($signed(dut.u_track.theta_reg)) / 16777216.0;
+    rotation_alpha = real'($signed(dut.u_track.alpha_reg)) / 134217728.0;
     rotation_k = -3 * (1 << job_log2n[hand_job]) / 8;
     if (rotation_queue.size() != 0) fail("rotations left over from the previous symbol");
   endtask
@@ -716,6 +717,13 @@ module tb_ofdm;
     if (rst_n && dut.u_track.fine_start) take_fine_start();
   end
 
+  // Estimate records that the unit held for psi after the job's last reciprocal
+  int psi_waits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.job_end && dut.mode_estimate && dut.fine_busy) psi_waits++;
+  end
+
   // Distance of two angles in turns, folded into [-1/2, 1/2)
   function automatic real turn_distance(input real a, input real b);
     real d;
@@ -775,7 +783,7 @@ module tb_ofdm;
       return;
     end
     got = real'($signed(of_record[`VRX_OF_DRIFT]));
-    exact = -real'($signed(dut.u_track.alpha_reg)) * real'(1 << job_log2n[job]) / 2048.0;
+    exact = -real'($signed(dut.u_track.alpha_reg)) * real'(1 << job_log2n[job]) / 524288.0;
     rounded = (exact < 0.0) ? -$floor(-exact + 0.5) : $floor(exact + 0.5);
     if (exact - $floor(exact) == 0.5) drift_ties[exact > 0.0]++;
     if (got != rounded) fail($sformatf("job %0d: DRIFT %0d, expected %0d from alpha %0d", job, int'(got), int'(rounded), $signed(dut.u_track.alpha_reg)));
@@ -807,13 +815,13 @@ module tb_ofdm;
       fail($sformatf("job %0d: payload job without an expected theta", job));
       return;
     end
-    error = real'($signed(dut.u_track.theta_reg)) / 65536.0 - job_theta[job];
+    error = real'($signed(dut.u_track.theta_reg)) / 16777216.0 - job_theta[job];
     error = (error - $floor(error + 0.5)) * 65536.0;
     thetas_checked++;
     if (magnitude(error) > theta_worst) theta_worst = magnitude(error);
     if (magnitude(error) > THETA_LIMIT)
-      fail($sformatf("job %0d: theta %0d in 2^-16 turn, expected %.1f", job, $signed(dut.u_track.theta_reg),
-                     job_theta[job] * 65536.0));
+      fail($sformatf("job %0d: theta %.1f in 2^-16 turn, expected %.1f", job,
+                     real'($signed(dut.u_track.theta_reg)) / 256.0, job_theta[job] * 65536.0));
   endtask
 
   // After the second training job: stored H within half an LSB, 1/|H|^2 within one fraction LSB
@@ -959,6 +967,9 @@ module tb_ofdm;
     if (payload_jobs != 0 && rotations_checked == 0) fail("payload symbols but no rotation checked");
     if (eq_capture_jobs != 0 && eq_checked == 0) fail("capture jobs but no z component checked");
     if (fines_checked != estimate_jobs) fail($sformatf("%0d of %0d FINE values checked", fines_checked, estimate_jobs));
+    // Without peak requests the last reciprocal of an estimate job ends before psi
+    if (peak_pct == 0 && psi_waits != estimate_jobs)
+      fail($sformatf("%0d of %0d estimate records held for psi without peak requests", psi_waits, estimate_jobs));
     if (payload_jobs != 0 && drifts_checked != payload_jobs) fail($sformatf("%0d of %0d DRIFT values checked", drifts_checked, payload_jobs));
     if (thetas_checked != payload_jobs) fail($sformatf("%0d of %0d theta values checked", thetas_checked, payload_jobs));
     if (peak_recip_req) fail("peak request still waiting at the end");
@@ -970,9 +981,9 @@ module tb_ofdm;
     check_budget();
     $display("%s: %0d jobs, %0d LLRs checked, largest error %0d, %0d off by more than one, %0d context words, %0d cycles",
              case_name, job_count, llrs_checked, llr_max_error, llr_off_by_more_than_one, words_checked, cycle);
-    $display("%s: %0d rotations checked, worst error %.3f of 2^-12 |p| + 2", case_name, rotations_checked, rotation_worst);
-    $display("%s: %0d FINE checked (%0d of a second pair), worst %.2f LSB from arg Z, %0d against the applied offset, worst %.5f turn",
-             case_name, fines_checked, fines_second_pair, fine_worst, fines_applied, fine_applied_worst);
+    $display("%s: %0d rotations checked, worst error %.3f of 2^-20 |p| + 2", case_name, rotations_checked, rotation_worst);
+    $display("%s: %0d FINE checked (%0d of a second pair), worst %.2f LSB from arg Z, %0d against the applied offset, worst %.5f turn, %0d records held for psi",
+             case_name, fines_checked, fines_second_pair, fine_worst, fines_applied, fine_applied_worst, psi_waits);
     $display("%s: %0d DRIFT checked, worst %.2f LSB from the tracked slope, %0d against the applied shift, worst %.4f sample, %0d over half a sample, %0d + %0d ties",
              case_name, drifts_checked, drift_worst, drifts_applied, drift_applied_worst, drift_slips, drift_ties[0],
              drift_ties[1]);

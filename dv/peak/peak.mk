@@ -1,9 +1,9 @@
 # Peak unit test
-PEAK_BUILD ?= build/peak
+PEAK_BUILD ?= $(BUILD_ROOT)/peak
 PEAK_RTL := rtl/vrx_mult.v rtl/vrx_peak_frac.v rtl/vrx_peak_early.v rtl/vrx_peak.v
-PEAK_DV := dv/sva/vrx_peak_sva.sv dv/sva/vrx_peak_bind.sv dv/peak/tb_peak.sv
+PEAK_DV := dv/sva/vrx_peak_sva.sv dv/sva/vrx_peak_bind.sv dv/sva/vrx_cover_peak.sv dv/peak/tb_peak.sv
 
-$(PEAK_BUILD)/Vtb_peak: $(PEAK_RTL) $(PEAK_DV) rtl/vrx_defs.vh
+$(PEAK_BUILD)/Vtb_peak: $(PEAK_RTL) $(PEAK_DV) rtl/vrx_defs.vh $(COVERAGE_DEPS)
 	@mkdir -p $(PEAK_BUILD)
 	verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style -Irtl \
 	  --top-module tb_peak --x-assign unique --x-initial unique \

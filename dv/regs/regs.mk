@@ -1,10 +1,10 @@
 # Register file and output path unit test, on three builds
-REGS_DIR := build/regs
+REGS_DIR := $(BUILD_ROOT)/regs
 REGS_CONFIGS := 8:12 1:8 3:9
 REGS_RTL := rtl/vrx_ram_1r1w.v rtl/vrx_fifo.v rtl/vrx_out_merge.v rtl/vrx_regs_counter.v \
 	rtl/vrx_regs_channel.v rtl/vrx_regs.v
 REGS_SVA := dv/sva/vrx_regs_sva.sv dv/sva/vrx_out_merge_sva.sv dv/sva/vrx_fifo_sva.sv \
-	dv/sva/vrx_regs_bind.sv
+	dv/sva/vrx_regs_bind.sv dv/sva/vrx_cover_regs.sv
 
 $(REGS_DIR)/vrx_regs_map.svh: sw/vrx_regs.h dv/regs/gen_regs_map.py
 	@mkdir -p $(REGS_DIR)

@@ -1383,6 +1383,70 @@ module tb_vrx_regs #(
     status_percent = 0;
   endtask
 
+  // Control FIFO filled to its depth behind an LLR burst held open. vrx_sync
+  // never has more beats unsent than the FIFO holds, so none may be refused.
+  task automatic test_control_full();
+    beat_t beat;
+    ready_percent = 100;
+
+    // First beat of a two-beat LLR burst takes the merge
+    credits -= 2;
+    beat.data = random_word();
+    beat.keep = 8'hFF;
+    beat.last = 1'b0;
+    beat.ch = 3'd0;
+    beat.kind = BURST_LLR;
+    llr_valid_next = 1'b1;
+    llr_data_next = beat.data;
+    llr_keep_next = beat.keep;
+    llr_last_next = beat.last;
+    llr_ch_next = beat.ch;
+    llr_type_next = beat.kind;
+    @(negedge clk);
+    while (!s_llr_ready) @(negedge clk);
+    llr_valid_next = 1'b0;
+    llr_expected.push_back(beat);
+
+    // End-status beats back to back, each taken at once
+    for (int index = 0; index < CTL_ROOM; index++) begin
+      credits -= 1;
+      ctl_outstanding += 1;
+      beat.data = random_word();
+      beat.last = 1'b1;
+      beat.ch = 3'(index % NC);
+      beat.kind = BURST_END;
+      ctl_valid_next = 1'b1;
+      ctl_data_next = beat.data;
+      ctl_last_next = beat.last;
+      ctl_ch_next = beat.ch;
+      ctl_type_next = beat.kind;
+      @(negedge clk);
+      if (!s_ctl_ready) fail($sformatf("control FIFO refused beat %0d of %0d", index, CTL_ROOM));
+      while (!s_ctl_ready) @(negedge clk);
+      ctl_expected.push_back(beat);
+    end
+    ctl_valid_next = 1'b0;
+
+    // The last LLR beat frees the merge
+    beat.data = random_word();
+    beat.keep = 8'h0F;
+    beat.data[63:32] = '0;
+    beat.last = 1'b1;
+    beat.ch = 3'd0;
+    beat.kind = BURST_LLR;
+    llr_valid_next = 1'b1;
+    llr_data_next = beat.data;
+    llr_keep_next = beat.keep;
+    llr_last_next = beat.last;
+    llr_ch_next = beat.ch;
+    llr_type_next = beat.kind;
+    @(negedge clk);
+    while (!s_llr_ready) @(negedge clk);
+    llr_valid_next = 1'b0;
+    llr_expected.push_back(beat);
+    drain_streams();
+  endtask
+
   task automatic test_reset_in_traffic();
     logic [31:0] data;
     logic slverr;
@@ -1445,6 +1509,7 @@ module tb_vrx_regs #(
     test_timestamp();
     test_irq();
     test_random(RANDOM_CYCLES);
+    test_control_full();
     test_reset_in_traffic();
     idle(4);
 

@@ -448,8 +448,17 @@ task automatic test_random(int seed);
           reserve = (job_type == T_HEADER) ? 5 : (job_type == T_PAYLOAD) ? $urandom_range(1, 90) : 0;
           writing_ch = c;
           cycles(2);
-          write_job(make_desc(c, job_type, log2n, $urandom_range(0, 2),
-                              index_add(wc[c], longint'($urandom_range(0, 900)) - 600), reserve));
+          if ($urandom_range(0, 2) == 0) begin
+            logic [31:0] first_start;
+            first_start = index_add(wc[c], longint'($urandom_range(0, 900)) - 600);
+            write_pair(make_desc(c, job_type, log2n, $urandom_range(0, 2), first_start, reserve),
+                       make_desc(c, $urandom_range(0, 4), log2n, $urandom_range(0, 2),
+                                 index_add(first_start, longint'($urandom_range(0, 300)) - 60),
+                                 $urandom_range(0, 1) * $urandom_range(1, 40)));
+          end else begin
+            write_job(make_desc(c, job_type, log2n, $urandom_range(0, 2),
+                                index_add(wc[c], longint'($urandom_range(0, 900)) - 600), reserve));
+          end
           writing_ch = -1;
         end
         cycles($urandom_range(1, 20));
@@ -747,4 +756,236 @@ task automatic test_abort_storm(int seed);
            seed, log_disp.size(), log_abort_ch.size(), n_stall_owed);
   if (log_abort_ch.size() < 200 || n_stall_owed < 400)
     fail("abort storm did not reach enough aborts behind a held record");
+endtask
+
+// ---------------------------------------------------------------------------
+// Paired jobs
+
+task automatic write_pair(logic [`VRX_JOB_W-1:0] first, logic [`VRX_JOB_W-1:0] second);
+  int guard;
+  second[`VRX_JOB_CH] = first[`VRX_JOB_CH];
+  second[`VRX_JOB_GEN] = first[`VRX_JOB_GEN];
+  wait_safe();
+  job_desc <= first;
+  job_second <= second;
+  job_pair <= 1'b1;
+  job_valid <= 1'b1;
+  @(posedge clk);
+  guard = 0;
+  while (!job_ready) begin
+    @(posedge clk);
+    guard++;
+    if (guard > 100000) begin
+      fail("pair write timed out");
+      break;
+    end
+  end
+  job_valid <= 1'b0;
+  job_pair <= 1'b0;
+  cycles(2);
+endtask
+
+// Both windows of a pair d1 and d2 samples into their data
+task automatic write_pair_ready(int c, int job_type, int second_type, int log2n, int d1, int d2);
+  write_pair(make_desc(c, job_type, log2n, 0, index_add(wc[c], -d1), 0),
+             make_desc(c, second_type, log2n, 0, index_add(wc[c], -d2), 0));
+endtask
+
+// The first window runs first, and the second then competes in deadline order
+// at once, with its own deadline
+task automatic test_pair_order();
+  fft_block <= 1'b1;
+  set_w(2, 32'd1000);
+  set_w(5, 32'd1000);
+  write_pair_ready(2, T_SYNC, T_SYNC, 7, 300, 268);
+  write_ready(5, T_SYNC, 7, 0, 280, 0);
+  cycles(20);
+  fft_block <= 1'b0;
+  wait_drained(3000);
+  expect_disp('{2, 5, 2});
+
+  // A second window with the earliest deadline goes straight after its first
+  fft_block <= 1'b1;
+  set_w(3, 32'd2000);
+  set_w(6, 32'd2000);
+  write_ready(6, T_SYNC, 7, 0, 200, 0);
+  write_pair_ready(3, T_TRAINING, T_TRAINING, 7, 400, 390);
+  cycles(20);
+  fft_block <= 1'b0;
+  wait_drained(3000);
+  expect_disp('{2, 5, 2, 3, 3, 6});
+  expect_count("second windows dispatched", n_second_disp, 2);
+  expect_count("abort records", log_abort_ch.size(), 0);
+
+  // A second window not yet ready is offered once its data is in
+  set_w(4, 32'd3000);
+  write_pair(make_desc(4, T_SYNC, 7, 0, 32'd2800, 0), make_desc(4, T_SYNC, 7, 0, 32'd2900, 0));
+  cycles(600);
+  expect_disp('{2, 5, 2, 3, 3, 6, 4});
+  set_w(4, 32'd3028);
+  wait_drained(3000);
+  expect_disp('{2, 5, 2, 3, 3, 6, 4, 4});
+endtask
+
+// Cancels of a pair: queued, in the first load, and between the two windows
+task automatic test_pair_cancel();
+  int none[$];
+  fft_block <= 1'b1;
+  set_w(1, 32'd1000);
+  write_pair_ready(1, T_SYNC, T_SYNC, 7, 300, 200);
+  cycles(20);
+  ch_cancel[1] <= 1'b1;
+  cycles(20);
+  ch_cancel[1] <= 1'b0;
+  fft_block <= 1'b0;
+  cycles(40);
+  expect_aborts('{1}, '{C_CANCEL});
+  expect_disp(none);
+
+  // In the load of the first window
+  fft_load_delay = 500;
+  set_w(2, 32'd1000);
+  write_pair_ready(2, T_TRAINING, T_TRAINING, 7, 300, 200);
+  wait_run_phase(2, PH_LOAD, 100);
+  cycles(50);
+  ch_cancel[2] <= 1'b1;
+  cycles(20);
+  ch_cancel[2] <= 1'b0;
+  wait_drained(2000);
+  expect_count("fft_abort", n_fft_abort, 1);
+  expect_aborts('{1, 2}, '{C_CANCEL, C_CANCEL});
+  expect_disp('{2});
+
+  // Between the two windows: the first finishes, and the record of the second
+  // comes only after the first has left the FFT
+  fft_load_delay = 10;
+  fft_xform_delay = 600;
+  set_w(3, 32'd1000);
+  write_pair_ready(3, T_SYNC, T_SYNC, 7, 300, 200);
+  wait_run_phase(3, PH_XFORM, 100);
+  ch_cancel[3] <= 1'b1;
+  cycles(100);
+  ch_cancel[3] <= 1'b0;
+  expect_count("abort records while the first runs", log_abort_ch.size(), 2);
+  wait_drained(3000);
+  expect_aborts('{1, 2, 3}, '{C_CANCEL, C_CANCEL, C_CANCEL});
+  expect_disp('{2, 3});
+  expect_count("fft_abort", n_fft_abort, 1);
+  expect_count("second windows dispatched", n_second_disp, 0);
+endtask
+
+// Each window of a pair keeps its own overwrite guard
+task automatic test_pair_overwrite();
+  int none[$];
+  // The first overwritten in the queue ends both with one record
+  fft_block <= 1'b1;
+  set_w(0, 32'd500);
+  write_pair(make_desc(0, T_SYNC, 7, 0, 32'd100, 0), make_desc(0, T_SYNC, 7, 0, 32'd132, 0));
+  set_w(0, 32'(100 + RL));
+  cycles(40);
+  fft_block <= 1'b0;
+  cycles(40);
+  expect_aborts('{0}, '{C_OVERWRITE});
+  expect_disp(none);
+  expect_count("ev_overflow ch 0", ev_ovf_count[0], 1);
+
+  // The second overwritten while the first runs: its record follows the first
+  fft_load_delay = 10;
+  fft_xform_delay = 800;
+  set_w(6, 32'd1000);
+  write_pair(make_desc(6, T_TRAINING, 7, 0, 32'd800, 0),
+             make_desc(6, T_TRAINING, 7, 0, 32'd810, 0));
+  wait_run_phase(6, PH_XFORM, 100);
+  set_w(6, 32'(810 + RL));
+  cycles(100);
+  expect_count("abort records while the first runs", log_abort_ch.size(), 1);
+  expect_count("second windows lost", n_second_lost, 1);
+  wait_drained(3000);
+  expect_aborts('{0, 6}, '{C_OVERWRITE, C_OVERWRITE});
+  expect_disp('{6});
+  expect_count("ev_overflow ch 6", ev_ovf_count[6], 1);
+
+  // The second overwritten before the first has run, the first then runs alone
+  fft_load_delay = 40;
+  fft_xform_delay = 60;
+  fft_block <= 1'b1;
+  set_w(7, 32'd1500);
+  write_pair(make_desc(7, T_SYNC, 6, 0, 32'd1400, 0), make_desc(7, T_SYNC, 6, 0, 32'd1000, 0));
+  set_w(7, 32'(1000 + RL));
+  cycles(40);
+  expect_count("abort records before the first has run", log_abort_ch.size(), 2);
+  fft_block <= 1'b0;
+  wait_drained(3000);
+  expect_aborts('{0, 6, 7}, '{C_OVERWRITE, C_OVERWRITE, C_OVERWRITE});
+  expect_disp('{6, 7});
+  expect_count("second windows dispatched", n_second_disp, 0);
+
+  // The first aborted in its load ends both
+  fft_load_delay = 2000;
+  set_w(5, 32'd2200);
+  write_pair(make_desc(5, T_SYNC, 7, 0, 32'd2000, 0), make_desc(5, T_SYNC, 7, 0, 32'd2040, 0));
+  wait_run_phase(5, PH_LOAD, 100);
+  cycles(30);
+  set_w(5, 32'(2000 + RL));
+  wait_drained(4000);
+  expect_aborts('{0, 6, 7, 5}, '{C_OVERWRITE, C_OVERWRITE, C_OVERWRITE, C_OVERWRITE});
+  expect_disp('{6, 7, 5});
+  expect_count("fft_abort", n_fft_abort, 1);
+endtask
+
+// Preemption of and by each window of a pair
+task automatic test_pair_preempt();
+  fft_load_delay = 300;
+  fft_xform_delay = 300;
+  fft_read_delay = 50;
+
+  // A first window that is a search is preempted, runs again, then the second
+  set_w(1, 32'd1100);
+  write_pair(make_desc(1, T_SEARCH, 6, 0, 32'd1000, 0), make_desc(1, T_SEARCH, 6, 0, 32'd1030, 0));
+  wait_run_phase(1, PH_LOAD, 100);
+  cycles(20);
+  set_w(2, 32'd2000);
+  write_ready(2, T_HEADER, 6, 0, 700, 5);
+  wait_drained(6000);
+  expect_disp('{1, 2, 1, 1});
+  expect_count("preemptions", n_preempt, 1);
+  pop(5);
+
+  // A first window that is a header preempts a search, and the second, with
+  // the earlier deadline, runs before the search comes back
+  set_w(4, 32'd3100);
+  write_job(make_desc(4, T_SEARCH, 6, 0, 32'd3000, 0));
+  wait_run_phase(4, PH_LOAD, 100);
+  cycles(20);
+  set_w(3, 32'd4000);
+  write_pair_ready(3, T_HEADER, T_HEADER, 6, 720, 710);
+  wait_drained(6000);
+  expect_disp('{1, 2, 1, 1, 4, 3, 3, 4});
+  expect_count("preemptions", n_preempt, 2);
+
+  // A second window that is a header preempts a search started between the two
+  set_w(5, 32'd5000);
+  set_w(6, 32'd5100);
+  write_pair(make_desc(5, T_SYNC, 6, 0, 32'd4930, 0), make_desc(5, T_HEADER, 6, 0, 32'd4970, 0));
+  write_job(make_desc(6, T_SEARCH, 6, 0, 32'd5030, 0));
+  wait_run_phase(6, PH_LOAD, 2000);
+  cycles(20);
+  set_w(5, 32'd5600);
+  wait_drained(6000);
+  expect_disp('{1, 2, 1, 1, 4, 3, 3, 4, 5, 6, 5, 6});
+  expect_count("preemptions", n_preempt, 3);
+
+  // A second window that is a search is preempted by a header
+  set_w(7, 32'd6000);
+  write_pair_ready(7, T_SYNC, T_SEARCH, 6, 200, 100);
+  wait_run_phase(7, PH_READOUT, 2000);
+  wait_run_phase(7, PH_LOAD, 2000);
+  cycles(20);
+  set_w(0, 32'd7000);
+  write_ready(0, T_PAYLOAD, 6, 0, 700, 4);
+  wait_drained(6000);
+  expect_disp('{1, 2, 1, 1, 4, 3, 3, 4, 5, 6, 5, 6, 7, 7, 0, 7});
+  expect_count("preemptions", n_preempt, 4);
+  expect_count("abort records", log_abort_ch.size(), 0);
+  expect_count("second windows dispatched", n_second_disp, 5);
 endtask

@@ -34,6 +34,8 @@ module tb_sched;
   logic job_valid = 1'b0;
   logic job_ready;
   logic [`VRX_JOB_W-1:0] job_desc = '0;
+  logic job_pair = 1'b0;
+  logic [`VRX_JOB_W-1:0] job_second = '0;
   logic [NC-1:0] ch_active = '1;
   logic [NC-1:0] ch_cancel = '0;
   logic [32*NC-1:0] write_count;
@@ -78,6 +80,8 @@ module tb_sched;
       .job_valid(job_valid),
       .job_ready(job_ready),
       .job_desc(job_desc),
+      .job_pair(job_pair),
+      .job_second(job_second),
       .ch_active(ch_active),
       .ch_cancel(ch_cancel),
       .write_count(write_count),
@@ -177,6 +181,17 @@ module tb_sched;
   int m_doom_low[NC];
   int m_gone_low[NC];
 
+  // Second window of a pair, held until the first has finished. A lost one
+  // waits for its abort record until the first has left the FFT.
+  bit s_valid[NC];
+  logic [`VRX_JOB_W-1:0] s_desc[NC];
+  bit s_ready[NC];
+  int s_deadline[NC];
+  bit s_lost[NC];
+  bit [3:0] s_causes[NC];
+  int n_second_disp = 0;
+  int n_second_lost = 0;
+
   int run_ch = -1;
   int run_phase = 0;
   int run_deadline = 0;
@@ -259,6 +274,52 @@ module tb_sched;
     return m_state[c] == M_WAIT && (now - m_last_elig[c]) <= K;
   endfunction
 
+  bit m_second[NC];
+
+  // Deadline lead of the first training pair, RING_LEN/8 for TRAIN_INDEX 0 and
+  // RING_LEN/8 + 9M/8 for TRAIN_INDEX 1
+  function automatic int lead_of(logic [`VRX_JOB_W-1:0] d);
+    int index;
+    if (f_type(d) != 3) return 0;
+    index = int'(d[`VRX_JOB_AUX] >> 4) & 3;
+    if (index == 0) return RL / 8;
+    if (index == 1) return RL / 8 + 9 * f_len(d) / 8;
+    return 0;
+  endfunction
+
+  function automatic int deadline_of(logic [`VRX_JOB_W-1:0] d, longint distance_now);
+    longint left;
+    left = longint'(RL - lead_of(d)) - distance_now;
+    if (left < 0) left = 0;
+    return (m_tick + int'(left << d[`VRX_JOB_RATE])) & 16'hffff;
+  endfunction
+
+  // The first window of a pair has finished: the second becomes the channel's
+  // job, or its abort record is due
+  function automatic void promote(int c);
+    if (s_valid[c]) begin
+      m_state[c] = M_WAIT;
+      m_desc[c] = s_desc[c];
+      m_second[c] = 1;
+      m_ready[c] = s_ready[c];
+      m_deadline[c] = s_deadline[c];
+      m_preempted[c] = 0;
+      m_elig_age[c] = 0;
+      m_last_elig[c] = -1000;
+      m_doomed[c] = 0;
+      m_causes[c] = 0;
+      s_valid[c] = 0;
+    end else if (s_lost[c]) begin
+      m_state[c] = M_GONE;
+      m_desc[c] = s_desc[c];
+      m_second[c] = 1;
+      m_gone_time[c] = now;
+      m_gone_low[c] = n_ready_low;
+      m_causes[c] = s_causes[c];
+      s_lost[c] = 0;
+    end
+  endfunction
+
   task automatic model_reset();
     for (int c = 0; c < NC; c++) begin
       m_state[c] = M_EMPTY;
@@ -268,6 +329,9 @@ module tb_sched;
       m_last_elig[c] = -1000;
       m_doomed[c] = 0;
       m_causes[c] = 0;
+      s_valid[c] = 0;
+      s_lost[c] = 0;
+      s_causes[c] = 0;
     end
     m_credits = 256;
     m_tick = 0;
@@ -308,6 +372,8 @@ module tb_sched;
           m_gone_low[run_ch] = n_ready_low;
           m_causes[run_ch] = snap_causes;
           m_credits += f_reserve(m_desc[run_ch]);
+          s_valid[run_ch] = 0;
+          s_lost[run_ch] = 0;
           run_ch = -1;
         end else if (snap_preempt_ok) begin
           n_preempt++;
@@ -329,6 +395,7 @@ module tb_sched;
         if (fft_xform_done && run_phase == PH_XFORM) run_phase = PH_READOUT;
         if (fft_done && run_phase == PH_READOUT) begin
           m_state[run_ch] = M_EMPTY;
+          promote(run_ch);
           run_ch = -1;
         end
       end
@@ -355,6 +422,7 @@ module tb_sched;
                                m_deadline[c], j, m_deadline[j]));
             end
           end
+          if (m_second[c]) n_second_disp++;
           m_state[c] = M_RUN;
           m_doomed[c] = 0;
           m_causes[c] = 0;
@@ -405,6 +473,8 @@ module tb_sched;
           m_state[c] = M_EMPTY;
           m_doomed[c] = 0;
           m_causes[c] = 0;
+          s_valid[c] = 0;
+          s_lost[c] = 0;
         end
       end
 
@@ -414,6 +484,12 @@ module tb_sched;
         c = int'(job_desc[`VRX_JOB_CH]);
         m_state[c] = M_WAIT;
         m_desc[c] = job_desc;
+        m_second[c] = 0;
+        s_valid[c] = job_pair;
+        s_desc[c] = job_second;
+        s_ready[c] = 0;
+        s_lost[c] = 0;
+        s_causes[c] = 0;
         m_ready[c] = 0;
         m_preempted[c] = 0;
         m_elig_age[c] = 0;
@@ -441,7 +517,7 @@ module tb_sched;
           room = f_reserve(m_desc[c]) <= m_credits;
           if (m_state[c] == M_WAIT && !m_ready[c] && d >= f_len(m_desc[c]) && d < RL) begin
             m_ready[c] = 1;
-            m_deadline[c] = (m_tick + int'((RL - d) << m_desc[c][`VRX_JOB_RATE])) & 16'hffff;
+            m_deadline[c] = deadline_of(m_desc[c], d);
           end
           if (m_state[c] == M_WAIT && (cancelled(c) || d >= RL)) begin
             if (!m_doomed[c]) begin
@@ -468,6 +544,30 @@ module tb_sched;
           m_last_elig[c] = now;
         end else begin
           m_elig_age[c] = 0;
+        end
+      end
+
+      // Second windows: own readiness and deadline, and own overwrite guard
+      for (int c = 0; c < NC; c++) begin
+        if (s_valid[c]) begin
+          longint d;
+          bit room;
+          d = distance(wc[c], s_desc[c][`VRX_JOB_START]);
+          room = f_reserve(s_desc[c]) <= m_credits;
+          if (!s_ready[c] && d >= f_len(s_desc[c]) && d < RL) begin
+            s_ready[c] = 1;
+            s_deadline[c] = deadline_of(s_desc[c], d);
+          end
+          if (cancelled(c) || d >= RL) begin
+            s_valid[c] = 0;
+            s_lost[c] = 1;
+            n_second_lost++;
+            if (cancelled(c)) s_causes[c][`VRX_ABORT_CANCEL] = 1;
+            if (d >= RL && room) s_causes[c][`VRX_ABORT_OVERWRITE] = 1;
+            if (d >= RL && !room) s_causes[c][`VRX_ABORT_OVERRUN] = 1;
+            // The first may already have finished in this cycle
+            if (m_state[c] == M_EMPTY) promote(c);
+          end
         end
       end
 
@@ -538,15 +638,27 @@ module tb_sched;
     end
   end
 
-  // Deadlines of the slots against the model once both call a job ready
+  // Deadlines of the slots against the model once both call a job ready, for
+  // the window offered and for a second window still held
   generate
     for (gc = 0; gc < NC; gc++) begin : g_deadline_check
+      // The window the channel offers has turned ready in the design
+      wire first_waiting = dut.g_slot[gc].u_pair.u_first.state_reg == 2'd1;
+      wire first_empty = dut.g_slot[gc].u_pair.u_first.state_reg == 2'd0;
+      wire second_waiting = dut.g_slot[gc].u_pair.u_second.state_reg == 2'd1;
+      wire offered_ready = first_waiting ? dut.g_slot[gc].u_pair.u_first.ready_reg :
+          first_empty && second_waiting && dut.g_slot[gc].u_pair.u_second.ready_reg;
+
       always @(posedge clk) begin
-        if (rst_n && m_state[gc] == M_WAIT && m_ready[gc] && dut.g_slot[gc].u_slot.ready_reg &&
-            dut.g_slot[gc].u_slot.state_reg == 2'd1 &&
-            dut.g_slot[gc].u_slot.deadline_reg !== 16'(m_deadline[gc]))
+        if (rst_n && m_state[gc] == M_WAIT && m_ready[gc] && offered_ready &&
+            dut.g_slot[gc].u_pair.deadline !== 16'(m_deadline[gc]))
           fail($sformatf("deadline of ch %0d is %0d, model %0d", gc,
-                         dut.g_slot[gc].u_slot.deadline_reg, m_deadline[gc]));
+                         dut.g_slot[gc].u_pair.deadline, m_deadline[gc]));
+        if (rst_n && s_valid[gc] && s_ready[gc] && dut.g_slot[gc].u_pair.u_second.ready_reg &&
+            dut.g_slot[gc].u_pair.u_second.state_reg == 2'd1 &&
+            dut.g_slot[gc].u_pair.u_second.deadline_reg !== 16'(s_deadline[gc]))
+          fail($sformatf("deadline of the second window of ch %0d is %0d, model %0d", gc,
+                         dut.g_slot[gc].u_pair.u_second.deadline_reg, s_deadline[gc]));
       end
     end
   endgenerate
@@ -680,6 +792,9 @@ module tb_sched;
     n_stall_owed = 0;
     n_fft_abort = 0;
     n_preempt = 0;
+    n_second_disp = 0;
+    n_second_lost = 0;
+    job_pair <= 1'b0;
     cycles(4);
     rst_n <= 1'b1;
     cycles(2);
@@ -770,6 +885,10 @@ module tb_sched;
       13: test_random(7);
       14: test_abort_stall();
       15: test_abort_storm(3);
+      16: test_pair_order();
+      17: test_pair_cancel();
+      18: test_pair_overwrite();
+      19: test_pair_preempt();
       default: fail("no such test");
     endcase
     wait_drained(200000);
@@ -801,6 +920,10 @@ module tb_sched;
     run_test("random_seed7", 13);
     run_test("abort_stall", 14);
     run_test("abort_storm_seed3", 15);
+    run_test("pair_order", 16);
+    run_test("pair_cancel", 17);
+    run_test("pair_overwrite", 18);
+    run_test("pair_preempt", 19);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "vrx_sched unit tests failed");
     $finish;

@@ -1,12 +1,12 @@
 # Unit test of vrx_sync: make -f dv/sync/sync.mk test-sync
-SYNC_BUILD ?= build/sync
+SYNC_BUILD ?= $(or $(BUILD_ROOT),build)/sync
 VERILATOR ?= verilator
 
 SYNC_RTL := rtl/vrx_sync.v rtl/vrx_sync_control.v rtl/vrx_sync_store.v rtl/vrx_sync_select.v rtl/vrx_sync_job.v \
   rtl/vrx_sync_steps.v rtl/vrx_sync_detect.v \
   rtl/vrx_sync_offset.v rtl/vrx_sync_solve.v rtl/vrx_sync_ofdm.v rtl/vrx_sync_status.v \
   rtl/vrx_sync_header.v rtl/vrx_sync_db.v rtl/vrx_sync_burst.v rtl/vrx_sync_log_table.v
-SYNC_DV := dv/sva/vrx_sync_sva.sv dv/sva/vrx_sync_bind.sv dv/sync/tb_sync.sv
+SYNC_DV := dv/sva/vrx_sync_sva.sv dv/sva/vrx_sync_bind.sv dv/sva/vrx_cover_sync.sv dv/sync/tb_sync.sv
 SYNC_DEPS := $(SYNC_RTL) $(SYNC_DV) dv/sync/sync_tests.svh rtl/vrx_defs.vh rtl/vrx_sync_ctx.vh
 
 # Two builds: the default one, and a small ring with INDEX_START 3,000 samples below the wrap
@@ -16,7 +16,7 @@ SYNC_PARAMS_wrap := +define+TB_NC=2 +define+TB_MAX_SF=8 +define+TB_INDEX_START=3
 
 .PHONY: test-sync
 
-$(SYNC_BUILD)/%/Vtb_sync: $(SYNC_DEPS)
+$(SYNC_BUILD)/%/Vtb_sync: $(SYNC_DEPS) $(COVERAGE_DEPS)
 	@mkdir -p $(SYNC_BUILD)/$*
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  -j 4 -Irtl -Idv/sync $(SYNC_PARAMS_$*) --top-module tb_sync -CFLAGS -O1 \

@@ -1123,4 +1123,75 @@ task automatic run_tests();
   ov_early[14] = 0;
   go();
   done("training_back_across_wrap");
+
+  // Paired windows: E1 with D1 and every training pair go out in one transfer,
+  // the first record queues nothing, and each end of a pair is handled
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 3);
+  go();
+  if (pairs_seen[0] != 3) fail($sformatf("%0d paired transfers, expected 3", pairs_seen[0]));
+  done("pairs_in_one_packet");
+
+  // A cancel between the two windows: E1 finishes, D1 is cancelled, and the
+  // channel closes only on the abort record of D1
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 3);
+  sc[0].trig_state = ST_DOWN;
+  sc[0].trig_index = 0;
+  sc[0].trig_kind = TRIG_DISABLE_RECORD;
+  want_packets[0] = 0;
+  want_ends[0] = 0;
+  go();
+  done("pair_cancel_between_e1_d1");
+
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 3);
+  sc[0].trig_state = ST_TRAINING;
+  sc[0].trig_index = 0;
+  sc[0].trig_kind = TRIG_DISABLE_RECORD;
+  go();
+  done("pair_cancel_between_training0_1");
+
+  // The first window aborted ends both, the second aborted on its own ends the pair
+  for (int index = 0; index <= 1; index++) begin
+    begin_test();
+    packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 3);
+    sc[0].trig_state = ST_DOWN;
+    sc[0].trig_index = index;
+    sc[0].trig_cause = `VRX_ABORT_OVERWRITE;
+    want_packets[0] = 0;
+    want_ends[0] = 0;
+    go();
+    done($sformatf("pair_abort_%0s", index == 0 ? "e1" : "d1"));
+
+    begin_test();
+    packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 3);
+    sc[0].trig_state = ST_TRAINING;
+    sc[0].trig_index = index;
+    sc[0].trig_cause = `VRX_ABORT_OVERWRITE;
+    go();
+    done($sformatf("pair_abort_training%0d", index));
+  end
+
+  // The first record of a pair arriving after the pair's abort record is
+  // dropped by its type, with its generation still current
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 3);
+  sc[0].trig_state = ST_DOWN;
+  sc[0].trig_index = 0;
+  sc[0].trig_kind = TRIG_LATE_FIRST;
+  want_packets[0] = 0;
+  want_ends[0] = 0;
+  go();
+  if (late_dropped[0] != 1) fail("the late first record was not sent");
+  done("pair_late_e1_record_dropped");
+
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 3);
+  sc[0].trig_state = ST_TRAINING;
+  sc[0].trig_index = 2;
+  sc[0].trig_kind = TRIG_LATE_FIRST;
+  go();
+  if (late_dropped[0] != 1) fail("the late first record was not sent");
+  done("pair_late_training2_record_dropped");
 endtask

@@ -43,6 +43,8 @@ module tb_sync;
   logic job_valid;
   logic job_ready;
   logic [`VRX_JOB_W-1:0] job_desc;
+  logic job_pair;
+  logic [`VRX_JOB_W-1:0] job_second;
   logic [NC-1:0] ch_cancel;
   logic abort_valid;
   logic abort_ready;
@@ -107,6 +109,8 @@ module tb_sync;
       .job_valid           (job_valid),
       .job_ready           (job_ready),
       .job_desc            (job_desc),
+      .job_pair            (job_pair),
+      .job_second          (job_second),
       .ch_cancel           (ch_cancel),
       .abort_valid         (abort_valid),
       .abort_ready         (abort_ready),
@@ -320,6 +324,7 @@ module tb_sync;
   localparam int TRIG_STALE = 4;
   localparam int TRIG_TOGGLE = 5;
   localparam int TRIG_DOUBLE_REENABLE = 6;
+  localparam int TRIG_LATE_FIRST = 7;
 
   // Trigger index of the first search window after a packet end
   localparam int TRIG_AFTER_END = -2;
@@ -463,11 +468,13 @@ module tb_sync;
     return 1 << log2k;
   endfunction
 
-  // 16 P 4^e against CAP_THR P_preamble 4^e_preamble, exactly
+  // 16 P 4^e against CAP_THR P_preamble 4^e_preamble, exactly, with CAP_THR below 72 as 72
   function automatic bit capture_stronger(input int ch, input longint peak, input int e);
     bit [127:0] window_level, preamble_level;
+    int threshold;
+    threshold = (sc[ch].cap_thr < 72) ? 72 : sc[ch].cap_thr;
     window_level = 128'(peak) << (4 + 2 * e);
-    preamble_level = (128'(sc[ch].cap_thr) * 128'(r_pre_peak[ch])) << (2 * r_pre_exp[ch]);
+    preamble_level = (128'(threshold) * 128'(r_pre_peak[ch])) << (2 * r_pre_exp[ch]);
     return window_level > preamble_level;
   endfunction
 
@@ -1058,6 +1065,11 @@ module tb_sync;
   bit held[NC];
   bit [`VRX_JOB_W-1:0] held_desc[NC];
   longint held_start[NC];
+  // Second window of a paired job, answered after the first
+  bit held_second[NC];
+  bit [`VRX_JOB_W-1:0] second_desc[NC];
+  int pairs_seen[NC];
+  int late_dropped[NC];
   int held_number[NC];
   longint held_cycle[NC];
   bit serve_enable;
@@ -1072,6 +1084,44 @@ module tb_sync;
         ($urandom_range(0, 99) < job_ready_pct);
     m_ctl_ready <= ($urandom_range(0, 99) < sink_ready_pct);
   end
+
+  // E1 and training jobs 0 and 2 go out with their second window
+  function automatic bit pair_expected(input int ch);
+    bit [15:0] aux;
+    aux = exp_job[ch][`VRX_JOB_AUX];
+    if (exp_job[ch][`VRX_JOB_TYPE] == `VRX_TYPE_SYNC)
+      return r_state[ch] == ST_DOWN && r_count[ch] == 0;
+    if (exp_job[ch][`VRX_JOB_TYPE] == `VRX_TYPE_TRAINING) return aux[`VRX_AUX_TRAIN_INDEX] % 2 == 0;
+    return 0;
+  endfunction
+
+  // The record of a first window has been answered: the reference's next job
+  // must be the second window that went out with it, which is now the held job
+  task automatic take_second(input int ch);
+    if (!exp_job_valid[ch]) begin
+      fail($sformatf("ch%0d reference expects no job after the first window of a pair", ch));
+    end else if (second_desc[ch] !== exp_job[ch]) begin
+      fail($sformatf("ch%0d second window of pair %0d: start %h/%h phase %h/%h aux %h/%h freq %h/%h type %0d/%0d",
+                     ch, pairs_seen[ch], second_desc[ch][`VRX_JOB_START], exp_job[ch][`VRX_JOB_START],
+                     second_desc[ch][`VRX_JOB_PHASE], exp_job[ch][`VRX_JOB_PHASE],
+                     second_desc[ch][`VRX_JOB_AUX], exp_job[ch][`VRX_JOB_AUX],
+                     second_desc[ch][`VRX_JOB_FREQ], exp_job[ch][`VRX_JOB_FREQ],
+                     second_desc[ch][`VRX_JOB_TYPE], exp_job[ch][`VRX_JOB_TYPE]));
+    end
+    held_second[ch] = 0;
+    held[ch] = 1;
+    held_desc[ch] = second_desc[ch];
+    held_start[ch] = unwrap(ch, second_desc[ch][`VRX_JOB_START]);
+    held_number[ch] = jobs_seen[ch];
+    held_cycle[ch] = cycle;
+    jobs_seen[ch]++;
+    exp_job_valid[ch] = 0;
+    r_out[ch] = 1;
+    // No transfer may follow the record of a first window
+    repeat (40) @(posedge clk);
+    if (job_valid && int'(job_desc[`VRX_JOB_CH]) == ch)
+      fail($sformatf("ch%0d wrote a job on the record of a first window", ch));
+  endtask
 
   // Unwrapped index of a window start, taken near the reference's expectation
   function automatic longint unwrap(input int ch, input bit [31:0] start);
@@ -1101,6 +1151,11 @@ module tb_sync;
                        job_desc[`VRX_JOB_LOG2N], exp_job[ch][`VRX_JOB_LOG2N]));
       end
       if (held[ch]) fail($sformatf("ch%0d second job while one is held", ch));
+      if (job_pair !== pair_expected(ch))
+        fail($sformatf("ch%0d job %0d written with job_pair %0b", ch, jobs_seen[ch], job_pair));
+      held_second[ch] = job_pair;
+      second_desc[ch] = job_second;
+      if (job_pair) pairs_seen[ch]++;
       held[ch] <= 1'b1;
       held_desc[ch] <= job_desc;
       held_start[ch] <= unwrap(ch, job_desc[`VRX_JOB_START]);
@@ -1232,10 +1287,25 @@ module tb_sync;
     end
     held[ch] = 0;
     if (abort_cause_in >= 0) begin
+      // One abort record ends both windows of a pair, and the search goes on
+      // after the second, which is where the context stands
+      if (held_second[ch]) r_start[ch] = unwrap(ch, second_desc[ch][`VRX_JOB_START]);
+      held_second[ch] = 0;
       send_abort(ch, gen, abort_cause_in);
       r_out[ch] = 0;
       if (r_cancel[ch]) ref_close(ch);
       else ref_abort(ch, abort_cause_in);
+    end else if (held_second[ch] && r_cancel[ch]) begin
+      // A cancel past the first load: the first record, then the second's abort
+      if (kind >= `VRX_TYPE_TRAINING) send_symbol(ch, gen, d, 0, 0);
+      else send_peak(ch, gen, env_peak(ch, d, start), d);
+      held_second[ch] = 0;
+      repeat (20) @(posedge clk);
+      if (!ch_cancel[ch] || !ch_active[ch])
+        fail($sformatf("ch%0d closed on the first record of a pair", ch));
+      send_abort(ch, gen, `VRX_ABORT_CANCEL);
+      r_out[ch] = 0;
+      ref_close(ch);
     end else if (kind >= `VRX_TYPE_TRAINING) begin
       longint m;
       int fine, drift, train;
@@ -1264,6 +1334,7 @@ module tb_sync;
         ref_close(ch);
       end else begin
         ref_symbol(ch, fine, drift);
+        if (held_second[ch]) take_second(ch);
       end
     end else begin
       peak_t p;
@@ -1293,6 +1364,7 @@ module tb_sync;
         ref_close(ch);
       end else begin
         ref_peak(ch, p.bin, p.frac, p.par, p.e, p.peak, p.total, p.early);
+        if (held_second[ch]) take_second(ch);
       end
     end
   endtask
@@ -1376,6 +1448,36 @@ module tb_sync;
       fail($sformatf("ch%0d did not restart after the toggle", ch));
   endtask
 
+  // The second window of a pair is overwritten while the first runs, and the
+  // first record reaches the channel only after the abort record: the record
+  // must be dropped although its generation matches
+  task automatic late_first_flow(input int ch);
+    bit [`VRX_JOB_W-1:0] d;
+    bit gen;
+    int waited;
+    d = held_desc[ch];
+    gen = d[`VRX_JOB_GEN];
+    if (!held_second[ch]) fail($sformatf("ch%0d late first record without a pair", ch));
+    held[ch] = 0;
+    held_second[ch] = 0;
+    r_start[ch] = unwrap(ch, second_desc[ch][`VRX_JOB_START]);
+    send_abort(ch, gen, `VRX_ABORT_OVERWRITE);
+    r_out[ch] = 0;
+    ref_abort(ch, `VRX_ABORT_OVERWRITE);
+    waited = 0;
+    while (!held[ch] && waited < 400) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!held[ch]) fail($sformatf("ch%0d wrote no job after the pair's abort", ch));
+    if (int'(d[`VRX_JOB_TYPE]) >= `VRX_TYPE_TRAINING) send_symbol(ch, gen, d, 1234, 0);
+    else send_peak(ch, gen, env_peak(ch, d, held_start[ch]), d);
+    repeat (40) @(posedge clk);
+    if (job_valid && int'(job_desc[`VRX_JOB_CH]) == ch)
+      fail($sformatf("ch%0d wrote a job on a late first record", ch));
+    late_dropped[ch]++;
+  endtask
+
   function automatic int trigger_index(input int ch);
     if (r_state[ch] == ST_SEARCH) return held_number[ch];
     if (r_state[ch] == ST_PAYLOAD) return r_sent[ch];
@@ -1408,6 +1510,7 @@ module tb_sync;
                   retire(c, -1);
                 end
                 TRIG_TOGGLE: toggle_flow(c);
+                TRIG_LATE_FIRST: late_first_flow(c);
                 default: disable_flow(c, sc[c].trig_kind);
               endcase
             end else begin
@@ -1653,6 +1756,9 @@ module tb_sync;
       exp_job_valid[c] = 0;
       exp_bursts[c].delete();
       held[c] = 0;
+      held_second[c] = 0;
+      pairs_seen[c] = 0;
+      late_dropped[c] = 0;
       jobs_seen[c] = 0;
       held_number[c] = -1;
       r_ev_detect[c] = 0;
