@@ -455,7 +455,7 @@ def main():
     known = run_top.read_known_failures()
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_case, path, form, build_errors): path.stem for path in paths}
+        futures = {pool.submit(run_top.slotted(run_case), path, form, build_errors): path.stem for path in paths}
         for future in concurrent.futures.as_completed(futures):
             name = futures[future]
             try:

@@ -31,7 +31,7 @@ def exact_turns(value):
 
 
 def angle_error(code, value):
-    """Distance in 2^-16 turn between an angle code and the exact angle of value."""
+    """Distance in 2^-24 turn between an angle code and the exact angle of value."""
     return abs(((code / TURN - exact_turns(value)) + 0.5) % 1.0 - 0.5) * TURN
 
 
@@ -42,7 +42,7 @@ def vectoring_circle():
     rng = np.random.default_rng(1)
     for degrees in list(range(-180, 181, 5)) + list(rng.uniform(-180, 180, 500)):
         # The normalizing shift leaves the largest component at 2^14 or more
-        radius = rng.uniform(2 ** 14, 32767)
+        radius = rng.uniform(2 ** 22, 2 ** 23 - 1)
         value = radius * np.exp(1j * math.radians(degrees))
         x, y = int(round(value.real)), int(round(value.imag))
         assert angle_error(track.cordic_vector(x, y), complex(x, y)) <= 2, degrees
@@ -50,23 +50,23 @@ def vectoring_circle():
 
 @check("vectoring without the quarter-turn pre-rotation fails at 170 degrees")
 def vectoring_needs_prerotation():
-    value = 30000 * np.exp(1j * math.radians(170))
+    value = 8000000 * np.exp(1j * math.radians(170))
     x, y = int(round(value.real)), int(round(value.imag))
     wrong = track.cordic_vector(x, y, prerotate=False) * 360 / TURN
     assert abs(wrong - 99.88) < 0.05, wrong
     assert angle_error(track.cordic_vector(x, y), complex(x, y)) <= 2
 
 
-@check("rotation is within 2^-12 |p| + 2 of the exact rotation all round the circle")
+@check("rotation is within 2^-21 |p| + 2 of the exact rotation all round the circle")
 def rotation_circle():
     rng = np.random.default_rng(2)
-    for angle in list(range(-TURN // 2, TURN // 2, 1 << 10)) + list(rng.integers(-TURN // 2,
+    for angle in list(range(-TURN // 2, TURN // 2, 1 << 18)) + list(rng.integers(-TURN // 2,
                                                                               TURN // 2, 500)):
         value = rng.uniform(0, 2 ** 30) * np.exp(2j * np.pi * rng.uniform())
         x, y = int(round(value.real)), int(round(value.imag))
         got = track.cordic_rotate(x, y, int(angle))
         exact = complex(x, y) * np.exp(2j * np.pi * int(angle) / TURN)
-        assert abs(got - exact) <= 2 ** -12 * abs(exact) + 2, (angle, got, exact)
+        assert abs(got - exact) <= 2 ** -21 * abs(exact) + 2, (angle, got, exact)
 
 
 @check("normalizing shift rounds and brings the largest component into 16 bits")

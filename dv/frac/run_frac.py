@@ -286,8 +286,13 @@ class Result:
 WORKERS = None
 
 
+def holding_slot(function, *arguments):
+    with run_top.simulation_slot():
+        return function(*arguments)
+
+
 def in_workers(calls):
-    futures = [WORKERS.submit(function, *arguments) for function, arguments in calls]
+    futures = [WORKERS.submit(holding_slot, function, *arguments) for function, arguments in calls]
     return [future.result() for future in futures]
 
 

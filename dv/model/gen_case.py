@@ -20,6 +20,7 @@ BUILDS = {
     "default": (8, 12, 0),
     "wrap": (8, 12, 0xC0000000 - 6000),
     "small": (1, 8, 0),
+    "six9": (6, 9, 0),
 }
 MODULATIONS = {"BPSK": tx.MOD_BPSK, "QPSK": tx.MOD_QPSK, "QAM16": tx.MOD_QAM16}
 MODULATION_NAMES = {value: name for name, value in MODULATIONS.items()}
@@ -151,8 +152,8 @@ class Session:
 
     def build_stream(self):
         # Optional packet keys: taps, delay, ppm and slip_at (one sample dropped)
-        # shape the channel; tx_sync, mod_field, reserved and crc_flip make the
-        # packet fail on purpose, and expect then names the failure. A packet
+        # shape the channel; tx_sync, mod_field, m_field, reserved, padding and crc_flip
+        # make the packet fail on purpose, and expect then names the failure. A packet
         # may also start at an absolute sample ("at") and so overlap the one
         # before it.
         plan = self.plan
@@ -167,9 +168,11 @@ class Session:
             m = packet["m"]
             bits = tx.random_payload(self.rng, m, mod, packet["nsym"])
             s1, s2 = packet.get("tx_sync", [plan.s1, plan.s2])
-            header = tx.header_word(packet.get("mod_field", mod), tx.M_CODES[m],
-                                    packet["nsym"] - 1, reserved=packet.get("reserved", 0),
-                                    crc_flip=packet.get("crc_flip", 0), sf=self.sf)
+            m_field = packet.get("m_field", tx.M_CODES[m])
+            header = tx.header_word(packet.get("mod_field", mod), m_field, packet["nsym"] - 1,
+                                    reserved=packet.get("reserved", 0),
+                                    crc_flip=packet.get("crc_flip", 0),
+                                    padding=packet.get("padding", 0), sf=self.sf)
             wave, header = tx.packet(self.sf, s1, s2, mod, m, bits, header)
             nominal = len(wave)
             if "slip_at" in packet:

@@ -1,11 +1,11 @@
 # Reference model self-checks and test case generation
 
 MODEL_DIR := dv/model
-MODEL_BUILD ?= build/model
+MODEL_BUILD ?= $(BUILD_ROOT)/model
 MODEL_CASES := $(filter-out dv/tests/cases/tb_%.json,$(wildcard dv/tests/cases/*.json))
 MODEL_SOURCES := $(wildcard $(MODEL_DIR)/*.py)
 
-.PHONY: test-model model-cases
+.PHONY: test-model model-cases chain-bound
 
 test-model:
 	mkdir -p $(MODEL_BUILD)
@@ -15,3 +15,8 @@ model-cases: $(patsubst dv/tests/cases/%.json,$(MODEL_BUILD)/cases/%/stim.txt,$(
 
 $(MODEL_BUILD)/cases/%/stim.txt: dv/tests/cases/%.json $(MODEL_SOURCES)
 	python3 $(MODEL_DIR)/gen_case.py $< $(@D)
+
+# Scheduler bounds over the chains of a packet (specification, Start bound)
+chain-bound:
+	python3 $(MODEL_DIR)/chain_bound.py --channels 8 --max-sf 10 11 12
+	python3 $(MODEL_DIR)/chain_bound.py --channels 6 1 --max-sf 8 9

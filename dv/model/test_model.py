@@ -266,6 +266,26 @@ def channel_ppm():
     assert abs(stretched[k] - expected) < 1e-3
 
 
+@check("a delayed or drifted packet keeps its last receiver sample")
+def channel_packet_end():
+    # The receiver instants are n rate - delay, and the last one must lie inside the
+    # packet: a floor of (length + delay) / rate leaves it out and that sample zero.
+    sf, m, nsym = 7, 64, 1
+    bits = tx.random_payload(np.random.default_rng(6), m, tx.MOD_BPSK, nsym)
+    wave, header = tx.packet(sf, 16, 32, tx.MOD_BPSK, m, bits)
+    length = len(wave)
+    sent_at = lambda t: tx.packet_at(t, sf, 16, 32, tx.MOD_BPSK, m, bits, header)
+    for delay, ppm in [(0.5, 0.0), (0.25, 20.0), (0.0, 20.0), (0.75, -20.0), (0.0, -20.0)]:
+        rate = 1.0 + ppm * 1e-6
+        exact = channel.sample_exact(sent_at, length, delay=delay, ppm=ppm)
+        smooth = channel.resample(wave, delay, ppm)
+        for y in (exact, smooth):
+            last = (len(y) - 1) * rate - delay
+            assert last < length <= last + rate, (delay, ppm, len(y), last)
+        # The exact channel's last sample is the packet's own, not the zero after it
+        assert abs(exact[-1]) > 0.05, (delay, ppm, abs(exact[-1]))
+
+
 @check("awgn power")
 def channel_noise():
     rng = np.random.default_rng(4)
@@ -669,7 +689,7 @@ def capture_reference():
 
     # The first detecting window holds 16 samples of the preamble, so the run's
     # mean peak power is 0.754 of the last window's. Against the last window a
-    # preamble 3.45 times as strong stays below CAP_THR 4.0 and one 4.6 times as
+    # preamble 4.3 times as strong stays below CAP_THR 5.0 and one 5.8 times as
     # strong passes; against the mean both would pass.
     def pair(ratio):
         return [
@@ -679,7 +699,7 @@ def capture_reference():
              "level_db": -10.0 + 10 * math.log10(ratio)},
         ]
 
-    case = packet_case(7, pair(3.45), seed=12, cap_k=2)
+    case = packet_case(7, pair(4.3), seed=12, cap_k=2, cap_thr=80)
     receiver = case.receiver
     run = receiver.detections[0]["windows"]
     assert run[0] == 256 and len(run) == 4
@@ -689,14 +709,14 @@ def capture_reference():
     assert receiver.counters["capture"] == 0
     assert receiver.counters["header_error"] == 1
 
-    case = packet_case(7, pair(4.6), seed=12, cap_k=2)
+    case = packet_case(7, pair(5.8), seed=12, cap_k=2, cap_thr=80)
     assert case.receiver.counters["capture"] == 1
     assert not case.check_intent()
     good = [p for p in case.receiver.packets if p["good"]]
     assert abs(good[0]["t"] - aligned_timing(368, 7, 368 + 13 * n_chips, n_chips)) < 0.05
 
     # A third preamble in the header of the second is compared with the second's
-    # capturing window: twice as strong does not take over, 4.5 times does. Against
+    # capturing window: twice as strong does not take over, 5.6 times does. Against
     # the first packet's detection both would be 20 dB or more above.
     def chain(level_db):
         second = 300 + 13 * n_chips + 10
@@ -708,11 +728,11 @@ def capture_reference():
             {"at": second + 13 * n_chips + 20, "mod": "BPSK", "m": 64, "nsym": 2, "foff": 3},
         ]
 
-    case = packet_case(7, chain(-3.0), seed=12, cap_k=2)
+    case = packet_case(7, chain(-3.0), seed=12, cap_k=2, cap_thr=80)
     assert case.receiver.counters["capture"] == 1
     assert case.receiver.counters["header_error"] == 1
 
-    case = packet_case(7, chain(-6.5), seed=12, cap_k=2)
+    case = packet_case(7, chain(-7.5), seed=12, cap_k=2, cap_thr=80)
     receiver = case.receiver
     assert receiver.counters["capture"] == 2
     assert not case.check_intent()
@@ -720,6 +740,77 @@ def capture_reference():
     second = 300 + 13 * n_chips + 10
     assert abs(good[0]["t"] - aligned_timing(second, -11, second + 13 * n_chips + 20,
                                              n_chips)) < 0.05
+
+
+@check("CAP_THR below 4.5 acts as 4.5, so a packet's own header does not capture it")
+def capture_floor_register():
+    # SF7, f = -28.625, 0.375 sample of delay: the search windows that detect the
+    # packet straddle chirp boundaries, and its own header windows reach about 3.1
+    # times their reference, so CAP_THR 2.5 with CAP_K 2 would drop it.
+    packets = [{"lead_in": 300, "delay": 0.375, "mod": "QPSK", "m": 64, "nsym": 2,
+                "foff": -28.625}]
+    ratios = []
+    original = model.Receiver.stronger
+
+    def stronger(receiver, window, reference):
+        ratios.append(window.peak_power / reference.peak_power)
+        return original(receiver, window, reference)
+
+    model.Receiver.stronger = stronger
+    try:
+        for cap_thr in (0, 40, 71, 72):
+            ratios.clear()
+            case = packet_case(7, packets, seed=3, cap_k=2, cap_thr=cap_thr)
+            assert case.receiver.capture_threshold() == 72
+            assert case.receiver.counters["capture"] == 0
+            assert len([p for p in case.receiver.packets if p["good"]]) == 1
+            assert not case.check_intent(), case.check_intent()
+        assert 3.0 < max(ratios) < 4.5 / 1.1, ratios
+        assert packet_case(7, packets, seed=3, cap_k=2, cap_thr=80).receiver \
+            .capture_threshold() == 80
+
+        # The register value taken as it stands captures the packet's own header
+        floor = model.CAP_THR_FLOOR
+        model.CAP_THR_FLOOR = 0
+        try:
+            case = packet_case(7, packets, seed=3, cap_k=2, cap_thr=40, model_strict=False)
+        finally:
+            model.CAP_THR_FLOOR = floor
+        assert case.receiver.counters["capture"] == 1
+        assert not [p for p in case.receiver.packets if p["good"]]
+    finally:
+        model.Receiver.stronger = original
+
+
+@check("header windows of value 0 stay more than 1 dB below the CAP_THR floor of 4.5")
+def capture_floor():
+    # The reference is the last detecting search window, which loses power to the
+    # fraction of the peak, to fractional timing and near B/4 to the band edge,
+    # while the aligned header windows do not. These noise-free cases are the worst
+    # of a sweep of f, timing and grid phase at SF7 and SF12.
+    ratios = []
+
+    def record(receiver, window, reference):
+        value = ((window.peak + 2) >> 2) % (1 << (receiver.sf - 2))
+        if value == 0:
+            ratios.append(window.peak_power / reference.peak_power)
+        return False
+
+    stronger = model.Receiver.stronger
+    model.Receiver.stronger = record
+    try:
+        for sf, foff, delay, lead_in in ((7, -31.375, 0.625, 87), (7, -31.625, 0.375, 89),
+                                         (7, -28.375, 0.75, 80), (12, -1023.5, 0.0, 4731)):
+            ratios.clear()
+            case = single_packet(sf, foff, lead_in, seed=41, delay=delay)
+            assert len([p for p in case.receiver.packets if p["good"]]) == 1
+            assert ratios, (sf, foff)
+            worst = max(ratios)
+            print(f"  SF{sf} f {foff} delay {delay} lead-in {lead_in}: value-0 header windows "
+                  f"up to {worst:.2f} times the reference")
+            assert worst < 4.5 / 10 ** 0.1, (sf, foff, worst)
+    finally:
+        model.Receiver.stronger = stronger
 
 
 @check("disable in the payload cuts the packet with DISABLED")

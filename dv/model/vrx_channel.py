@@ -36,6 +36,16 @@ def multipath(x, taps):
     return y
 
 
+def instant_count(length, delay, rate):
+    """Receiver samples whose instants n rate - delay fall before the end of a signal of
+    length samples.
+
+    We take the ceiling, so the last instant inside the signal is kept. The floor left the
+    last receiver sample of a delayed or drifted packet at zero.
+    """
+    return int(np.ceil((length + delay) / rate))
+
+
 def resample(x, delay=0.0, ppm=0.0):
     """Band-limited resampling at receiver instants n (1 + ppm 1e-6) - delay.
 
@@ -51,7 +61,7 @@ def resample(x, delay=0.0, ppm=0.0):
             y[:len(x) + shift] = x[-shift:]
         return y
 
-    count = int(np.floor((len(x) + delay) / (1.0 + ppm * 1e-6)))
+    count = instant_count(len(x), delay, 1.0 + ppm * 1e-6)
     instants = np.arange(count, dtype=np.float64) * (1.0 + ppm * 1e-6) - delay
     window = np.kaiser(2 * SINC_HALF_LENGTH + 1, 8.0)
     y = np.zeros(count, dtype=np.complex128)
@@ -82,7 +92,7 @@ def sample_exact(waveform, length, taps=(), delay=0.0, ppm=0.0):
     taps = list(taps) or [(0, 1.0)]
     longest = max(tap_delay for tap_delay, _ in taps)
     rate = 1.0 + ppm * 1e-6
-    count = int(np.floor((length + max(longest, 0) + delay) / rate))
+    count = instant_count(length + max(longest, 0), delay, rate)
     instants = np.arange(count, dtype=np.float64) * rate - delay
     y = np.zeros(count, dtype=np.complex128)
     for tap_delay, gain in taps:

@@ -13,6 +13,8 @@ PHASE_MOD = 1 << 32
 PREFIX_BACKOFF = None
 MARGIN = 0.01
 CAPTURE_MARGIN = 0.1
+# CAP_THR values below 4.5 (Q8.4) act as 4.5
+CAP_THR_FLOOR = 72
 
 # Fractional peaks in 2^-10 bin, offsets in 2^-11 internally and 2^-8 in the report
 FRAC_BITS = 10
@@ -573,11 +575,17 @@ class Receiver:
 
     # Capture of a stronger preamble
 
+    def capture_threshold(self):
+        """CAP_THR as it acts. The detecting windows can sit 6.3 dB below a clean window, and
+        a packet's own header windows then reach up to about 4.3 times the reference."""
+        return max(self.cap_thr, CAP_THR_FLOOR)
+
     def stronger(self, window, reference):
         """16 P 4^e > CAP_THR P_ref 4^e_ref, refused when a 10% band around the
         threshold or either power's error bound could turn the decision."""
+        threshold = self.capture_threshold()
         power = 16 * window.peak_power
-        limit = self.cap_thr * reference.peak_power
+        limit = threshold * reference.peak_power
         if not self.strict:
             return power > limit
         ranges = []
@@ -587,7 +595,7 @@ class Receiver:
             ranges.append((max(root - error, 0.0) ** 2, (root + error) ** 2))
         (low, high), (ref_low, ref_high) = ranges
         near = abs(power - limit) <= CAPTURE_MARGIN * limit
-        unsure = (16 * low > self.cap_thr * ref_high) != (16 * high > self.cap_thr * ref_low)
+        unsure = (16 * low > threshold * ref_high) != (16 * high > threshold * ref_low)
         if near or unsure or power == limit:
             raise MarginalDecision(f"capture power {window.peak_power:.4g} against reference "
                                    f"{reference.peak_power:.4g} at {window.start}")

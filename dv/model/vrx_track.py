@@ -117,18 +117,26 @@ def training_product(first, second, m):
 
 
 def training_phase(z_re, z_im):
-    """psi in 2^-16 turn from the CORDIC, with Z shifted so that its larger component
-    has 15 bits. A small Z is shifted up, or the CORDIC would lose the 2-LSB match."""
+    """psi in 2^-16 turn, rounded half up from the CORDIC's 2^-24 turn, with Z shifted so
+    that its larger component has 23 bits. A small Z is shifted up, or the CORDIC would
+    lose the 2-LSB match."""
     if z_re == z_im == 0:
         return 0
-    shift = max(abs(z_re), abs(z_im)).bit_length() - (PRODUCT_BITS - 1)
+    shift = max(abs(z_re), abs(z_im)).bit_length() - (MANTISSA_BITS - 1)
     if shift < 0:
-        return cordic_vector(z_re << -shift, z_im << -shift)
+        return fine_code(cordic_vector(z_re << -shift, z_im << -shift))
     while True:
         x, y = shift_round(z_re, shift), shift_round(z_im, shift)
-        if max(abs(x), abs(y)) < 1 << (PRODUCT_BITS - 1):
-            return cordic_vector(x, y)
+        if max(abs(x), abs(y)) < 1 << (MANTISSA_BITS - 1):
+            return fine_code(cordic_vector(x, y))
         shift += 1
+
+
+def fine_code(angle):
+    """An angle in 2^-24 turn rounded half up to FINE's 2^-16 turn, signed."""
+    drop = ANGLE_BITS - FINE_BITS
+    code = ((angle % (1 << ANGLE_BITS)) + (1 << (drop - 1))) >> drop
+    return (code + (1 << (FINE_BITS - 1))) % (1 << FINE_BITS) - (1 << (FINE_BITS - 1))
 
 
 def divide_by_nine(value):
@@ -172,19 +180,22 @@ def earliest_path(early, m):
 
 # Fixed-point rendering of the pilot tracking steps, to check the float model against
 
-ANGLE_BITS = 16
+ANGLE_BITS = 24
+FINE_BITS = 16
 QUARTER = 1 << (ANGLE_BITS - 2)
-CORDIC_STEPS = 16
+CORDIC_STEPS = 24
+# Pilot products are shifted into 16 bits, and the CORDIC's own mantissa has 24
 PRODUCT_BITS = 16
+MANTISSA_BITS = 24
 GUARD_BITS = 4
-# Arctangents carry four bits below the 2^-16 turn of the angles
+# Arctangents carry four bits below the 2^-24 turn of the angles
 ATAN_TABLE = [int(round(np.arctan(2.0 ** -i) / (2 * np.pi) * (1 << (ANGLE_BITS + GUARD_BITS))))
               for i in range(CORDIC_STEPS)]
 CORDIC_GAIN = float(np.prod([np.sqrt(1 + 4.0 ** -i) for i in range(CORDIC_STEPS)]))
 
 
 def wrap_angle(angle):
-    """Signed angle in 2^-16 turn."""
+    """Signed angle in 2^-24 turn."""
     return (angle + (1 << (ANGLE_BITS - 1))) % (1 << ANGLE_BITS) - (1 << (ANGLE_BITS - 1))
 
 
@@ -206,7 +217,7 @@ def normalize(values, bits=PRODUCT_BITS):
 
 
 def cordic_vector(x, y, prerotate=True):
-    """Angle of x + jy in 2^-16 turn. With prerotate, a vector in the left half-plane is
+    """Angle of x + jy in 2^-24 turn. With prerotate, a vector in the left half-plane is
     first turned by a quarter turn and the quarter is added to the angle."""
     quarters = 0
     if prerotate and x < 0:
@@ -226,8 +237,8 @@ def cordic_vector(x, y, prerotate=True):
 
 
 def cordic_rotate(x, y, angle):
-    """x + jy turned by angle (2^-16 turn): quarter turns from the top two bits of the
-    angle, the rest by 16 iterations, and the gain removed at the end."""
+    """x + jy turned by angle (2^-24 turn): quarter turns from the top two bits of the
+    angle, the rest by 24 iterations, and the gain removed at the end."""
     angle %= 1 << ANGLE_BITS
     for _ in range(angle >> (ANGLE_BITS - 2)):
         x, y = -y, x
@@ -248,13 +259,13 @@ def fixed_tracking(spectrum, estimate, m):
 
     The angle starts at theta - (3M/8) alpha for k = -3M/8 and steps by alpha on every
     subcarrier index. alpha is 8 alpha shifted right by three, so the angle runs in
-    2^-19 turn and is rounded to 2^-16 turn for each rotation.
+    2^-27 turn and is rounded to 2^-24 turn for each rotation.
     """
     pilots = pilot_products(spectrum, estimate, m)
     parts, _ = normalize(list(pilots))
     shifted = [complex(re, im) for re, im in parts]
     pairs = sum(b * a.conjugate() for a, b in zip(shifted[:-1], shifted[1:]))
-    ((s_re, s_im),), _ = normalize([pairs])
+    ((s_re, s_im),), _ = normalize([pairs], MANTISSA_BITS)
     eight_alpha = cordic_vector(s_re, s_im)
 
     # Common phase from the shifted pilot products turned by -k alpha
@@ -264,7 +275,7 @@ def fixed_tracking(spectrum, estimate, m):
     for value in shifted:
         common += cordic_rotate(int(value.real), int(value.imag), shift_round(angle, 3))
         angle -= PILOT_SPACING * eight_alpha
-    ((c_re, c_im),), _ = normalize([common])
+    ((c_re, c_im),), _ = normalize([common], MANTISSA_BITS)
     theta = cordic_vector(c_re, c_im)
 
     angle = (theta << 3) - edge * eight_alpha
