@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import contextlib
 import json
 import os
 import pathlib
@@ -36,6 +37,7 @@ BUILDS = {
     "default": {"VRX_TB_NUM_CHANNELS": "8", "VRX_TB_MAX_SF": "12", "VRX_TB_INDEX_START": "32'd0"},
     "wrap": {"VRX_TB_NUM_CHANNELS": "8", "VRX_TB_MAX_SF": "12", "VRX_TB_INDEX_START": "32'd3221219472"},
     "small": {"VRX_TB_NUM_CHANNELS": "1", "VRX_TB_MAX_SF": "8", "VRX_TB_INDEX_START": "32'd0"},
+    "six9": {"VRX_TB_NUM_CHANNELS": "6", "VRX_TB_MAX_SF": "9", "VRX_TB_INDEX_START": "32'd0"},
 }
 
 # Modes whose stimulus comes from helper cases generated next to the test
@@ -58,12 +60,38 @@ def cpu_count():
         return os.cpu_count() or 1
 
 
+@contextlib.contextmanager
+def simulation_slot():
+    """Hold one of the slots that make test hands out through the pipe named by VRX_SLOTS,
+    so that the runners side by side never run more simulations than the machine has cores."""
+    path = os.environ.get("VRX_SLOTS")
+    if not path:
+        yield
+        return
+    pipe = os.open(path, os.O_RDWR)
+    try:
+        token = os.read(pipe, 1)
+        try:
+            yield
+        finally:
+            os.write(pipe, token)
+    finally:
+        os.close(pipe)
+
+
+def slotted(function):
+    def run(*arguments):
+        with simulation_slot():
+            return function(*arguments)
+    return run
+
+
 def last_error(text, fallback):
     lines = [line.strip() for line in text.splitlines() if "%Error" in line or "Error" in line]
     return lines[0] if lines else fallback
 
 
-def build(variant, jobs, rtl_list):
+def build(variant, jobs, rtl_list, sva=True):
     """Verilate and compile one build variant, returning an error text or None."""
     out = BUILD_DIR / variant
     out.mkdir(parents=True, exist_ok=True)
@@ -84,7 +112,7 @@ def build(variant, jobs, rtl_list):
     # Extra Verilator options, such as the coverage build's, empty by default
     cmd += shlex.split(os.environ.get("VRX_COVERAGE_FLAGS", ""))
     cmd += ["-f", str(rtl_list)]
-    if SVA_LIST.exists():
+    if sva and SVA_LIST.exists():
         cmd += ["-f", str(SVA_LIST.relative_to(ROOT))]
     cmd += TB_SOURCES
     result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
@@ -135,7 +163,7 @@ def load_case(path):
 def case_plan(case):
     """Return the test mode, the case JSON to generate from, the watchdog and the ready percentage."""
     mode = case.get("tb_test", "case")
-    if mode == "regs":
+    if mode in ("regs", "enable_each"):
         return mode, None, int(case["max_cycles"]), int(case["sink_ready_pct"])
     if mode == "reset":
         source = CASE_DIR / (case["stimulus_case"] + ".json")
@@ -280,6 +308,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=cpu_count())
     parser.add_argument("--rtl-list", type=pathlib.Path, default=RTL_LIST,
                         help="RTL file list, paths relative to the repository root")
+    parser.add_argument("--no-sva", action="store_true",
+                        help="leave out the bound checkers, for a netlist without the RTL hierarchy")
     parser.add_argument("--build-only", action="store_true",
                         help="build every variant that a case names, and run nothing")
     parser.add_argument("--no-build", action="store_true",
@@ -328,8 +358,10 @@ def main():
     skipped += measured
 
     # A build for test-top, test-frac and test-evm together takes every case
+    # that they run, so a build variant of the full cases alone waits for --full
     if args.build_only:
-        paths = sorted(CASE_DIR.glob("*.json"))
+        paths = [path for path in sorted(CASE_DIR.glob("*.json"))
+                 if args.full or load_case(path).get("full") is not True]
 
     variants = set()
     for path in paths:
@@ -346,7 +378,7 @@ def main():
             build_errors[variant] = None if binary.exists() else f"{variant} not built"
     else:
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(variants))) as pool:
-            futures = {pool.submit(build, variant, jobs, args.rtl_list.resolve()): variant
+            futures = {pool.submit(build, variant, jobs, args.rtl_list.resolve(), not args.no_sva): variant
                        for variant in sorted(variants)}
             for future in concurrent.futures.as_completed(futures):
                 build_errors[futures[future]] = future.result()
@@ -369,7 +401,7 @@ def main():
     # Longest cases start first so that they do not finish alone at the end.
     paths.sort(key=expected_length, reverse=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_case, path, build_errors): path.stem for path in paths}
+        futures = {pool.submit(slotted(run_case), path, build_errors): path.stem for path in paths}
         for future in concurrent.futures.as_completed(futures):
             name = futures[future]
             ok, reason, seconds, judged = future.result()

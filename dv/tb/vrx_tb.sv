@@ -901,6 +901,103 @@ module vrx_tb;
     finish_case();
   endtask
 
+  // Enabled channel at SF7 and 500 kHz, and the samples around its disable
+  localparam logic [31:0] ConfigSf7 = 32'h0002_2071;
+  localparam int SamplesBefore = 200;
+  localparam int SamplesCut = 100;
+
+  // Shared with the sample process that each test step forks off
+  int each_channel;
+  int each_sent;
+  bit each_stop;
+
+  // Each channel's ENABLE cleared while its samples flow, then set again with
+  // back-to-back samples and CH_STATUS reads, so that a sample of the channel
+  // is presented in the first cycle in which it is active again
+  task automatic run_enable_each_test();
+    logic [31:0] status;
+    logic [31:0] dropped;
+    longint unsigned seen_cycle;
+    longint unsigned write_cycle;
+    int taken;
+
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      apb_write(channel_base(channel) + ChConfig, ConfigSf7, 1'b0);
+      poll_state(channel, StateSearch, 400, "to SEARCH after the first enable", seen_cycle);
+
+      // Cut while the samples of a search window still arrive
+      each_channel = channel;
+      each_sent = 0;
+      fork
+        for (int i = 0; i < SamplesBefore + SamplesCut; i++) begin
+          u_source.send(40, 3'(each_channel), 24'(i * 40961), 24'(i * 20483));
+          each_sent++;
+        end
+      join_none
+      wait (each_sent == SamplesBefore);
+      apb_write(channel_base(channel) + ChConfig, {ConfigSf7[31:1], 1'b0}, 1'b0);
+      wait fork;
+      poll_state(channel, StateIdle, 400000, "to IDLE after the disable", seen_cycle);
+      u_apb.read(channel_base(channel) + ChDropped, 1'b0, dropped);
+      if (dropped == 0 || dropped > SamplesCut)
+        fail($sformatf(
+             "%sch %0d CH_DROPPED %0d after %0d samples sent past the disable",
+             context_text(),
+             channel,
+             dropped,
+             SamplesCut
+             ));
+      apb_write(channel_base(channel) + ChDropped, 32'h0, 1'b0);
+
+      // Enable again under back-to-back samples and reads
+      apb_write(channel_base(channel) + ChConfig, ConfigSf7, 1'b0);
+      write_cycle = cycle;
+      each_stop = 0;
+      each_sent = 0;
+      fork
+        while (!each_stop) begin
+          u_source.send(0, 3'(each_channel), 24'(each_sent * 12289), 24'(each_sent * 7));
+          each_sent++;
+        end
+      join_none
+      poll_state(channel, StateSearch, 400, "to SEARCH after the enable", seen_cycle);
+      taken = each_sent + 8;
+      wait (each_sent >= taken);
+      each_stop = 1;
+      wait fork;
+      if (seen_cycle - write_cycle > 256 + 4)
+        fail($sformatf(
+             "%sch %0d reached SEARCH %0d cycles after the enabling write",
+             context_text(),
+             channel,
+             seen_cycle - write_cycle
+             ));
+      apb_read_expect(channel_base(channel) + ChConfig, ConfigSf7, '1, "CH_CONFIG after the enable");
+
+      // Samples before the channel was active are dropped, and the eight after
+      // SEARCH was seen are taken
+      u_apb.read(channel_base(channel) + ChDropped, 1'b0, dropped);
+      if (dropped > 32'(each_sent - 8))
+        fail($sformatf(
+             "%sch %0d CH_DROPPED %0d of %0d samples sent across the enable",
+             context_text(),
+             channel,
+             dropped,
+             each_sent
+             ));
+
+      // Leave the channel idle for the next one
+      apb_write(channel_base(channel) + ChConfig, {ConfigSf7[31:1], 1'b0}, 1'b0);
+      poll_state(channel, StateIdle, 400000, "to IDLE at the end", seen_cycle);
+      read_status(channel, status);
+      if (status[StatusPendingBit]) fail({context_text(), "PENDING set with no enable waiting"});
+      apb_write(channel_base(channel) + ChDropped, 32'h0, 1'b0);
+    end
+    if (u_scoreboard.received_total != 0)
+      fail($sformatf("%s%0d bursts from channels that saw no packet", context_text(),
+                     u_scoreboard.received_total));
+  endtask
+
   // Interrupt causes
   task automatic expect_irq_level(bit level, int cycles, string when);
     for (int i = 0; i < cycles; i++) check_irq(level, when);
@@ -1263,6 +1360,7 @@ module vrx_tb;
         if (case_dir.len() == 0) fail("no +case_dir given");
         run_enable_reset_test();
       end
+      "enable_each": run_enable_each_test();
       "irq": begin
         if (case_dir.len() == 0) fail("no +case_dir given");
         run_irq_test();
