@@ -1,10 +1,8 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL over the tests of make test."""
+"""Line and branch coverage of the RTL and the test plan's cover points, from the data of make test."""
 
 import argparse
 import collections
-import concurrent.futures
-import os
 import pathlib
 import re
 import shutil
@@ -15,16 +13,16 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 HERE = ROOT / "dv" / "coverage"
 EXCLUSIONS = HERE / "exclusions.txt"
+COVER_WAIVERS = HERE / "cover_waivers.txt"
+TEST_PLAN = ROOT / "doc" / "test_plan.rst"
+SVA_DIR = ROOT / "dv" / "sva"
 TARGET = 90.0
 
 # Targets of make test that run the Python model alone
 NO_RTL = ("test-channel", "test-model", "test-track")
-# Top-level targets and the variable that passes options to each
-TOP_TARGETS = {"test-top": "TOP_FLAGS", "test-frac": "FRAC_FLAGS", "test-evm": "EVM_FLAGS"}
-# Build folder variable of each unit fragment, so that the coverage builds stay apart
-BUILD_VARIABLES = ("FFT_DIR", "MULT_DIR", "OFDM_BUILD", "PEAK_BUILD", "REGS_DIR",
-                   "SCHED_BUILD", "SYNC_BUILD", "INGEST_BUILD", "MODEL_BUILD")
 POINT = re.compile(r"^C '((?:\x01[^\x01\x02]+\x02[^\x01]*)+)' (\d+)$")
+COVER_LABEL = re.compile(r"\b(cover_\w+)\s*:\s*cover\s+property\b")
+ANY_COVER = re.compile(r"(?:\b(\w+)\s*:\s*)?\bcover\s+property\b")
 
 
 def test_targets():
@@ -32,24 +30,13 @@ def test_targets():
                    for name in re.findall(r"^(test-[a-z]*):", fragment.read_text(), re.M)})
 
 
-def run_step(name, command, build, env):
-    """Run one target with its own coverage folder and return (name, problems, seconds)."""
-    start = time.monotonic()
-    folder = build / "dat" / name
-    shutil.rmtree(folder, ignore_errors=True)
-    folder.mkdir(parents=True)
-    log = build / "logs" / f"{name}.log"
-    with open(log, "w") as out:
-        status = subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                env=dict(env, VRX_COVERAGE_DIR=str(folder))).returncode
-    problems = [f"exit status {status}, see {log}"] if status else []
-    return name, problems + check_runs(folder), time.monotonic() - start
+def known_failures():
+    return {line.split()[0] for path in ROOT.glob("dv/*/known_failures.txt")
+            for line in path.read_text().splitlines() if line.strip() and not line.startswith("#")}
 
 
-def check_runs(folder):
+def check_runs(folder, known):
     """Every simulation that started must have left its coverage file, unless it is a known failure."""
-    known = {line.split()[0] for path in ROOT.glob("dv/*/known_failures.txt")
-             for line in path.read_text().splitlines() if line.strip() and not line.startswith("#")}
     problems = []
     runs = {path.stem for path in folder.glob("*.run")}
     data = {path.stem for path in folder.glob("*.dat")}
@@ -60,46 +47,36 @@ def check_runs(folder):
             print(f"{folder.name}: {case.group(1)} is a known failure and stopped before writing coverage")
         else:
             problems.append(f"no coverage file from a run that did not reach $finish: {command}")
-    if not data and folder.name != "top-build":
+    if not data:
         problems.append("no coverage file written")
     return problems
 
 
-def run_all(build, jobs, only):
-    env = dict(os.environ, VRX_TB_BUILD=str(build / "tb"), VRX_COVERAGE_FLAGS=" ".join([
-        "--coverage-line", str(HERE / "coverage.vlt"),
-        "-CFLAGS", "-DVL_USER_FINISH", str(HERE / "coverage_file.cpp")]))
-    make = ["make", "--no-print-directory"]
-    make += [f"{variable}={build / variable.lower()}" for variable in BUILD_VARIABLES]
-    top_steps, unit_steps = [], []
-    for target in [name for name in test_targets() if not only or name in only]:
+def check_tests(build, results):
+    """Each RTL test target of make test must have passed in this build and left its coverage files."""
+    known = known_failures()
+    errors = []
+    for target in test_targets():
         if target in NO_RTL:
-            print(f"{target}: not run, it simulates no RTL")
-        elif target in TOP_TARGETS:
-            top_steps.append(target)
+            print(f"{target}: simulates no RTL")
+            continue
+        status = results / f"{target}.rc"
+        if not status.exists():
+            errors.append(f"{target}: no result from make test in {results}")
+        elif status.read_text().strip() != "0":
+            errors.append(f"{target}: failed in make test (see {results / (target + '.log')})")
+        folder = build / "dat" / target
+        if not folder.is_dir():
+            errors.append(f"{target}: no coverage folder {folder}")
         else:
-            unit_steps.append((target, make + [target, "INGEST_FLAGS=--jobs 1"]))
-    top = [("top-build", [sys.executable, "dv/tb/run_top.py", "--build-only", "--jobs", "2"])] if top_steps else []
-    top += [(target, make + [target, f"TOP_BUILD={build / 'tb'}", f"{TOP_TARGETS[target]}=--no-build --jobs 1"])
-            for target in top_steps]
-
-    # The top-level lane and the unit lane run side by side, one simulation each
-    def lane(steps):
-        results = []
-        for name, command in steps:
-            results.append(run_step(name, command, build, env))
-            print(f"{name}: {'; '.join(results[-1][1]) or 'done'} ({results[-1][2]:.0f} s)", flush=True)
-        return results
-    lanes = [top, unit_steps] if jobs > 1 else [top + unit_steps]
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(lanes)) as pool:
-        results = [item for future in [pool.submit(lane, steps) for steps in lanes]
-                   for item in future.result()]
-    return [f"{name}: {problem}" for name, problems, _ in results for problem in problems]
+            errors += [f"{target}: {problem}" for problem in check_runs(folder, known)]
+    return errors
 
 
 def read_points(merged):
-    """Return {(file, line, column, type, detail): count} for points in rtl/, and any unparsed lines."""
-    points, errors = collections.Counter(), []
+    """Line and branch points in rtl/ as {(file, line, column, type, detail): count}, user points
+    as a list of (label, hierarchy, count), and any unparsed lines."""
+    points, user, errors = collections.Counter(), [], []
     for number, line in enumerate(merged.read_text().splitlines(), 1):
         if line.startswith("#") and number == 1:
             continue
@@ -108,6 +85,10 @@ def read_points(merged):
             errors.append(f"{merged.name}:{number}: cannot parse {line[:80]!r}")
             continue
         fields = dict(pair.split("\x02", 1) for pair in match.group(1).split("\x01")[1:])
+        count = int(match.group(2))
+        if fields.get("t") == "user":
+            user.append((fields.get("o", ""), fields.get("h", ""), count))
+            continue
         if fields.get("t") not in ("line", "branch"):
             errors.append(f"{merged.name}:{number}: unexpected point type {fields.get('t')!r}")
             continue
@@ -116,8 +97,8 @@ def read_points(merged):
             continue
         key = (f"rtl/{path.name}", int(fields["l"]), fields.get("n", ""), fields["t"], fields.get("o", ""))
         # Instances and builds of one module share a source point, covered when any run reaches it
-        points[key] = max(points[key], int(match.group(2)))
-    return points, errors
+        points[key] = max(points[key], count)
+    return points, user, errors
 
 
 def report(points, out, complete):
@@ -175,33 +156,148 @@ def report(points, out, complete):
     print("\n".join(lines))
     if min(line_share, branch_share) < TARGET:
         errors.append(f"coverage below {TARGET:.0f}%")
-    if not complete:
-        errors.append("only some test targets ran")
+    return errors
+
+
+# Cover points
+
+def sva_labels():
+    """Labels of the cover properties in dv/sva, as {label: file}, and the problems found."""
+    labels, errors = {}, []
+    for path in sorted(SVA_DIR.glob("*.sv")):
+        # Comments are dropped so that a label in a comment does not count
+        text = re.sub(r"//[^\n]*|/\*.*?\*/", "", path.read_text(), flags=re.S)
+        for match in ANY_COVER.finditer(text):
+            label = match.group(1) or ""
+            name = f"dv/sva/{path.name}"
+            if label.startswith("cover_"):
+                if label in labels:
+                    errors.append(f"cover point {label} is labelled twice ({labels[label]}, {name})")
+                labels[label] = name
+            elif path.name.startswith("vrx_cover_"):
+                errors.append(f"{name}: a cover property without a cover_ label ({label or 'no label'})")
+    return labels, errors
+
+
+def plan_labels():
+    """First column of the list-table in the test plan's section Cover points."""
+    lines = TEST_PLAN.read_text().splitlines()
+    start = None
+    for index in range(len(lines) - 1):
+        underline = lines[index + 1].strip()
+        if lines[index].strip() == "Cover points" and underline and len(set(underline)) == 1 \
+                and underline[0] in "=-~^\"'`#*+" and len(underline) >= len("Cover points"):
+            start = index + 2
+            break
+    if start is None:
+        return None, ["the test plan has no section Cover points"]
+    labels, errors, header_rows, in_table = [], [], 0, False
+    for index in range(start, len(lines)):
+        line = lines[index]
+        # The section ends at the next title
+        if index + 1 < len(lines) and line.strip() and re.fullmatch(r"([=\-~^\"'`#*+])\1{3,}", lines[index + 1].strip()):
+            break
+        if line.strip().startswith(".. list-table::"):
+            in_table = True
+            continue
+        option = re.match(r"^\s+:header-rows:\s*(\d+)", line)
+        if in_table and option:
+            header_rows = int(option.group(1))
+            continue
+        row = re.match(r"^\s*\*\s+-\s+(.*)$", line)
+        if in_table and row:
+            if header_rows:
+                header_rows -= 1
+                continue
+            label = row.group(1).strip().strip("`").strip()
+            if not re.fullmatch(r"cover_\w+", label):
+                errors.append(f"test plan, Cover points: {label!r} in the first column is not a cover_ label")
+            elif label in labels:
+                errors.append(f"test plan, Cover points: {label} is listed twice")
+            else:
+                labels.append(label)
+    if not in_table:
+        errors.append("the test plan's section Cover points has no list-table")
+    return labels, errors
+
+
+def read_waivers():
+    waivers, errors = {}, []
+    if not COVER_WAIVERS.exists():
+        return waivers, [f"{COVER_WAIVERS.relative_to(ROOT)} is missing"]
+    for number, line in enumerate(COVER_WAIVERS.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        match = re.match(r"^(cover_\w+)\s+(\S.*)$", line.strip())
+        if not match:
+            errors.append(f"cover waivers line {number}: needs a cover_ label and a reason")
+        else:
+            waivers[match.group(1)] = match.group(2)
+    return waivers, errors
+
+
+def cover_report(user, out):
+    labels, errors = sva_labels()
+    planned, plan_errors = plan_labels()
+    waivers, waiver_errors = read_waivers()
+    errors += plan_errors + waiver_errors
+    if planned is not None:
+        for label in sorted(set(labels) - set(planned)):
+            errors.append(f"cover point {label} ({labels[label]}) is not in the test plan's table")
+        for label in sorted(set(planned) - set(labels)):
+            errors.append(f"cover point {label} of the test plan's table has no cover property in dv/sva")
+    for label in sorted(set(waivers) - set(labels)):
+        errors.append(f"cover waiver {label} names no cover property")
+
+    # Hits summed over every instance and build, kept apart for the top-level testbench
+    found = collections.defaultdict(lambda: [0, 0])
+    for label, hierarchy, count in user:
+        if label.startswith("cover_"):
+            found[label][0 if hierarchy.startswith("vrx_tb.") else 1] += count
+    lines = []
+    for label in sorted(labels):
+        if label not in found:
+            verdict = "not in the coverage database"
+            errors.append(f"cover point {label} has no point in the coverage database, so its checker "
+                          "was not compiled or not bound")
+        else:
+            top, units = found[label]
+            verdict = f"{top + units} hits (top {top}, units {units})"
+            if top + units == 0 and label in waivers:
+                verdict += f", waived: {waivers[label]}"
+            elif top + units == 0:
+                verdict += ", NOT HIT"
+                errors.append(f"cover point {label} is not hit")
+            elif label in waivers:
+                errors.append(f"cover waiver {label} is not needed, the point is hit")
+        lines.append(f"{label} ({labels[label]}): {verdict}")
+    for label in sorted(set(found) - set(labels)):
+        errors.append(f"cover point {label} is in the coverage database but not in dv/sva")
+    hit = sum(1 for label in labels if sum(found.get(label, (0, 0))) > 0)
+    lines.append(f"cover points: {hit} of {len(labels)} hit, {len(waivers)} waived")
+    out.write_text("\n".join(lines) + "\n")
+    print("\n".join(lines))
     return errors
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--build", type=pathlib.Path, default=ROOT / "build" / "coverage")
-    parser.add_argument("--jobs", type=int, default=2, choices=(1, 2), help="simulations at once")
-    parser.add_argument("--target", action="append", help="run only this test target")
-    parser.add_argument("--report-only", action="store_true", help="merge and report the last run")
+    parser.add_argument("--build", type=pathlib.Path, default=ROOT / "build" / "coverage",
+                        help="build folder of the coverage run of make test")
+    parser.add_argument("--results", type=pathlib.Path,
+                        help="folder of the rc files of make test, by default BUILD/test-logs")
     args = parser.parse_args()
     build = args.build.resolve()
+    results = (args.results or build / "test-logs").resolve()
     start = time.monotonic()
-    errors = []
-    if not args.report_only:
-        shutil.rmtree(build, ignore_errors=True)
-        (build / "logs").mkdir(parents=True)
-        errors += run_all(build, args.jobs, args.target)
-    else:
-        errors += [f"{folder.name}: {problem}" for folder in sorted((build / "dat").glob("*"))
-                   for problem in check_runs(folder)]
+
+    errors = check_tests(build, results)
     if (ROOT / "coverage.dat").exists():
         errors.append("a simulation wrote coverage.dat into the repository root")
 
     data = sorted(str(path) for path in (build / "dat").glob("*/*.dat"))
     merged = build / "merged.dat"
+    merged.unlink(missing_ok=True)
     merge = subprocess.run(["verilator_coverage", "--write", str(merged)] + data,
                            cwd=ROOT, capture_output=True, text=True)
     if not data or merge.returncode or not merged.exists():
@@ -211,14 +307,11 @@ def main():
         if subprocess.run(["verilator_coverage", "--annotate", str(build / "annotated"), "--annotate-min",
                            "1", str(merged)], cwd=ROOT, capture_output=True).returncode:
             errors.append("verilator_coverage --annotate failed")
-        points, parse_errors = read_points(merged)
-        errors += parse_errors + report(points, build / "coverage.txt", not args.target)
-    print(f"coverage: {len(data)} coverage files, wall time {time.monotonic() - start:.0f} s")
-    # Cover points would be read from the test plan, which lists none so far
-    if re.search(r"cover point", (ROOT / "doc" / "test_plan.rst").read_text(), re.I):
-        errors.append("the test plan lists cover points, which this run does not report")
-    else:
-        print("test plan cover points: the test plan lists none")
+        points, user, parse_errors = read_points(merged)
+        errors += parse_errors
+        errors += report(points, build / "coverage.txt", True)
+        errors += cover_report(user, build / "cover_points.txt")
+    print(f"coverage: {len(data)} coverage files merged in {time.monotonic() - start:.0f} s")
     for error in errors:
         print(f"ERROR {error}")
     print("coverage " + ("FAILED" if errors else "PASSED"))
