@@ -1,4 +1,4 @@
-# Valetudinary-RX: make lint elab test
+# Valetudinary-RX: make lint elab test formal coverage mutants
 SHELL := /bin/bash
 .DEFAULT_GOAL := all
 
@@ -6,6 +6,12 @@ SHELL := /bin/bash
 BUILDS := 8:12 1:8
 RTL_LIST := rtl/vrx.f
 RTL_FILES := $(shell sed -n 's|^\(rtl/.*\.v\)$$|\1|p' $(RTL_LIST))
+
+# Build root of the test targets. When coverage is among the goals, make test
+# builds every testbench with the coverage options into a folder of its own, and
+# coverage reports on the data of those simulations.
+COVERAGE_RUN := $(filter coverage,$(MAKECMDGOALS))
+BUILD_ROOT ?= $(if $(COVERAGE_RUN),build/coverage,build)
 
 TEST_FRAGMENTS := $(sort $(wildcard dv/*/*.mk))
 include $(TEST_FRAGMENTS)
@@ -33,6 +39,12 @@ lint:
 	  slang -q --std 1364-2005 -Werror -f $(RTL_LIST) --top vrx_top \
 	    -G NUM_CHANNELS=$$channels -G MAX_SF=$$sf; \
 	done
+	@echo "lint: NUM_CHANNELS=7 MAX_SF=9 must stop at elaboration"
+	@if slang -q --std 1364-2005 -Werror -f $(RTL_LIST) --top vrx_top \
+	    -G NUM_CHANNELS=7 -G MAX_SF=9 > build/lint/slang_out_of_range.log 2>&1; then \
+	  echo "lint: a build outside the range of the chain bounds elaborated"; exit 1; fi; \
+	grep -q 'outside the range of the chain bounds' build/lint/slang_out_of_range.log \
+	  || { cat build/lint/slang_out_of_range.log; exit 1; }
 
 elab:
 	@mkdir -p build/elab
@@ -50,36 +62,63 @@ elab:
 synth:
 	@python3 syn/synth.py
 
-# Each test target runs on its own, so one failure does not hide the others.
-# The top-level testbench is built once, for test-top, test-frac and test-evm,
-# and the top-level cases take longest, so they start first. The unit tests run
-# UNIT_JOBS at a time beside them, each into its own log, printed in order.
-TOP_SHARED := VRX_TB_BUILD=$(CURDIR)/build/tb
-UNIT_JOBS ?= 4
-UNIT_TARGETS = $(filter-out test-top,$(TEST_TARGETS))
+# The test targets run side by side, at most TEST_JOBS simulations at once, each
+# into its own log, which is printed in order. The top-level testbench is built
+# once, for test-top, test-frac and test-evm.
+TEST_JOBS ?= $(shell nproc)
+TEST_LOGS := $(BUILD_ROOT)/test-logs
 
-test:
-	@[ -n "$(TEST_TARGETS)" ] || { echo "test: no test targets found"; echo "0 passed, 1 failed"; exit 1; }
-	@mkdir -p build/test-logs && rm -f build/test-logs/*
-	@echo "=== top-level build"; \
-	$(TOP_SHARED) python3 dv/tb/run_top.py --build-only > build/top-build.log 2>&1 || cat build/top-build.log
-	@top=$(filter test-top,$(TEST_TARGETS)); \
-	if [ -n "$$top" ]; then { $(MAKE) --no-print-directory test-top TOP_BUILD=$(CURDIR)/build/tb \
-	  TOP_FLAGS=--no-build > build/test-logs/test-top.log 2>&1; \
-	  echo $$? > build/test-logs/test-top.rc; } & fi; \
-	printf '%s\n' $(UNIT_TARGETS) | xargs -P $(UNIT_JOBS) -I '{}' sh -c \
-	  '$(TOP_SHARED) $(MAKE) --no-print-directory {} FRAC_FLAGS=--no-build \
-	     EVM_FLAGS="--no-build --jobs 2" > build/test-logs/{}.log 2>&1; echo $$? > build/test-logs/{}.rc'; \
-	wait; \
-	passed=0; failed=0; names=""; \
-	for target in $(UNIT_TARGETS) $$top; do \
-	  echo "=== $$target"; cat build/test-logs/$$target.log; \
-	  if [ "$$(cat build/test-logs/$$target.rc 2>/dev/null)" = 0 ]; then passed=$$((passed + 1)); \
+.PHONY: test-run
+test-run:
+	@[ -n "$(TEST_TARGETS)" ] || { echo "test: no test targets found"; exit 1; }
+	@python3 dv/tests/run_tests.py --build $(BUILD_ROOT) --jobs $(TEST_JOBS) \
+	  --coverage-flags "$(VRX_COVERAGE_FLAGS)" $(TEST_TARGETS)
+
+test: test-run
+	@passed=0; failed=0; names=""; \
+	for target in $(TEST_TARGETS); do \
+	  echo "=== $$target"; cat $(TEST_LOGS)/$$target.log 2>/dev/null; \
+	  if [ "$$(cat $(TEST_LOGS)/$$target.rc 2>/dev/null)" = 0 ]; then passed=$$((passed + 1)); \
 	  else failed=$$((failed + 1)); names="$$names $$target"; fi; \
 	done; \
+	cat $(TEST_LOGS)/times.txt; \
 	[ -z "$$names" ] || echo "failed:$$names"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# Layout, unit by unit at the small build, and the gate-level checks. The whole
+# block is too large for one layout on this machine. The datapaths are the same
+# at every size and only the per-channel state grows with NUM_CHANNELS, so the
+# small build of each unit has the paths of the full block. make -j2 pnr runs
+# two layouts at once. See syn/layout.rst.
+PNR_UNITS := vrx_sync vrx_ofdm vrx_regs vrx_sched vrx_ingest vrx_peak vrx_fft
+PNR_PARAMS := NUM_CHANNELS 1 MAX_SF 8
+PNR_CORES ?= 3
+pnr_flow = TMPDIR=/tmp nice -n 10 make --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/pnr/$(1) DESIGN_NAME=$(1) \
+  VERILOG_TOP_PARAMS="$(PNR_PARAMS)" NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr gate-synth gate-reset gate-test
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	@python3 syn/pnr_report.py $(PNR_UNITS)
+
+# A failed step leaves its reports missing, which the report script fails on
+pnr-%:
+	@[ -n "$(FLOW_HOME)" ] || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p build/pnr/$* && echo "pnr: $* in build/pnr/$*/flow.log"
+	@-cd build/pnr/$* && $(call pnr_flow,$*) > flow.log 2>&1 \
+	  && $(call pnr_flow,$*) run RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl RUN_LOG_NAME_STEM=vrx_timing >> flow.log 2>&1
+
+gate-synth:
+	@[ -n "$(FLOW_HOME)" ] || { echo "gate: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p build/pnr/vrx_top && cd build/pnr/vrx_top && $(call pnr_flow,vrx_top) synth > synth.log 2>&1 \
+	  || { tail -n 20 synth.log; exit 1; }
+
+gate-reset: gate-synth
+	@python3 dv/gate/run_gate.py reset
+
+gate-test: gate-synth
+	@python3 dv/gate/run_gate.py top
 
 # Mutant table, each fault applied to a copy of the tree and run against its test
 .PHONY: mutants

@@ -14,8 +14,10 @@ export SDC_FILE = $(VRX_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
-# Macros picked by the RAM wrappers in this build
-VRX_MACROS = fakeram7_2048x39 fakeregfile_128x64 fakeregfile_64x64
+# Every macro the RAM wrappers can pick, since smaller builds pick other sizes
+VRX_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x34 fakeram7_256x32 \
+  fakeram7_128x64 fakeram7_64x256 fakeram7_64x28 fakeram7_64x25 fakeram7_64x21 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(VRX_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(VRX_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
@@ -26,3 +28,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
+
+# Layout, used by make pnr only
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export TNS_END_PERCENT = 100
