@@ -50,13 +50,23 @@ SRAM holds 1,235,776 bits.
 - Channel estimate from the two training symbols, transformed twice: the
   phase between the first pair gives the residual frequency, which is removed
   before the second pair forms the estimate. Pilot tracking of the phase slope
-  and then the common phase of every payload symbol with a shift-add CORDIC,
+  and then the common phase of every payload symbol with a shift-add CORDIC
+  whose angles are kept in 2^-24 turn,
   sample slip and repeat when the drift passes 5/8 sample, and OFDM windows
   placed from the earliest path seen in the down-chirp spectrum. Max-log LLRs
   scaled by the channel gain, 8 bits each, with a register-set scaling.
 - Earliest-deadline-first scheduling with preemption of search jobs, an
   overwrite guard, and output-space reservation, so a stalled sink delays only
-  the packets that wait for room.
+  the packets that wait for room. Windows whose positions are known together
+  (E1 with D1, each pair of training transforms) are queued together as one
+  paired job, and the specification bounds every chain of jobs of a packet
+  against the ring (`make chain-bound`). Builds at MAX_SF 8 and 9 serve at
+  most six channels, because their 768-sample ring is too short for the
+  training chain at seven or eight, and `vrx_top` stops at elaboration above
+  that.
+- Abort records leave in turn across channels within NUM_CHANNELS + 1 cycles,
+  and the output takes control and LLR bursts in turn when both wait, so
+  neither kind waits behind more than one burst of the other.
 - APB4 register file with per-channel configuration, status and statistics,
   interrupts, a 64-bit timestamp counter, and metadata carrying the arrival
   time, RSSI, SNR and the offset estimates in Q11.8.
@@ -67,27 +77,44 @@ SRAM holds 1,235,776 bits.
 ## Running the checks
 
 ```
-make lint elab test formal mutants
+make lint elab test formal coverage mutants
 ```
 
 `lint` runs Verilator `-Wall` and slang on the two shipped builds
 (NUM_CHANNELS 8 with MAX_SF 12, and NUM_CHANNELS 1 with MAX_SF 8). Waivers are
-kept in `rtl/vrx_lint.vlt`, each with its reason. `elab` reads the whole design
+kept in `rtl/vrx_lint.vlt`, each with its reason. It also checks that a build
+outside the range of the chain bounds (NUM_CHANNELS 7 with MAX_SF 9) stops at
+elaboration. `elab` reads the whole design
 into Yosys and fails on a latch, an asynchronous reset, a combinational loop or
-an undriven or multiply driven net. `test` runs every unit test and the
-top-level cases and ends with a line `N passed, N failed`. Its reduced
-fractional-offset run (`test-frac`) and EVM run (`test-evm`) share the
-top-level testbench build. `formal` runs the SymbiYosys proofs of the
-scheduler, a FIFO, the output merge and the reciprocal arbiter at small sizes,
-and `make formal-bugs` shows that each proof fails on its deliberate test
-bugs. `make mutants` runs the mutant table of
-`dv/mutants/mutants.tsv`. Outside CI, `make test-top-full` adds the long
+an undriven or multiply driven net. `test` runs the unit tests and the
+top-level cases side by side, at most `TEST_JOBS` simulations at once (the
+number of cores by default), and ends with each target's wall time and a line
+`N passed, N failed`. The top-level testbench is built once for `test-top`,
+the reduced fractional-offset run `test-frac` and the EVM run `test-evm`.
+When `coverage` is among the goals, `test` builds every testbench with
+Verilator line and user coverage into `build/coverage`, and `coverage` merges
+the files of those simulations. It fails below 90% of the line or branch
+points of rtl/, and on any cover point of the test plan that no simulation
+hit unless `dv/coverage/cover_waivers.txt` gives the reason. `make coverage`
+alone runs the tests first. `formal` runs the SymbiYosys proofs of the
+scheduler and its abort records, a FIFO, the output merge (bursts, turns and a
+marked beat) and the reciprocal arbiter at small sizes, side by side, and
+`make formal-bugs` shows that each proof fails on its deliberate test bugs.
+`make mutants` runs the mutant table of `dv/mutants/mutants.tsv` side by side,
+each test's mutants once that test passes on an unmutated copy, and
+`python3 dv/mutants/run_mutants.py --check` lists rows whose line moved or
+whose old text is gone. Outside CI, `make test-top-full` adds the long
 top-level cases, `make frac-full` and `make evm-full` run the full statistics,
 `make evm-study` compares the model's EVM on the exact channel and through the
-sinc resampler, `make coverage` measures line and branch coverage over the
-simulations of `make test`, and `make synth` synthesizes the default build and times it at the slow
-corner. Everything is written under `build/`, and `make clean` removes it. CI
-runs `.ci/run`, which checks the tools and runs this command.
+sinc resampler, `make chain-bound` evaluates the specification's chain bounds,
+and `make synth` synthesizes the default build and times it at the slow
+corner. `make pnr` lays out each unit at the small build with the stock
+OpenROAD flow and checks routing and timing at both corners
+(`syn/layout.rst`), and `make gate-reset` and `make gate-test` check the small
+build's synthesized netlist from X in Icarus and against the model. Everything is written under `build/`, and `make clean` removes it. CI
+runs `.ci/run`, which checks the tools and runs
+`make -k -j2 --output-sync=target lint elab test formal coverage mutants`, so
+that the tests run beside the proofs and the mutants.
 
 Several top-level cases feed samples faster than real time, with the
 TICK_CYCLES register scaled by the same factor so that the scheduler sees the
@@ -115,19 +142,23 @@ same deadlines in ticks. The test plan names them.
 | Packets detected at the model's 90% point, 64 trials | SF7 59 at -5.5 dB, SF8 58 at -8.9 dB, both equal to the model's count and inside its counts at -0.5 and +0.5 dB | within 0.5 dB of the model | `test-frac` |
 | Post-equalization EVM at +-20 ppm, multipath within the prefix, 1,024 symbols, SF7, exact channel | -42.4 to -43.7 dB at M = 64 (6-sample spread, both tap orders), -42.2 to -43.5 dB at M = 128 (13 samples), -41.0 and -41.5 dB at M = 256 (20 samples), -40.4 and -40.7 dB at M = 256 (27 samples), -40.8 dB with a 0.02-bin residual | -35 dB or better | `evm-full` |
 | Post-equalization EVM, the same cases cut to 32 symbols, and across a slip and a repeat | -41.3 to -44.0 dB, and -45.7 and -46.0 dB | -35 dB or better | `test-evm` |
-| OFDM payload symbol with tracking, hand-off cycles | 986 at M = 64, 3,711 at M = 256 | 10,800 at M = 64 (eight 500 kHz channels) | `test-ofdm` |
+| OFDM payload symbol with tracking, hand-off cycles | 1,393 at M = 64, 5,274 at M = 256 | 10,800 at M = 64 (eight 500 kHz channels) | `test-ofdm` |
+| Least slack of any chain of a packet against the ring when its window is offered, eight channels at MAX_SF 12 | 1,858 samples (header), against a demand bound of 100 | not below the demand bound | `chain-bound` |
 | SRAM, logical bits | 1,235,776 | at most 1,250,000 | `synth` |
 | General multipliers | 4 | 4 | `synth` |
-| Standard cells after synthesis (plus 34 macros) | 183,103 | | `synth` |
-| Cells with the hierarchy kept | 142,261, of which the context store 16,525 | | `synth` |
-| Cells with the hierarchy kept, one earlier tree with the old and the new context store | 157,972 and 136,750 | | `synth` |
-| Worst setup slack at the slow corner, 600 MHz, before placement | +148.8 ps (the tracking CORDIC of vrx_ofdm) | not negative | `synth` |
-| `make lint elab test` from a clean clone, 8-core machine busy with other runs (load 15 to 30) | about 30 minutes with `formal`, not measured on an idle machine | about 10 minutes | `.ci/run` |
+| Standard cells after synthesis (plus 34 macros) | 203,512 | | `synth` |
+| Standard cells after synthesis, small build (NUM_CHANNELS 1, MAX_SF 8) | 104,805 | | `gate-synth` |
+| Cells with the hierarchy kept | 157,961, of which the context store 16,541 | | `synth` |
+| Worst setup slack at the slow corner, 600 MHz, before placement | +204.7 ps (the operand select in front of the multiplier of vrx_ingest) | not negative | `synth` |
+| Gate-level reset from X in Icarus, small build netlist | every control output known after reset, ID register read back | every control output known | `gate-reset` |
+| `make lint elab test formal coverage mutants` from a clean clone, 8-core machine | not measured to completion (see Known issues) | about half an hour | `.ci/run` |
 
 The detection figures carry their 95% Clopper-Pearson intervals in the test
 plan. A figure marked `test-top-full`, `frac-full` or `evm-full` is run
-outside CI. The occupancy figures of `test-top-full` were measured on this
-release's RTL.
+outside CI. The figures of `test-top-full`, `frac-full` and `evm-full` come
+from the previous release's RTL (see Known issues). The synthesis figures come
+from one run of the RTL before its last scheduler and sync changes were
+merged.
 
 ## Known issues
 
@@ -170,81 +201,87 @@ weakness found by a test, a probe or a review, with its reason.
   make a wrong move (design review).
 - Two near-equal paths two samples apart can put f a whole bin off, beyond
   the range of FINE (design review).
-- The start bound does not cover the chain of retransform jobs, each queued
-  after the previous record (design review). At 40 cycles per sample the
-  small build's `small_m256` case overflows in that chain, so it now runs at
-  120.
-- At SF12 with eight 500 kHz channels, E1 can return so late that D1 keeps
-  only 1,409 samples of slack against a start bound of 1,565 (design review,
-  fractional offset solution). No fix is in this release. The overwrite
-  guard aborts such a window and ends the packet with overflow status. The
-  same order of E1 and D1 is why the SF12 single-channel cases now run at
-  64 rather than 40 cycles per sample.
-- With CAP_THR below 3.2 and CAP_K of 2 or less, a packet's own header
-  windows of value 0 can reach the capture threshold against a preamble
-  reference taken from search windows, which drops a good packet (design
-  review).
-- `deep_saturate_tracked` in the OFDM unit test fails. The tracking's angles
-  are kept in 2^-16 turn, which the specification allows, but at an LLR_SHIFT
-  far below the usual scaling an LLR near a decision boundary moves by up to
-  about 6 in that case for that angle error, beyond the LLR tolerance of `2 + |e|/16`.
-  The specification's tolerance needs a tracking term (listed in
-  `dv/ofdm/known_failures.txt`).
-- vrx_ofdm holds the record of the second training job until its angle is
-  ready, a wait that never acts with the present latencies, so a mutant that
-  removes it would survive.
+- `small_m256` of the small build still runs at 120 cycles per sample. Its
+  overflow at 40 came from the chain of retransform jobs, which the paired
+  jobs and the chain bounds now cover at the nominal input rate, but the case
+  has not been tried at 40 again.
+- The SF12 single-channel cases run at 64 rather than 40 cycles per sample.
+  At 40, an SF12 channel's E1 transform ends past D1's overwrite point
+  whatever the order of E1 and D1 (test plan), so the paired jobs do not
+  change this.
+- `chain_sf12` (`make test-top-full`) loads six channels' E1 and D1 with two
+  search channels in real time. By the specification's demand bound, D1
+  queued after E1's record also meets the ring at SF12, so the case cannot
+  tell the paired order from the old one, and the deliberate test bug that
+  queues the second window after the first record has not been applied or
+  run. The case has not reached a verdict on any RTL, and `chain_m256_six9`
+  (six channels at MAX_SF 9) has not been run.
+- The chain assertions of the `vrx_top` checker act only at the nominal tick
+  and input rate with a sink that never held the output, and no case of
+  `make test` runs so.
+- The scheduler's order proof (`sched.order`) is bounded to 28 cycles from
+  reset. With the paired slot, k-induction no longer closes at depth 16 or
+  28, and no strengthening invariant has been written. The other eight proofs
+  are unbounded.
+- A paired job retires on its abort record, so a record of its first window
+  still in flight is dropped by its generation or its type. Retiring on the
+  later of the two is not built, and a case with two re-enables while such a
+  record is in flight is not written (design review, job chains).
 - The OFDM unit case `track_skew` places its windows with its own back-off of
   2 samples and a 30-sample spread at M = 256, which the block no longer
   serves with its back-off of 4. It checks the tracking arithmetic only.
-- The channel model ends an exact or resampled packet at the floor of its
-  last instant, so the last receiver sample of a packet can be left zero
-  (the last symbol of an SF11 packet at +20 ppm reads -23.8 dB). The EVM
-  cases are not affected (design review).
-- The specification gives no order or latency bound for abort records of
-  different channels, so `test-sched` checks each aborted job's single record
-  and the order within a channel only. Nor does it bound how long LLR bursts
-  can wait behind control bursts in the output merge, so no fairness is
-  proved. The proof that a marked beat leaves the merge once is bounded to
-  12 cycles.
-- Timing comes from synthesis before placement with an ideal clock. make pnr
-  (layout at both corners) and the gate-level reset check have not been run.
-- `make coverage` runs the simulations of `make test` with Verilator line
-  coverage, merges them and reports rtl/ alone, with the exclusions of
-  `dv/coverage/exclusions.txt`. It is not part of CI, because one run took
-  113 minutes on a loaded machine. That run gave 697 of 700 line points
-  (99.6%) and 1,089 of 1,096 branch points (99.4%), but without
-  `test-ingest`, whose build did not take the coverage options then, so the
-  target failed. `test-ingest` alone has since given 29 of 29 and 88 of 88;
-  the whole target has not been run again. Verilator's line points are
-  statement blocks rather than source lines. The uncovered points are
-  saturation and limit branches of vrx_ofdm_estimate and vrx_sync_db, the
-  channel-limit branches of vrx_sync_control, the default of vrx_peak_early's
-  state machine and CAP_K of 0 in vrx_sync_solve. The test plan lists no
-  cover points, and the cover properties of the bound checkers are not
-  counted.
-- `frac_edge_sf12` of `make test-top-full` last passed (6,803 s on a loaded
-  machine) on this release's RTL from before the sync split and the back-off
-  change, neither of which changes its M = 64 packets. The other cases of
-  `test-top-full` passed on this release's RTL, `multi8_sf12` and
-  `multi8_mixed` in 4,343 and 4,285 s.
-- CI (`.ci/run`: `make lint elab test formal mutants`) took 57 minutes from
-  a clean clone on the 8-core machine while other simulations and a
-  synthesis ran beside it (load 15 to 30), about half an hour of it for
-  `lint elab test formal`, against the aims of ten minutes for `lint elab
-  test` and half an hour with the others. It has not been timed on an idle machine. The
-  mutant runs are the longest part after `test`, with the eqy proof of m18 at
-  15 to 20 minutes. `make coverage` is not in CI (see above).
+- Timing comes from synthesis before placement with an ideal clock.
+  `make pnr` lays each unit out at the small build (NUM_CHANNELS 1, MAX_SF 8),
+  because the small top is 104,805 cells. No layout has finished. vrx_sync
+  (31,631 cells) reached global route with +126.8 ps of setup slack and no
+  hold violation at either corner on estimated parasitics, and its detailed
+  route was stopped unfinished. vrx_ofdm was stopped in global placement, and
+  the other five units have not been started. `make gate-test`, the netlist of
+  the small build against the model, has not finished either.
+- `make coverage` reuses the simulations of `make test`, whose coverage
+  instrumentation roughly doubles their CPU time (1.9 times on `smoke`).
+  `cover_overrun_header` has no test and is waived with the stimulus it needs.
+  Verilator's line points are statement blocks rather than source lines, and
+  the cover properties of the other bound checkers are not counted.
+- The figures of `make test-top-full`, `make frac-full` and `make evm-full`
+  were measured on the previous release's RTL, before the paired jobs, the
+  output-merge turns and the 2^-24-turn tracking, and have not been rerun.
+  `test-frac` and `test-evm` run in CI on this RTL.
+- `.ci/run` (`lint elab test formal coverage mutants`) has not been timed to
+  completion on this release. One run from a clean clone started on an idle
+  machine (load 0.8) and, with the tests beside the proofs and the mutants,
+  was still building the coverage-instrumented top-level testbench after 27
+  minutes. Its `lint`, `elab` and the unit tests `test-fft`, `test-ofdm`,
+  `test-regs` and `test-sync` passed. Its `formal` failed on two proofs that
+  were then fixed and rerun alone (the abort proof missed the paired slot's
+  file, and the order proof is now bounded). The aim is half an hour.
 - Mutant m09 survives and is waived as equivalent by reasoning (written in
-  the table), not proved with eqy. m15, m18 and m22 are proved equivalent
-  with eqy. The line of the former m17 (a reset value of the training
-  exponents) is gone because that reset was dead and was removed, and m31 was
-  drawn in its place. The loop of the former m25 went with the rewrite of the
-  context store, and m32 was drawn in its place.
+  the table). eqy cannot decide it, because the two registers it changes
+  differ outside ST_FIX and so cannot be match points, and the partitions that
+  read them then take the state register as a free input. m15, m18 and m22
+  are proved equivalent with eqy. The line of the former m17 (a reset value of
+  the training exponents) is gone because that reset was dead and was
+  removed, and m31 was drawn in its place. The loop of the former m25 went
+  with the rewrite of the context store, and m32 was drawn in its place. The
+  old text of m06, m09 and m21 occurs twice in its file, so their line
+  numbers must be kept exact.
 - The asap7 fakeram macros hold 2,277,376 bits for the 1,235,776 logical bits,
   mostly because the 20-bit ring words sit in 39-bit macros.
 - The register port decodes addresses in the setup phase, so an APB access
   phase without a setup phase (a protocol violation) writes nothing and reads
   zero.
+- The specification's tracking term of the LLR tolerance covers an
+  LLR_SHIFT up to 6 below the scaling that brings typical LLRs near 60.
+  Further down, the rounding of H and of the pilot products alone can break
+  the tolerance near a decision boundary (an emulation outside the repository
+  missed on 3 of 40 seeds without tracking). `deep_saturate` and
+  `deep_saturate_tracked` pass on their own seeds.
+- With alpha kept in 2^-27 turn, no payload symbol of the OFDM unit test
+  meets an exact tie of DRIFT's rounding, so the tie rule is not exercised.
+  `track_drift_m64` runs at 80 rather than 48 cycles per sample, because its
+  two channels' tracked symbols no longer fit a symbol at 48.
+- The reset value of CAP_THR (4.0) lies below the floor of 4.5 and acts as
+  4.5. The register reads back what was written.
 
 ## Repository
 
