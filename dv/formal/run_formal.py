@@ -126,7 +126,7 @@ def missing_tools():
     return [tool for tool in TOOLS if shutil.which(tool) is None]
 
 
-def main_proofs(build, jobs):
+def main_proofs(build, jobs, only=None):
     known = set()
     known_file = HERE / "known_failures.txt"
     for line in known_file.read_text().splitlines():
@@ -137,7 +137,11 @@ def main_proofs(build, jobs):
     total = 0.0
     start = time.time()
     # Each proof runs one engine, so they run side by side and report in order
-    found = proofs()
+    found = [proof for proof in proofs() if not only or proof[0] in only]
+    if not found:
+        print(f"no proof named {' '.join(only)}")
+        print("0 passed, 1 failed")
+        return False
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
         results = pool.map(lambda proof: run(proof[0], proof[1], proof[2], ROOT / "rtl", build), found)
         for (name, path, task), (ok, note, seconds) in zip(found, results):
@@ -192,6 +196,7 @@ def main():
     parser.add_argument("--bugs", action="store_true", help="run the deliberate test bugs")
     parser.add_argument("--build", default=os.environ.get("FORMAL_BUILD", "build/formal"))
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)), help="proofs at once")
+    parser.add_argument("--only", nargs="+", metavar="PROOF", help="run only these proofs (for mutants)")
     args = parser.parse_args()
     build = Path(args.build).resolve()
     missing = missing_tools()
@@ -200,7 +205,7 @@ def main():
         print("0 passed, 1 failed")
         return 1
     build.mkdir(parents=True, exist_ok=True)
-    ok = main_bugs(build / "bugs") if args.bugs else main_proofs(build, args.jobs)
+    ok = main_bugs(build / "bugs") if args.bugs else main_proofs(build, args.jobs, args.only)
     return 0 if ok else 1
 
 

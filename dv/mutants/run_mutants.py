@@ -22,11 +22,12 @@ TIMEOUT = 3600
 
 # Make targets as named in the table, and the commands behind them
 TARGETS = {
-    "test-top-smoke": ["make", "--no-print-directory", "test-top-one", "CASE=smoke"],
+    "formal-out_merge": ["python3", "dv/formal/run_formal.py", "--only", "out_merge.bursts",
+                         "out_merge.turns", "--build", "build/formal", "--jobs", "2"],
 }
 # Rough wall time of each test on a copy, build included, so that the longest start first.
 # The eqy proofs come before them, because the longest of them takes most of the run.
-TEST_SECONDS = {"test-top-smoke": 600, "test-ofdm": 500, "test-sync": 450, "test-sched": 300,
+TEST_SECONDS = {"formal-out_merge": 300, "test-ofdm": 500, "test-sync": 450, "test-sched": 300,
                 "test-regs": 300, "test-fft": 240, "test-ingest": 200, "test-peak": 120}
 PROOF_SECONDS = 3600
 
