@@ -13,6 +13,10 @@ RTL_FILES := $(shell sed -n 's|^\(rtl/.*\.v\)$$|\1|p' $(RTL_LIST))
 COVERAGE_RUN := $(filter coverage,$(MAKECMDGOALS))
 BUILD_ROOT ?= $(if $(COVERAGE_RUN),build/coverage,build)
 
+# Compile jobs of one Verilator build. The test and mutant runners lower it,
+# because they run many builds at once and each compiler takes about 0.5 GB.
+VRX_BUILD_JOBS ?= 4
+
 TEST_FRAGMENTS := $(sort $(wildcard dv/*/*.mk))
 include $(TEST_FRAGMENTS)
 TEST_TARGETS := $(sort $(shell sed -n 's/^\(test-[a-z]*\):.*/\1/p' $(TEST_FRAGMENTS)))

@@ -8,7 +8,7 @@ FFT_SIM := $(FFT_DIR)/obj/sim
 
 $(FFT_SIM): $(FFT_RTL) $(FFT_SVA) $(FFT_TB) rtl/vrx_defs.vh $(COVERAGE_DEPS)
 	@mkdir -p $(FFT_DIR)
-	verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary --timing --assert -j $(VRX_BUILD_JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	  -Irtl --top-module tb_fft --x-assign unique --x-initial unique --Mdir $(FFT_DIR)/obj -o sim $(VRX_COVERAGE_FLAGS) \
 	  $(FFT_RTL) $(FFT_SVA) $(FFT_TB) > $(FFT_DIR)/build.log 2>&1 \
 	  || { tail -n 30 $(FFT_DIR)/build.log; exit 1; }

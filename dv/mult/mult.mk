@@ -5,7 +5,7 @@ MULT_SIM := $(MULT_DIR)/obj/sim
 
 $(MULT_SIM): rtl/vrx_mult.v $(MULT_TB) $(COVERAGE_DEPS)
 	@mkdir -p $(MULT_DIR)
-	verilator --binary --timing --assert -j 4 -Wall -Wno-fatal --top-module tb_mult \
+	verilator --binary --timing --assert -j $(VRX_BUILD_JOBS) -Wall -Wno-fatal --top-module tb_mult \
 	  --Mdir $(MULT_DIR)/obj -o sim $(VRX_COVERAGE_FLAGS) rtl/vrx_mult.v $(MULT_TB) > $(MULT_DIR)/build.log 2>&1 \
 	  || { tail -n 30 $(MULT_DIR)/build.log; exit 1; }
 

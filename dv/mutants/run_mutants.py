@@ -60,6 +60,8 @@ def child_env():
     for name in ("VRX_SLOTS", "VRX_COVERAGE_FLAGS", "VRX_COVERAGE_DIR", "VRX_TB_BUILD",
                  "MAKEFLAGS", "MFLAGS", "MAKELEVEL"):
         env.pop(name, None)
+    # Copies run side by side, so each builds with one compile job
+    env["VRX_BUILD_JOBS"] = "1"
     return env
 
 

@@ -3,7 +3,7 @@ OFDM_BUILD := $(BUILD_ROOT)/ofdm
 OFDM_RTL := rtl/vrx_mult.v rtl/vrx_ram_sp.v rtl/vrx_recip.v rtl/vrx_cordic.v rtl/vrx_ofdm_recip.v \
     rtl/vrx_ofdm_track.v rtl/vrx_ofdm_estimate.v rtl/vrx_ofdm_products.v rtl/vrx_ofdm_llr.v rtl/vrx_ofdm.v
 OFDM_SVA := dv/sva/vrx_ofdm_sva.sv dv/sva/vrx_ofdm_bind.sv dv/sva/vrx_cover_ofdm.sv
-OFDM_VFLAGS := --binary --timing --timescale 1ns/1ps --assert -Wall -Wno-fatal -Irtl --x-assign unique --x-initial unique \
+OFDM_VFLAGS := --binary -j $(VRX_BUILD_JOBS) --timing --timescale 1ns/1ps --assert -Wall -Wno-fatal -Irtl --x-assign unique --x-initial unique \
     $(VRX_COVERAGE_FLAGS)
 # Cases that fail for a reason written beside them; they still count as failed
 OFDM_KNOWN := dv/ofdm/known_failures.txt

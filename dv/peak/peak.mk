@@ -5,7 +5,7 @@ PEAK_DV := dv/sva/vrx_peak_sva.sv dv/sva/vrx_peak_bind.sv dv/sva/vrx_cover_peak.
 
 $(PEAK_BUILD)/Vtb_peak: $(PEAK_RTL) $(PEAK_DV) rtl/vrx_defs.vh $(COVERAGE_DEPS)
 	@mkdir -p $(PEAK_BUILD)
-	verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style -Irtl \
+	verilator --binary --timing --assert -j $(VRX_BUILD_JOBS) -Wno-fatal -Wno-lint -Wno-style -Irtl \
 	  --top-module tb_peak --x-assign unique --x-initial unique \
 	  --Mdir $(PEAK_BUILD) -o Vtb_peak $(VRX_COVERAGE_FLAGS) $(PEAK_RTL) $(PEAK_DV) > $(PEAK_BUILD)/build.log 2>&1 \
 	  || { tail -n 30 $(PEAK_BUILD)/build.log; exit 1; }

@@ -15,7 +15,7 @@ test-regs: $(REGS_DIR)/vrx_regs_map.svh
 	@set -e; for config in $(REGS_CONFIGS); do \
 	  channels=$${config%:*}; sf=$${config#*:}; dir=$(REGS_DIR)/c$${channels}_sf$${sf}; \
 	  echo "test-regs: NUM_CHANNELS=$$channels MAX_SF=$$sf"; \
-	  verilator --binary --timing --assert --timescale 1ns/1ps -j 4 -Wno-fatal -Wno-lint -Wno-style \
+	  verilator --binary --timing --assert --timescale 1ns/1ps -j $(VRX_BUILD_JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	    --x-assign unique --x-initial unique \
 	    -Irtl -I$(REGS_DIR) --top-module tb_vrx_regs \
 	    -GNUM_CHANNELS=$$channels -GMAX_SF=$$sf --Mdir $$dir -o sim $(VRX_COVERAGE_FLAGS) \

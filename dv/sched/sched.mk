@@ -10,7 +10,7 @@ SCHED_DV := dv/sva/vrx_sched_sva.sv dv/sva/vrx_sched_bind.sv dv/sva/vrx_sched_ab
 
 $(SCHED_BUILD)/Vtb_sched: $(SCHED_RTL) $(SCHED_DV) dv/sched/sched_tests.svh rtl/vrx_defs.vh $(COVERAGE_DEPS)
 	@mkdir -p $(SCHED_BUILD)
-	$(VERILATOR) --binary -j 0 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --binary -j $(VRX_BUILD_JOBS) --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  -Irtl -Idv/sched --top-module tb_sched -CFLAGS -O0 \
 	  --Mdir $(SCHED_BUILD) -o Vtb_sched $(VRX_COVERAGE_FLAGS) $(SCHED_RTL) $(SCHED_DV)
 

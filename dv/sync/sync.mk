@@ -19,7 +19,7 @@ SYNC_PARAMS_wrap := +define+TB_NC=2 +define+TB_MAX_SF=8 +define+TB_INDEX_START=3
 $(SYNC_BUILD)/%/Vtb_sync: $(SYNC_DEPS) $(COVERAGE_DEPS)
 	@mkdir -p $(SYNC_BUILD)/$*
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  -j 4 -Irtl -Idv/sync $(SYNC_PARAMS_$*) --top-module tb_sync -CFLAGS -O1 \
+	  -j $(VRX_BUILD_JOBS) -Irtl -Idv/sync $(SYNC_PARAMS_$*) --top-module tb_sync -CFLAGS -O1 \
 	  --Mdir $(SYNC_BUILD)/$* -o Vtb_sync $(VRX_COVERAGE_FLAGS) $(SYNC_RTL) $(SYNC_DV)
 
 test-sync: $(foreach v,$(SYNC_VARIANTS),$(SYNC_BUILD)/$(v)/Vtb_sync)

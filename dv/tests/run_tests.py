@@ -91,7 +91,8 @@ def main():
     # The targets run serially inside, whatever the enclosing make was given
     env = {name: value for name, value in os.environ.items()
            if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
-    env.update(VRX_SLOTS=str(slots.path), VRX_TB_BUILD=str(build / "tb"),
+    # Unit builds hold one slot each, so they compile with few jobs
+    env.update(VRX_SLOTS=str(slots.path), VRX_TB_BUILD=str(build / "tb"), VRX_BUILD_JOBS="2",
                VRX_COVERAGE_FLAGS=args.coverage_flags)
     make = ["make", "--no-print-directory", f"BUILD_ROOT={build}",
             f"VRX_COVERAGE_FLAGS={args.coverage_flags}"]
