@@ -33,6 +33,7 @@ module vrx_sched #(
     output wire [                          2:0] abort_ch,
     output wire                                 abort_gen,
     output wire [                          1:0] abort_cause,
+    output wire                                 abort_first_done,
     input  wire                                 fifo_pop,
     input  wire                                 credit_release_valid,
     input  wire [                          7:0] credit_release_count,
@@ -88,6 +89,8 @@ module vrx_sched #(
   reg     [         2*NC-1:0] pending_cause_next;
   reg     [           NC-1:0] pending_gen_reg;
   reg     [           NC-1:0] pending_gen_next;
+  reg     [           NC-1:0] pending_done_reg;
+  reg     [           NC-1:0] pending_done_next;
   reg                         abort_valid_reg;
   reg                         abort_valid_next;
   reg     [              2:0] abort_ch_reg;
@@ -96,6 +99,8 @@ module vrx_sched #(
   reg                         abort_gen_next;
   reg     [              1:0] abort_cause_reg;
   reg     [              1:0] abort_cause_next;
+  reg                         abort_done_reg;
+  reg                         abort_done_next;
   reg     [           NC-1:0] ev_search_skip_reg;
   reg     [           NC-1:0] ev_overflow_reg;
 
@@ -108,6 +113,7 @@ module vrx_sched #(
   wire    [           NC-1:0] slot_over;
   wire    [           NC-1:0] slot_queued_abort;
   wire    [         2*NC-1:0] slot_queued_cause;
+  wire    [           NC-1:0] slot_first_done;
   reg     [           NC-1:0] slot_write;
   reg     [           NC-1:0] slot_dispatch;
   reg     [           NC-1:0] slot_requeue;
@@ -185,7 +191,8 @@ module vrx_sched #(
           .preempted   (slot_preempted[ch]),
           .over        (slot_over[ch]),
           .queued_abort(slot_queued_abort[ch]),
-          .queued_cause(slot_queued_cause[ch*2+:2])
+          .queued_cause(slot_queued_cause[ch*2+:2]),
+          .first_done  (slot_first_done[ch])
       );
     end
   endgenerate
@@ -400,15 +407,18 @@ module vrx_sched #(
     pending_next = pending_reg | abort_set;
     pending_cause_next = pending_cause_reg;
     pending_gen_next = pending_gen_reg;
+    pending_done_next = pending_done_reg;
     abort_valid_next = abort_valid_reg & ~abort_ready;
     abort_ch_next = abort_ch_reg;
     abort_gen_next = abort_gen_reg;
     abort_cause_next = abort_cause_reg;
+    abort_done_next = abort_done_reg;
 
     for (c = 0; c < NC; c = c + 1) begin
       if (abort_set[c]) begin
         pending_cause_next[c*2+:2] = abort_set_cause[c*2+:2];
         pending_gen_next[c] = slot_desc[c*`VRX_JOB_W+`VRX_JOB_GEN];
+        pending_done_next[c] = slot_first_done[c];
       end
     end
 
@@ -419,6 +429,7 @@ module vrx_sched #(
         if (pick_ch == c[2:0]) begin
           abort_gen_next   = pending_gen_reg[c];
           abort_cause_next = pending_cause_reg[c*2+:2];
+          abort_done_next  = pending_done_reg[c];
           pending_next[c]  = 1'b0;
         end
       end
@@ -430,18 +441,22 @@ module vrx_sched #(
       pending_reg <= {NC{1'b0}};
       pending_cause_reg <= {(2 * NC) {1'b0}};
       pending_gen_reg <= {NC{1'b0}};
+      pending_done_reg <= {NC{1'b0}};
       abort_valid_reg <= 1'b0;
       abort_ch_reg <= 3'd0;
       abort_gen_reg <= 1'b0;
       abort_cause_reg <= 2'd0;
+      abort_done_reg <= 1'b0;
     end else begin
       pending_reg <= pending_next;
       pending_cause_reg <= pending_cause_next;
       pending_gen_reg <= pending_gen_next;
+      pending_done_reg <= pending_done_next;
       abort_valid_reg <= abort_valid_next;
       abort_ch_reg <= abort_ch_next;
       abort_gen_reg <= abort_gen_next;
       abort_cause_reg <= abort_cause_next;
+      abort_done_reg <= abort_done_next;
     end
   end
 
@@ -472,6 +487,7 @@ module vrx_sched #(
   assign abort_ch = abort_ch_reg;
   assign abort_gen = abort_gen_reg;
   assign abort_cause = abort_cause_reg;
+  assign abort_first_done = abort_done_reg;
   assign ev_search_skip = ev_search_skip_reg;
   assign ev_overflow = ev_overflow_reg;
   assign fft_owned = run_valid_reg;

@@ -29,7 +29,8 @@ module vrx_sched_pair #(
     output wire                    preempted,
     output wire                    over,
     output wire                    queued_abort,
-    output wire [             1:0] queued_cause
+    output wire [             1:0] queued_cause,
+    output wire                    first_done
 );
 
   wire [`VRX_JOB_W-1:0] first_desc;
@@ -62,6 +63,8 @@ module vrx_sched_pair #(
   reg                   lost_next;
   reg  [           1:0] lost_cause_reg;
   reg  [           1:0] lost_cause_next;
+  reg                   first_done_reg;
+  reg                   first_done_next;
 
   wire                  offer_first;
   wire                  offer_second;
@@ -152,13 +155,22 @@ module vrx_sched_pair #(
     end
   end
 
+  // First window of a pair finished, so a record of it is owed
+  always @* begin
+    first_done_next = first_done_reg;
+    if (write_en) first_done_next = 1'b0;
+    else if (retire & ~abandon & first_running & (second_busy | lost_reg)) first_done_next = 1'b1;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       lost_reg <= 1'b0;
       lost_cause_reg <= 2'd0;
+      first_done_reg <= 1'b0;
     end else begin
       lost_reg <= lost_next;
       lost_cause_reg <= lost_cause_next;
+      first_done_reg <= first_done_next;
     end
   end
 
@@ -171,5 +183,6 @@ module vrx_sched_pair #(
   assign deadline = offer_first ? first_deadline : second_deadline;
   assign preempted = offer_first ? first_preempted : second_preempted;
   assign over = first_running ? first_over : second_over;
+  assign first_done = first_done_reg;
 
 endmodule

@@ -37,6 +37,7 @@ module vrx_sync #(
     input  wire [                2:0] abort_ch,
     input  wire                       abort_gen,
     input  wire [                1:0] abort_cause,
+    input  wire                       abort_first_done,
     output wire                       credit_release_valid,
     output wire [                7:0] credit_release_count,
     input  wire                       pk_valid,
@@ -86,6 +87,8 @@ module vrx_sync #(
   wire outstanding;
   wire paired;
   wire gen;
+  wire held;
+  wire [1:0] held_cause;
   wire [PLAN_W-1:0] plan;
   wire activate;
   wire store;
@@ -131,6 +134,8 @@ module vrx_sync #(
   wire load_outstanding;
   wire load_paired;
   wire load_gen;
+  wire load_held;
+  wire [1:0] load_held_cause;
   wire [NUM_CHANNELS-1:0] off_pending;
   wire [NUM_CHANNELS-1:0] on_pending;
 
@@ -150,12 +155,16 @@ module vrx_sync #(
       .store_outstanding(outstanding),
       .store_paired     (paired),
       .store_gen        (gen),
+      .store_held       (held),
+      .store_held_cause (held_cause),
       .load_work        (load_work),
       .load_active      (load_active),
       .load_cancel      (load_cancel),
       .load_outstanding (load_outstanding),
       .load_paired      (load_paired),
       .load_gen         (load_gen),
+      .load_held        (load_held),
+      .load_held_cause  (load_held_cause),
       .off_pending      (off_pending),
       .on_pending       (on_pending),
       .ch_active        (ch_active),
@@ -176,6 +185,7 @@ module vrx_sync #(
       .abort_ch         (abort_ch),
       .abort_gen        (abort_gen),
       .abort_cause      (abort_cause),
+      .abort_first_done (abort_first_done),
       .pk_valid         (pk_valid),
       .pk_ready         (pk_ready),
       .pk_record        (pk_record),
@@ -200,6 +210,8 @@ module vrx_sync #(
       .load_outstanding (load_outstanding),
       .load_paired      (load_paired),
       .load_gen         (load_gen),
+      .load_held        (load_held),
+      .load_held_cause  (load_held_cause),
       .sel              (sel),
       .activate         (activate),
       .store            (store),
@@ -210,6 +222,8 @@ module vrx_sync #(
       .outstanding      (outstanding),
       .paired           (paired),
       .gen              (gen),
+      .held             (held),
+      .held_cause       (held_cause),
       .plan             (plan),
       .burst_valid      (burst_valid),
       .burst_ready      (burst_ready)

@@ -4,7 +4,8 @@
 // channel's state. The unit's plan then gives the channel's next window, which
 // is written to vrx_sched as a job after any burst the plan asks for. A paired
 // plan adds the window after it to the same transfer, and the record of the
-// first window of a pair only updates the context.
+// first window of a pair only updates the context. An abort record that arrives
+// before the record of a finished first window is held until that record.
 `include "vrx_defs.vh"
 `include "vrx_sync_ctx.vh"
 
@@ -19,6 +20,7 @@ module vrx_sync_control #(
     input  wire [             2:0] abort_ch,
     input  wire                    abort_gen,
     input  wire [             1:0] abort_cause,
+    input  wire                    abort_first_done,
     input  wire                    pk_valid,
     output wire                    pk_ready,
     input  wire [   `VRX_PK_W-1:0] pk_record,
@@ -43,6 +45,8 @@ module vrx_sync_control #(
     input  wire                    load_outstanding,
     input  wire                    load_paired,
     input  wire                    load_gen,
+    input  wire                    load_held,
+    input  wire [             1:0] load_held_cause,
     output wire [             2:0] sel,
     output reg                     activate,
     output wire                    store,
@@ -53,6 +57,8 @@ module vrx_sync_control #(
     output wire                    outstanding,
     output wire                    paired,
     output wire                    gen,
+    output wire                    held,
+    output wire [             1:0] held_cause,
     output wire [ `VRX_PLAN_W-1:0] plan,
     output reg                     burst_valid,
     input  wire                    burst_ready
@@ -116,6 +122,8 @@ module vrx_sync_control #(
   reg rec_gen_next;
   reg [1:0] rec_cause_reg;
   reg [1:0] rec_cause_next;
+  reg rec_done_reg;
+  reg rec_done_next;
   reg [2:0] rec_type_reg;
   reg [2:0] rec_type_next;
 
@@ -140,6 +148,10 @@ module vrx_sync_control #(
   reg first_record_next;
   reg cur_gen_reg;
   reg cur_gen_next;
+  reg cur_held_reg;
+  reg cur_held_next;
+  reg [1:0] cur_held_cause_reg;
+  reg [1:0] cur_held_cause_next;
 
   // Plan of the next job
   reg [PLAN_W-1:0] plan_reg;
@@ -305,6 +317,7 @@ module vrx_sync_control #(
     rec_next = rec_reg;
     rec_gen_next = rec_gen_reg;
     rec_cause_next = rec_cause_reg;
+    rec_done_next = rec_done_reg;
     rec_type_next = rec_type_reg;
     rec_fine_next = rec_fine_reg;
     rec_drift_next = rec_drift_reg;
@@ -315,6 +328,8 @@ module vrx_sync_control #(
     cur_paired_next = cur_paired_reg;
     first_record_next = first_record_reg;
     cur_gen_next = cur_gen_reg;
+    cur_held_next = cur_held_reg;
+    cur_held_cause_next = cur_held_cause_reg;
     plan_next = plan_reg;
     has_job_next = has_job_reg;
     sum_index_next = sum_index_reg;
@@ -345,6 +360,7 @@ module vrx_sync_control #(
           event_next = EV_ABORT;
           rec_gen_next = abort_gen;
           rec_cause_next = abort_cause;
+          rec_done_next = abort_first_done;
           if ({1'b0, abort_ch} < NC_LIMIT) proc_next = P_LOAD;
         end else if (pk_valid) begin
           sel_next = pk_ch;
@@ -371,6 +387,8 @@ module vrx_sync_control #(
         cur_outstanding_next = load_outstanding;
         cur_paired_next = load_paired;
         cur_gen_next = load_gen;
+        cur_held_next = load_held;
+        cur_held_cause_next = load_held_cause;
         plan_next = {PLAN_W{1'b0}};
         has_job_next = 1'b0;
         first_record_next = 1'b0;
@@ -388,6 +406,7 @@ module vrx_sync_control #(
             cur_active_next = 1'b1;
             cur_cancel_next = 1'b0;
             cur_gen_next = ~cur_gen_reg;
+            cur_held_next = 1'b0;
             activate = 1'b1;
             plan_next[`VRX_PLAN_TYPE] = `VRX_TYPE_SEARCH;
             plan_next[`VRX_PLAN_MODE] = `VRX_MODE_UP;
@@ -411,10 +430,21 @@ module vrx_sync_control #(
                 (event_reg == EV_SYMBOL && cur_state < `VRX_STATE_TRAINING) ||
                 (event_reg != EV_ABORT && rec_type_reg != state_type)) begin
               proc_next = P_IDLE;
+            end else if (cur_paired_reg && event_reg == EV_ABORT && rec_done_reg) begin
+              // Hold the abort until the record of the finished first window
+              // has come, so that no record of the pair is left in flight
+              cur_held_next = 1'b1;
+              cur_held_cause_next = rec_cause_reg;
+              proc_next = P_STORE;
             end else if (cur_paired_reg && event_reg != EV_ABORT) begin
               // First record of a pair, the second window is still out
               cur_paired_next = 1'b0;
-              if (cur_cancel_reg) begin
+              if (cur_held_reg) begin
+                cur_outstanding_next = 1'b0;
+                cur_held_next = 1'b0;
+                rec_cause_next = cur_held_cause_reg;
+                proc_next = cur_cancel_reg ? P_CLOSE : P_ABORT;
+              end else if (cur_cancel_reg) begin
                 proc_next = P_STORE;
               end else begin
                 first_record_next = 1'b1;
@@ -582,6 +612,7 @@ module vrx_sync_control #(
       rec_reg <= {REC_W{1'b0}};
       rec_gen_reg <= 1'b0;
       rec_cause_reg <= 2'd0;
+      rec_done_reg <= 1'b0;
       rec_type_reg <= 3'd0;
       rec_fine_reg <= 16'd0;
       rec_drift_reg <= 16'd0;
@@ -592,6 +623,8 @@ module vrx_sync_control #(
       cur_paired_reg <= 1'b0;
       first_record_reg <= 1'b0;
       cur_gen_reg <= 1'b0;
+      cur_held_reg <= 1'b0;
+      cur_held_cause_reg <= 2'd0;
       plan_reg <= {PLAN_W{1'b0}};
       has_job_reg <= 1'b0;
       sum_index_reg <= {(IDX_W + 1) {1'b0}};
@@ -607,6 +640,7 @@ module vrx_sync_control #(
       rec_reg <= rec_next;
       rec_gen_reg <= rec_gen_next;
       rec_cause_reg <= rec_cause_next;
+      rec_done_reg <= rec_done_next;
       rec_type_reg <= rec_type_next;
       rec_fine_reg <= rec_fine_next;
       rec_drift_reg <= rec_drift_next;
@@ -617,6 +651,8 @@ module vrx_sync_control #(
       cur_paired_reg <= cur_paired_next;
       first_record_reg <= first_record_next;
       cur_gen_reg <= cur_gen_next;
+      cur_held_reg <= cur_held_next;
+      cur_held_cause_reg <= cur_held_cause_next;
       plan_reg <= plan_next;
       has_job_reg <= has_job_next;
       sum_index_reg <= sum_index_next;
@@ -647,6 +683,8 @@ module vrx_sync_control #(
   assign outstanding = cur_outstanding_reg;
   assign paired = cur_paired_reg;
   assign gen = cur_gen_reg;
+  assign held = cur_held_reg;
+  assign held_cause = cur_held_cause_reg;
   assign plan = plan_reg;
 
 endmodule

@@ -22,12 +22,16 @@ module vrx_sync_store #(
     input  wire                      store_outstanding,
     input  wire                      store_paired,
     input  wire                      store_gen,
+    input  wire                      store_held,
+    input  wire [               1:0] store_held_cause,
     output wire [    `VRX_CTX_W-1:0] load_work,
     output wire                      load_active,
     output wire                      load_cancel,
     output wire                      load_outstanding,
     output wire                      load_paired,
     output wire                      load_gen,
+    output wire                      load_held,
+    output wire [               1:0] load_held_cause,
     output wire [  NUM_CHANNELS-1:0] off_pending,
     output wire [  NUM_CHANNELS-1:0] on_pending,
     output wire [  NUM_CHANNELS-1:0] ch_active,
@@ -50,6 +54,10 @@ module vrx_sync_store #(
   reg [NC-1:0] paired_next;
   reg [NC-1:0] gen_reg;
   reg [NC-1:0] gen_next;
+  reg [NC-1:0] held_reg;
+  reg [NC-1:0] held_next;
+  reg [2*NC-1:0] held_cause_reg;
+  reg [2*NC-1:0] held_cause_next;
   reg [NC-1:0] off_request_reg;
   reg [NC-1:0] off_request_next;
 
@@ -59,6 +67,7 @@ module vrx_sync_store #(
   wire [NC*CTX_W-1:0] context_all;
   wire [NC*STATE_W-1:0] state_all;
   reg [CTX_W-1:0] load_word;
+  reg [1:0] load_cause;
 
   integer c;
   always @(*) begin
@@ -72,6 +81,8 @@ module vrx_sync_store #(
     outstanding_next = outstanding_reg;
     paired_next = paired_reg;
     gen_next = gen_reg;
+    held_next = held_reg;
+    held_cause_next = held_cause_reg;
     off_request_next = (off_request_reg | (~cfg_enable & active_reg & ~cancel_reg)) &
         ~(sel_mask & {NC{store_off}});
 
@@ -85,6 +96,10 @@ module vrx_sync_store #(
       outstanding_next = (outstanding_reg & ~sel_mask) | (sel_mask & {NC{store_outstanding}});
       paired_next = (paired_reg & ~sel_mask) | (sel_mask & {NC{store_paired}});
       gen_next = (gen_reg & ~sel_mask) | (sel_mask & {NC{store_gen}});
+      held_next = (held_reg & ~sel_mask) | (sel_mask & {NC{store_held}});
+      for (c = 0; c < NC; c = c + 1) begin
+        if (sel_mask[c]) held_cause_next[c*2+:2] = store_held_cause;
+      end
     end
   end
 
@@ -95,6 +110,8 @@ module vrx_sync_store #(
       outstanding_reg <= {NC{1'b0}};
       paired_reg <= {NC{1'b0}};
       gen_reg <= {NC{1'b0}};
+      held_reg <= {NC{1'b0}};
+      held_cause_reg <= {(2 * NC) {1'b0}};
       off_request_reg <= {NC{1'b0}};
     end else begin
       active_reg <= active_next;
@@ -102,6 +119,8 @@ module vrx_sync_store #(
       outstanding_reg <= outstanding_next;
       paired_reg <= paired_next;
       gen_reg <= gen_next;
+      held_reg <= held_next;
+      held_cause_reg <= held_cause_next;
       off_request_reg <= off_request_next;
     end
   end
@@ -143,9 +162,11 @@ module vrx_sync_store #(
 
   // Read select
   always @(*) begin
-    load_word = {CTX_W{1'b0}};
+    load_word  = {CTX_W{1'b0}};
+    load_cause = 2'd0;
     for (c = 0; c < NC; c = c + 1) begin
-      load_word = load_word | (context_all[c*CTX_W+:CTX_W] & {CTX_W{sel_mask[c]}});
+      load_word  = load_word | (context_all[c*CTX_W+:CTX_W] & {CTX_W{sel_mask[c]}});
+      load_cause = load_cause | (held_cause_reg[c*2+:2] & {2{sel_mask[c]}});
     end
   end
 
@@ -155,6 +176,8 @@ module vrx_sync_store #(
   assign load_outstanding = |(outstanding_reg & sel_mask);
   assign load_paired = |(paired_reg & sel_mask);
   assign load_gen = |(gen_reg & sel_mask);
+  assign load_held = |(held_reg & sel_mask);
+  assign load_held_cause = load_cause;
 
   assign off_pending = off_request_reg & active_reg & ~cancel_reg;
   assign on_pending = cfg_enable & ~active_reg & ~cancel_reg;

@@ -102,6 +102,7 @@ module vrx_top #(
   wire [                    2:0] abort_ch;
   wire                           abort_gen;
   wire [                    1:0] abort_cause;
+  wire                           abort_first_done;
   wire                           fifo_pop;
   wire                           credit_release_valid;
   wire [                    7:0] credit_release_count;
@@ -232,6 +233,7 @@ module vrx_top #(
       .abort_ch            (abort_ch),
       .abort_gen           (abort_gen),
       .abort_cause         (abort_cause),
+      .abort_first_done    (abort_first_done),
       .fifo_pop            (fifo_pop),
       .credit_release_valid(credit_release_valid),
       .credit_release_count(credit_release_count),
@@ -356,6 +358,7 @@ module vrx_top #(
       .abort_ch            (abort_ch),
       .abort_gen           (abort_gen),
       .abort_cause         (abort_cause),
+      .abort_first_done    (abort_first_done),
       .credit_release_valid(credit_release_valid),
       .credit_release_count(credit_release_count),
       .pk_valid            (pk_valid),

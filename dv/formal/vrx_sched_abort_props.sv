@@ -39,6 +39,7 @@ module vrx_sched_abort_props #(
   wire [           2:0] abort_ch;
   wire                  abort_gen;
   wire [           1:0] abort_cause;
+  wire                  abort_first_done;
   wire [        NC-1:0] ev_search_skip;
   wire [        NC-1:0] ev_overflow;
   wire                  fft_owned;
@@ -70,6 +71,7 @@ module vrx_sched_abort_props #(
       .abort_ch            (abort_ch),
       .abort_gen           (abort_gen),
       .abort_cause         (abort_cause),
+      .abort_first_done    (abort_first_done),
       .fifo_pop            (fifo_pop),
       .credit_release_valid(credit_release_valid),
       .credit_release_count(credit_release_count),

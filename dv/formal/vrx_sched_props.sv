@@ -39,6 +39,7 @@ module vrx_sched_props (
   wire [           2:0] abort_ch;
   wire                  abort_gen;
   wire [           1:0] abort_cause;
+  wire                  abort_first_done;
   wire [        NC-1:0] ev_search_skip;
   wire [        NC-1:0] ev_overflow;
   wire                  fft_owned;
@@ -70,6 +71,7 @@ module vrx_sched_props (
       .abort_ch            (abort_ch),
       .abort_gen           (abort_gen),
       .abort_cause         (abort_cause),
+      .abort_first_done    (abort_first_done),
       .fifo_pop            (fifo_pop),
       .credit_release_valid(credit_release_valid),
       .credit_release_count(credit_release_count),
@@ -244,6 +246,9 @@ module vrx_sched_props (
               slot_running == 2'b00);
       // A single job queues one
       for (c = 0; c < NC; c = c + 1) assert (paired[c] || outstanding[c] <= 2'd1);
+      // An abort record is marked exactly when the first window of its pair finished
+      for (c = 0; c < NC; c = c + 1)
+      assert (!(abort_valid && abort_ch == c) || abort_first_done == (paired[c] && first_done[c]));
       assert (!(&idle_history && !u_sched.run_valid_reg && disp_ready && settled_pick) ||
               u_sched.start);
     end

@@ -989,3 +989,101 @@ task automatic test_pair_preempt();
   expect_count("abort records", log_abort_ch.size(), 0);
   expect_count("second windows dispatched", n_second_disp, 5);
 endtask
+
+task automatic expect_done_marks(int expected[$]);
+  if (log_abort_done != expected)
+    fail($sformatf("first_done of the abort records %p, expected %p", log_abort_done, expected));
+endtask
+
+// The abort record of a pair is marked when the first window finished, because
+// that window's record can still be on its way to vrx_sync. Here the channel is
+// disabled with the first past its load and re-enabled twice while that record
+// would still be in flight: the jobs of both new generations end unmarked.
+task automatic test_pair_record_owed();
+  logic [`VRX_JOB_W-1:0] first;
+  logic [`VRX_JOB_W-1:0] second;
+  logic [`VRX_JOB_W-1:0] single;
+  fft_load_delay = 10;
+  fft_xform_delay = 400;
+  set_w(3, 32'd1000);
+  first = make_desc(3, T_SYNC, 7, 0, 32'd700, 0);
+  second = make_desc(3, T_SYNC, 7, 0, 32'd732, 0);
+  write_pair(first, second);
+  wait_run_phase(3, PH_XFORM, 100);
+  ch_cancel[3] <= 1'b1;
+  cycles(20);
+  expect_count("abort records while the first runs", log_abort_ch.size(), 0);
+  wait_drained(3000);
+  expect_aborts('{3}, '{C_CANCEL});
+  expect_done_marks('{1});
+
+  // First re-enable: the other generation, cancelled while queued
+  ch_active[3] <= 1'b0;
+  cycles(4);
+  ch_cancel[3] <= 1'b0;
+  ch_active[3] <= 1'b1;
+  cycles(4);
+  fft_block <= 1'b1;
+  single = make_desc(3, T_SEARCH, 7, 0, 32'd1000, 0);
+  single[`VRX_JOB_GEN] = ~first[`VRX_JOB_GEN];
+  write_job(single);
+  ch_cancel[3] <= 1'b1;
+  cycles(20);
+  ch_cancel[3] <= 1'b0;
+  cycles(20);
+
+  // Second re-enable: the first generation again, a pair whose first window
+  // is cancelled before it has run
+  single = make_desc(3, T_SEARCH, 7, 0, 32'd1000, 0);
+  second = make_desc(3, T_SEARCH, 7, 0, 32'd1128, 0);
+  single[`VRX_JOB_GEN] = first[`VRX_JOB_GEN];
+  write_pair(single, second);
+  ch_cancel[3] <= 1'b1;
+  cycles(20);
+  ch_cancel[3] <= 1'b0;
+  fft_block <= 1'b0;
+  wait_drained(3000);
+  expect_aborts('{3, 3, 3}, '{C_CANCEL, C_CANCEL, C_CANCEL});
+  expect_done_marks('{1, 0, 0});
+  if (log_abort_gen[0] != log_abort_gen[2] || log_abort_gen[0] == log_abort_gen[1])
+    fail($sformatf("generations of the abort records %p", log_abort_gen));
+
+  // The second window overwritten after the first has left the FFT, and
+  // aborted in its own load: both marked
+  fft_xform_delay = 60;
+  set_w(4, 32'd2000);
+  write_pair(make_desc(4, T_SYNC, 7, 0, 32'd1800, 0), make_desc(4, T_SYNC, 7, 0, 32'd1832, 0));
+  wait_run_phase(4, PH_READOUT, 2000);
+  fft_block <= 1'b1;
+  cycles(60);
+  set_w(4, 32'(1832 + RL));
+  cycles(40);
+  fft_block <= 1'b0;
+  wait_drained(3000);
+  expect_aborts('{3, 3, 3, 4}, '{C_CANCEL, C_CANCEL, C_CANCEL, C_OVERWRITE});
+  expect_done_marks('{1, 0, 0, 1});
+  expect_disp('{3, 4});
+
+  fft_load_delay = 1000;
+  set_w(5, 32'd3000);
+  write_pair_ready(5, T_SYNC, T_SYNC, 7, 500, 468);
+  wait_run_phase(5, PH_XFORM, 2000);
+  wait_run_phase(5, PH_LOAD, 4000);
+  ch_cancel[5] <= 1'b1;
+  cycles(30);
+  ch_cancel[5] <= 1'b0;
+  wait_drained(4000);
+  expect_aborts('{3, 3, 3, 4, 5}, '{C_CANCEL, C_CANCEL, C_CANCEL, C_OVERWRITE, C_CANCEL});
+  expect_done_marks('{1, 0, 0, 1, 1});
+  expect_count("fft_abort", n_fft_abort, 1);
+
+  // The first aborted in its load: unmarked
+  set_w(2, 32'd4000);
+  write_pair_ready(2, T_SYNC, T_SYNC, 7, 400, 368);
+  wait_run_phase(2, PH_LOAD, 2000);
+  cycles(30);
+  set_w(2, 32'(4000 - 400 + RL));
+  wait_drained(4000);
+  expect_done_marks('{1, 0, 0, 1, 1, 0});
+  expect_count("fft_abort", n_fft_abort, 2);
+endtask

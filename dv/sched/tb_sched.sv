@@ -53,6 +53,7 @@ module tb_sched;
   logic [2:0] abort_ch;
   logic abort_gen;
   logic [1:0] abort_cause;
+  logic abort_first_done;
   logic fifo_pop = 1'b0;
   logic credit_release_valid = 1'b0;
   logic [7:0] credit_release_count = '0;
@@ -98,6 +99,7 @@ module tb_sched;
       .abort_ch(abort_ch),
       .abort_gen(abort_gen),
       .abort_cause(abort_cause),
+      .abort_first_done(abort_first_done),
       .fifo_pop(fifo_pop),
       .credit_release_valid(credit_release_valid),
       .credit_release_count(credit_release_count),
@@ -211,10 +213,11 @@ module tb_sched;
   int log_abort_ch[$];
   int log_abort_cause[$];
   int log_abort_gen[$];
+  int log_abort_done[$];
   int n_ready_low = 0;
   int n_stall_owed = 0;
   bit hold_prev = 0;
-  logic [5:0] hold_record;
+  logic [6:0] hold_record;
   int n_fft_abort = 0;
   int n_preempt = 0;
   int ev_ovf_count[NC];
@@ -332,6 +335,7 @@ module tb_sched;
       s_valid[c] = 0;
       s_lost[c] = 0;
       s_causes[c] = 0;
+      m_second[c] = 0;
     end
     m_credits = 256;
     m_tick = 0;
@@ -436,12 +440,13 @@ module tb_sched;
       end
 
       // A record not taken stays as it is
-      if (hold_prev && (!abort_valid || {abort_ch, abort_gen, abort_cause} !== hold_record))
-        fail($sformatf("abort record ch %0d gen %0d cause %0d changed while held", hold_record[5:3],
-                       hold_record[2], hold_record[1:0]));
+      if (hold_prev && (!abort_valid ||
+                        {abort_ch, abort_gen, abort_cause, abort_first_done} !== hold_record))
+        fail($sformatf("abort record ch %0d gen %0d cause %0d changed while held", hold_record[6:4],
+                       hold_record[3], hold_record[2:1]));
       hold_prev = abort_valid && !abort_ready;
       if (!abort_ready) n_ready_low++;
-      hold_record = {abort_ch, abort_gen, abort_cause};
+      hold_record = {abort_ch, abort_gen, abort_cause, abort_first_done};
 
       // Held record with another abort due
       if (abort_valid && !abort_ready) begin
@@ -462,12 +467,18 @@ module tb_sched;
         log_abort_ch.push_back(c);
         log_abort_cause.push_back(int'(abort_cause));
         log_abort_gen.push_back(int'(abort_gen));
+        log_abort_done.push_back(int'(abort_first_done));
         if (!(m_state[c] == M_GONE || (m_state[c] == M_WAIT && m_doomed[c]))) begin
           fail($sformatf("unexpected abort record for ch %0d cause %0d", c, abort_cause));
         end else begin
           if (!m_causes[c][abort_cause])
             fail($sformatf("abort cause %0d for ch %0d, allowed %b", abort_cause, c, m_causes[c]));
           if (abort_gen !== m_desc[c][`VRX_JOB_GEN]) fail($sformatf("abort gen of ch %0d", c));
+          // Marked exactly when the first window of a pair finished, so that
+          // its record can still be on its way
+          if (abort_first_done !== m_second[c])
+            fail($sformatf("abort record of ch %0d with first_done %0b, model %0b", c,
+                           abort_first_done, m_second[c]));
           if (abort_cause == `VRX_ABORT_OVERWRITE) rec_ovf_count[c]++;
           if (f_type(m_desc[c]) == 0 && abort_cause == `VRX_ABORT_OVERWRITE) rec_skip_count[c]++;
           m_state[c] = M_EMPTY;
@@ -788,6 +799,7 @@ module tb_sched;
     log_abort_ch.delete();
     log_abort_cause.delete();
     log_abort_gen.delete();
+    log_abort_done.delete();
     n_ready_low = 0;
     n_stall_owed = 0;
     n_fft_abort = 0;
@@ -889,6 +901,7 @@ module tb_sched;
       17: test_pair_cancel();
       18: test_pair_overwrite();
       19: test_pair_preempt();
+      20: test_pair_record_owed();
       default: fail("no such test");
     endcase
     wait_drained(200000);
@@ -924,6 +937,7 @@ module tb_sched;
     run_test("pair_cancel", 17);
     run_test("pair_overwrite", 18);
     run_test("pair_preempt", 19);
+    run_test("pair_record_owed", 20);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "vrx_sched unit tests failed");
     $finish;

@@ -79,3 +79,26 @@ bind vrx_sync_steps vrx_cover_sync u_cover_sync (
     .sigma_in     (u_ofdm.sigma),
     .sigma_out    (u_ofdm.work_out[`VRX_CTX_SIGMA])
 );
+
+// Cover point of the paired jobs: an abort record held for the record of the
+// pair's finished first window, which then retires the pair
+module vrx_cover_sync_pair (
+    input logic clk,
+    input logic rst_n,
+    input logic released
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  cover_pair_abort_held :
+  cover property (released);
+
+endmodule
+
+bind vrx_sync_control vrx_cover_sync_pair u_cover_sync_pair (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .released(proc_reg == P_CHECK && cur_held_reg && !cur_held_next)
+);

@@ -25,6 +25,7 @@ module vrx_sched_sva #(
     input logic [                2:0] abort_ch,
     input logic                       abort_gen,
     input logic [                1:0] abort_cause,
+    input logic                       abort_first_done,
     input logic [   NUM_CHANNELS-1:0] ev_search_skip,
     input logic [   NUM_CHANNELS-1:0] ev_overflow,
     input logic                       fft_owned,
@@ -58,7 +59,7 @@ module vrx_sched_sva #(
   assert property (disp_valid && !disp_ready |=> disp_valid && $stable(disp_desc));
   a_abort_hold :
   assert property (abort_valid && !abort_ready |=> abort_valid && $stable(
-      {abort_ch, abort_gen, abort_cause}
+      {abort_ch, abort_gen, abort_cause, abort_first_done}
   ));
   a_abort_cause_legal :
   assert property (abort_valid |-> abort_cause != 2'd3);
@@ -231,6 +232,13 @@ module vrx_sched_sva #(
     assert property (!(preempt && run_ch_reg == c && preempted_since_queued[c]));
     c_pair_second :
     cover property (disp_valid && disp_ready && disp_ch == c && paired[c] && first_done[c]);
+    // The abort record of a pair whose first window finished says so, because
+    // vrx_sync must then wait for that window's record before the pair retires
+    a_abort_first_done :
+    assert property (abort_valid && abort_ch == c |->
+        abort_first_done == (paired[c] && first_done[c]));
+    c_abort_first_done :
+    cover property (abort_valid && abort_ready && abort_ch == c && abort_first_done);
   end
 
   // Exactly one slot runs, the one the FFT works for

@@ -21,6 +21,7 @@ bind vrx_sync vrx_sync_sva #(
     .abort_ready         (abort_ready),
     .abort_ch            (abort_ch),
     .abort_gen           (abort_gen),
+    .abort_first_done    (abort_first_done),
     .pk_valid            (pk_valid),
     .pk_ready            (pk_ready),
     .pk_record           (pk_record),

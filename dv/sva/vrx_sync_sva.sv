@@ -22,6 +22,7 @@ module vrx_sync_sva #(
     input logic                      abort_ready,
     input logic [               2:0] abort_ch,
     input logic                      abort_gen,
+    input logic                      abort_first_done,
     input logic                      pk_valid,
     input logic                      pk_ready,
     input logic [     `VRX_PK_W-1:0] pk_record,
@@ -156,6 +157,15 @@ module vrx_sync_sva #(
   logic [NC-1:0] outstanding;
   // The first record of a pair leaves its second window outstanding
   logic [NC-1:0] pair_first;
+  // An abort record came before the record of the pair's finished first window
+  logic [NC-1:0] record_owed;
+
+  // A pair whose first record is still owed has not retired, so its channel
+  // stays active and its generation cannot come back
+  for (genvar c = 0; c < NC; c++) begin : g_owed
+    a_owed_record_active :
+    assert property (record_owed[c] |-> ch_active[c]);
+  end
   logic [NC-1:0] outstanding_gen;
   logic [NC-1:0] seen;
   logic [NC-1:0] open_packet;
@@ -187,6 +197,7 @@ module vrx_sync_sva #(
     if (!rst_n) begin
       outstanding <= '0;
       pair_first <= '0;
+      record_owed <= '0;
       outstanding_gen <= '0;
       seen <= '0;
       open_packet <= '0;
@@ -202,11 +213,21 @@ module vrx_sync_sva #(
         rc = abort_take ? abort_ch : pk_take ? pk_record[`VRX_PK_CH] : of_record[`VRX_OF_CH];
         rg = abort_take ? abort_gen : pk_take ? pk_record[`VRX_PK_GEN] : of_record[`VRX_OF_GEN];
         if (rc < NC && outstanding[rc] && outstanding_gen[rc] == rg) begin
-          if (pair_first[rc] && !abort_take) begin
-            pair_first[rc] <= 1'b0;
+          if (abort_take) begin
+            a_one_abort :
+            assert (!record_owed[rc])
+            else $error("vrx_sync: second abort record of a pair on channel %0d", rc);
+          end
+          if (pair_first[rc] && abort_take && abort_first_done) begin
+            record_owed[rc] <= 1'b1;
+          end else if (pair_first[rc] && !abort_take) begin
+            pair_first[rc]  <= 1'b0;
+            record_owed[rc] <= 1'b0;
+            if (record_owed[rc]) outstanding[rc] <= 1'b0;
           end else begin
             outstanding[rc] <= 1'b0;
             pair_first[rc]  <= 1'b0;
+            record_owed[rc] <= 1'b0;
           end
         end
       end

@@ -1173,8 +1173,9 @@ task automatic run_tests();
     done($sformatf("pair_abort_training%0d", index));
   end
 
-  // The first record of a pair arriving after the pair's abort record is
-  // dropped by its type, with its generation still current
+  // The abort record of a pair reaches the channel before the record of its
+  // finished first window: the pair retires on that record, with the packet's
+  // end and the search after the second window
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 3);
   sc[0].trig_state = ST_DOWN;
@@ -1183,8 +1184,8 @@ task automatic run_tests();
   want_packets[0] = 0;
   want_ends[0] = 0;
   go();
-  if (late_dropped[0] != 1) fail("the late first record was not sent");
-  done("pair_late_e1_record_dropped");
+  if (late_taken[0] != 1) fail("the late first record was not sent");
+  done("pair_late_e1_record_retires");
 
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 3);
@@ -1192,6 +1193,32 @@ task automatic run_tests();
   sc[0].trig_index = 2;
   sc[0].trig_kind = TRIG_LATE_FIRST;
   go();
-  if (late_dropped[0] != 1) fail("the late first record was not sent");
-  done("pair_late_training2_record_dropped");
+  if (late_taken[0] != 1) fail("the late first record was not sent");
+  done("pair_late_training2_record_retires");
+
+  // The same with a disable and two enables while the record is on its way: the
+  // enable stays pending until the record, and the channel restarts once, on
+  // the other generation
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 3);
+  sc[0].trig_state = ST_DOWN;
+  sc[0].trig_index = 0;
+  sc[0].trig_kind = TRIG_LATE_FIRST_REENABLE;
+  sc[0].budget = 60;
+  want_packets[0] = -1;
+  want_ends[0] = -1;
+  go();
+  if (late_taken[0] != 1) fail("the late first record was not sent");
+  done("pair_late_e1_record_two_reenables");
+
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 3);
+  sc[0].trig_state = ST_TRAINING;
+  sc[0].trig_index = 2;
+  sc[0].trig_kind = TRIG_LATE_FIRST_REENABLE;
+  want_packets[0] = -1;
+  want_ends[0] = -1;
+  go();
+  if (late_taken[0] != 1) fail("the late first record was not sent");
+  done("pair_late_training2_record_two_reenables");
 endtask

@@ -51,6 +51,7 @@ module tb_sync;
   logic [2:0] abort_ch;
   logic abort_gen;
   logic [1:0] abort_cause;
+  logic abort_first_done;
   logic credit_release_valid;
   logic [7:0] credit_release_count;
   logic pk_valid;
@@ -117,6 +118,7 @@ module tb_sync;
       .abort_ch            (abort_ch),
       .abort_gen           (abort_gen),
       .abort_cause         (abort_cause),
+      .abort_first_done    (abort_first_done),
       .credit_release_valid(credit_release_valid),
       .credit_release_count(credit_release_count),
       .pk_valid            (pk_valid),
@@ -325,6 +327,7 @@ module tb_sync;
   localparam int TRIG_TOGGLE = 5;
   localparam int TRIG_DOUBLE_REENABLE = 6;
   localparam int TRIG_LATE_FIRST = 7;
+  localparam int TRIG_LATE_FIRST_REENABLE = 8;
 
   // Trigger index of the first search window after a packet end
   localparam int TRIG_AFTER_END = -2;
@@ -1069,7 +1072,9 @@ module tb_sync;
   bit held_second[NC];
   bit [`VRX_JOB_W-1:0] second_desc[NC];
   int pairs_seen[NC];
-  int late_dropped[NC];
+  int late_taken[NC];
+  // The held job is the second window of a pair, its first has finished
+  bit held_is_second[NC];
   int held_number[NC];
   longint held_cycle[NC];
   bit serve_enable;
@@ -1109,6 +1114,7 @@ module tb_sync;
                      second_desc[ch][`VRX_JOB_TYPE], exp_job[ch][`VRX_JOB_TYPE]));
     end
     held_second[ch] = 0;
+    held_is_second[ch] = 1;
     held[ch] = 1;
     held_desc[ch] = second_desc[ch];
     held_start[ch] = unwrap(ch, second_desc[ch][`VRX_JOB_START]);
@@ -1154,6 +1160,7 @@ module tb_sync;
       if (job_pair !== pair_expected(ch))
         fail($sformatf("ch%0d job %0d written with job_pair %0b", ch, jobs_seen[ch], job_pair));
       held_second[ch] = job_pair;
+      held_is_second[ch] = 0;
       second_desc[ch] = job_second;
       if (job_pair) pairs_seen[ch]++;
       held[ch] <= 1'b1;
@@ -1220,12 +1227,13 @@ module tb_sync;
     of_valid <= 1'b0;
   endtask
 
-  task automatic send_abort(input int ch, input bit gen, input int cause);
+  task automatic send_abort(input int ch, input bit gen, input int cause, input bit first_done);
     @(negedge clk);
     abort_valid <= 1'b1;
     abort_ch <= 3'(ch);
     abort_gen <= gen;
     abort_cause <= 2'(cause);
+    abort_first_done <= first_done;
     do @(posedge clk); while (!abort_ready);
     @(negedge clk);
     abort_valid <= 1'b0;
@@ -1291,7 +1299,7 @@ module tb_sync;
       // after the second, which is where the context stands
       if (held_second[ch]) r_start[ch] = unwrap(ch, second_desc[ch][`VRX_JOB_START]);
       held_second[ch] = 0;
-      send_abort(ch, gen, abort_cause_in);
+      send_abort(ch, gen, abort_cause_in, held_is_second[ch]);
       r_out[ch] = 0;
       if (r_cancel[ch]) ref_close(ch);
       else ref_abort(ch, abort_cause_in);
@@ -1303,7 +1311,7 @@ module tb_sync;
       repeat (20) @(posedge clk);
       if (!ch_cancel[ch] || !ch_active[ch])
         fail($sformatf("ch%0d closed on the first record of a pair", ch));
-      send_abort(ch, gen, `VRX_ABORT_CANCEL);
+      send_abort(ch, gen, `VRX_ABORT_CANCEL, 1'b1);
       r_out[ch] = 0;
       ref_close(ch);
     end else if (kind >= `VRX_TYPE_TRAINING) begin
@@ -1448,34 +1456,56 @@ module tb_sync;
       fail($sformatf("ch%0d did not restart after the toggle", ch));
   endtask
 
-  // The second window of a pair is overwritten while the first runs, and the
-  // first record reaches the channel only after the abort record: the record
-  // must be dropped although its generation matches
-  task automatic late_first_flow(input int ch);
+  // The second window of a pair is lost while the first runs, and the pair's
+  // abort record, marked first_done, reaches the channel before the record of
+  // the first window. The pair retires only on that record: until then the
+  // channel writes no job, and with reenable a disable followed by two enables
+  // stays pending, so that the generation of the record cannot come back.
+  task automatic late_first_flow(input int ch, input bit reenable);
     bit [`VRX_JOB_W-1:0] d;
     bit gen;
     int waited;
     d = held_desc[ch];
     gen = d[`VRX_JOB_GEN];
     if (!held_second[ch]) fail($sformatf("ch%0d late first record without a pair", ch));
+    if (reenable) begin
+      disable_channel(ch);
+      waited = 0;
+      while (!ch_cancel[ch] && waited < 200) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!ch_cancel[ch]) fail($sformatf("ch%0d ch_cancel not raised by a disable", ch));
+    end
     held[ch] = 0;
     held_second[ch] = 0;
     r_start[ch] = unwrap(ch, second_desc[ch][`VRX_JOB_START]);
-    send_abort(ch, gen, `VRX_ABORT_OVERWRITE);
+    send_abort(ch, gen, reenable ? `VRX_ABORT_CANCEL : `VRX_ABORT_OVERWRITE, 1'b1);
+    if (reenable) begin
+      enable(ch);
+      repeat (5) @(posedge clk);
+      disable_channel(ch);
+      repeat (5) @(posedge clk);
+      enable(ch);
+    end
+    repeat (300) @(posedge clk);
+    if (held[ch]) fail($sformatf("ch%0d wrote a job before the record of its finished first window", ch));
+    if (!ch_active[ch] || (reenable && (!ch_cancel[ch] || !ch_pending[ch])))
+      fail($sformatf("ch%0d retired before the record of its finished first window", ch));
+    if (int'(d[`VRX_JOB_TYPE]) >= `VRX_TYPE_TRAINING) send_symbol(ch, gen, d, 1234, 0);
+    else send_peak(ch, gen, env_peak(ch, d, held_start[ch]), d);
     r_out[ch] = 0;
-    ref_abort(ch, `VRX_ABORT_OVERWRITE);
+    if (reenable) ref_close(ch);
+    else ref_abort(ch, `VRX_ABORT_OVERWRITE);
     waited = 0;
     while (!held[ch] && waited < 400) begin
       @(posedge clk);
       waited++;
     end
-    if (!held[ch]) fail($sformatf("ch%0d wrote no job after the pair's abort", ch));
-    if (int'(d[`VRX_JOB_TYPE]) >= `VRX_TYPE_TRAINING) send_symbol(ch, gen, d, 1234, 0);
-    else send_peak(ch, gen, env_peak(ch, d, held_start[ch]), d);
-    repeat (40) @(posedge clk);
-    if (job_valid && int'(job_desc[`VRX_JOB_CH]) == ch)
-      fail($sformatf("ch%0d wrote a job on a late first record", ch));
-    late_dropped[ch]++;
+    if (!held[ch]) fail($sformatf("ch%0d wrote no job after the record that retired its pair", ch));
+    else if (reenable && held_desc[ch][`VRX_JOB_GEN] == gen)
+      fail($sformatf("ch%0d restarted on the generation of the late record", ch));
+    late_taken[ch]++;
   endtask
 
   function automatic int trigger_index(input int ch);
@@ -1510,7 +1540,8 @@ module tb_sync;
                   retire(c, -1);
                 end
                 TRIG_TOGGLE: toggle_flow(c);
-                TRIG_LATE_FIRST: late_first_flow(c);
+                TRIG_LATE_FIRST: late_first_flow(c, 1'b0);
+                TRIG_LATE_FIRST_REENABLE: late_first_flow(c, 1'b1);
                 default: disable_flow(c, sc[c].trig_kind);
               endcase
             end else begin
@@ -1710,6 +1741,7 @@ module tb_sync;
     abort_ch = 0;
     abort_gen = 0;
     abort_cause = 0;
+    abort_first_done = 0;
     pk_valid = 0;
     pk_record = '0;
     of_valid = 0;
@@ -1758,7 +1790,8 @@ module tb_sync;
       held[c] = 0;
       held_second[c] = 0;
       pairs_seen[c] = 0;
-      late_dropped[c] = 0;
+      late_taken[c] = 0;
+      held_is_second[c] = 0;
       jobs_seen[c] = 0;
       held_number[c] = -1;
       r_ev_detect[c] = 0;
