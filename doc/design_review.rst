@@ -577,11 +577,15 @@ own.
        the current generation again; the specification claimed a pending
        enable could not reuse a generation in flight
      - low
-     - the specification states that a pair retires on its abort record and
-       that a late first record is dropped by its generation or by its type,
-       because the channel then waits for a SEARCH record for a whole search
-       run; retiring on the later of the two records would need a flag on the
-       abort record and was not built
-     - ``test-sync`` ``pair_late_e1_record_dropped`` and
-       ``pair_late_training2_record_dropped`` (late record with the current
-       generation); a case with two enables in between is not written
+     - the abort record of a pair carries FIRST_DONE when its first window
+       finished, and vrx_sync retires the pair on the later of the abort
+       record and that window's record, holding the abort until then, so a
+       pending enable waits for both and no record of a retired pair is in
+       flight (specification, Paired jobs)
+     - ``test-sched`` ``pair_record_owed`` and FIRST_DONE checked on every
+       abort record; ``test-sync`` ``pair_late_e1_record_retires``,
+       ``pair_late_training2_record_retires``,
+       ``pair_late_e1_record_two_reenables`` and
+       ``pair_late_training2_record_two_reenables``; the bound checkers of
+       vrx_sched and vrx_sync and ``sched.accounting`` assert the flag and
+       the held abort

@@ -911,11 +911,9 @@ overwrite point.
 
 vrx_sync counts both jobs of a pair as outstanding. The record of the first
 window is taken into the context and queues nothing, and the record of the
-second window plans the next job as before. The record of the first job can
-reach vrx_sync after the abort record of its pair (below), so vrx_sync drops
-any record whose type
-is not the one that the channel's state waits for (SEARCH in SEARCH, SYNC in
-ALIGN, SYNC and DOWN, HEADER in HEADER, TRAINING in TRAINING, PAYLOAD in
+second window plans the next job as before. vrx_sync drops any record whose
+type is not the one that the channel's state waits for (SEARCH in SEARCH, SYNC
+in ALIGN, SYNC and DOWN, HEADER in HEADER, TRAINING in TRAINING, PAYLOAD in
 PAYLOAD), besides records of an old generation and records of a channel with
 nothing outstanding.
 
@@ -943,15 +941,29 @@ The abort record comes only once no job of the pair holds the FFT, so a
 disable waits for the whole pair to leave the FFT, and a generation change
 never meets a pair still queued. The record of a first job that finished can
 still reach vrx_sync after the abort record of its pair, because vrx_peak
-forms it after the read-out and vrx_sync takes abort records first. vrx_sync
-retires the pair on the abort record. The late record is then dropped: by its
-generation after an enable, and by its type otherwise, even after two enables
-have brought the generation back. It is a SYNC or TRAINING record, and the
-channel waits for a SEARCH record from the abort on, or from the enable, until
-a whole search run has passed. A capture ends a packet only on a HEADER
-record, when no pair is outstanding. An abort ends the packet as for any job
-(OVERFLOW or OUTPUT_OVERRUN), and the fresh grid after it starts from the second window
-of the pair, not the first.
+forms it after the read-out, vrx_ofdm after the hand-off, and vrx_sync takes
+abort records first. The abort record of a pair therefore carries FIRST_DONE,
+which is set when the first window finished, and the pair retires on the
+later of its abort record and, with FIRST_DONE set, the record of its first
+window. When the abort record comes first, vrx_sync keeps it with its cause,
+writes no job and does not close the channel. The first record then ends the
+pair as the abort record would have: the packet ends with OVERFLOW or
+OUTPUT_OVERRUN and the search restarts, or, after a disable, the channel
+closes. When the first record came before the abort record, the abort record
+retires the pair at once. Every job that finishes sends exactly one record,
+so a held abort always ends.
+
+No record of a retired pair is therefore ever in flight. An enable held
+pending during the disable takes effect only after both records, so the
+generation of a late record can never come back, however many enables
+follow. For example, a channel disabled while E1 is past its load and
+enabled, disabled and enabled again gets the abort record CANCEL with
+FIRST_DONE once E1 has left the FFT and E1's record up to 100 cycles later.
+Only then does it close and start the next generation, once.
+
+A capture ends a packet only on a HEADER record, when no pair is outstanding.
+An abort ends the packet as for any job (OVERFLOW or OUTPUT_OVERRUN), and the
+fresh grid after it starts from the second window of the pair, not the first.
 
 Start bound
 ~~~~~~~~~~~
@@ -1158,7 +1170,8 @@ channel's ENABLE bit is that channel's own reset as described above. The
 generation bit toggles when the channel becomes active. When ENABLE is cleared,
 a queued job or one in its load is cancelled. A job past its load finishes and
 sends its burst and record. The job has retired once its record or abort has
-been taken by the state machine (a pair once its second record or its abort
-record has, see Paired jobs), and only then is the DISABLED end status of an
+been taken by the state machine (a pair once its second record has, or its
+abort record and, with FIRST_DONE set, the record of its first window, see
+Paired jobs), and only then is the DISABLED end status of an
 open packet queued, the channel deactivated and a pending enable allowed to
 take effect.

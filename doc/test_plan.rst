@@ -41,7 +41,11 @@ Unit tests
        ``pair_cancel``, ``pair_overwrite``, ``pair_preempt``: order and own
        deadlines, a cancel queued, in the first load and between the two
        windows, each window's own overwrite abort, preemption of and by either
-       window), and two random runs with pairs
+       window), FIRST_DONE on every abort record against the model, with
+       ``pair_record_owed`` setting it by a cancel past the first load, by an
+       overwrite of the second after the first has left and by a cancel in the
+       second's load, and clearing it on the jobs of two re-enables and on a
+       first aborted in its load, and two random runs with pairs
    * - ``test-sync``
      - vrx_sync
      - detection runs, averaging across bin 0, alignment, sync word, offset
@@ -50,7 +54,11 @@ Unit tests
        capture, clamping of mode fields, and paired jobs: E1 with D1 and both
        training pairs in one transfer with the second window checked against
        the reference, cancels between the windows, aborts of either window,
-       and a late first record dropped by its type
+       and an abort record with FIRST_DONE ahead of the first record, held
+       until that record with no job written (``pair_late_*_record_retires``),
+       also across a disable and two enables, which stay pending until the
+       record and then restart the channel once on the other generation
+       (``pair_late_*_record_two_reenables``)
    * - ``test-ofdm``
      - vrx_ofdm, vrx_recip
      - channel estimate and LLRs for every modulation and M against the
@@ -682,8 +690,10 @@ bound checker, so every simulation checks them too.
      - every queued job ends exactly once, by its transform or by the abort
        record of its channel (a transfer queues one window or a pair), no
        abort record while a job of its channel holds the FFT, the windows of
-       a pair dispatched in order, at most one preemption per job, exactly
-       one running slot, and a ready job starts within 4 cycles of a free FFT
+       a pair dispatched in order, FIRST_DONE set on an abort record exactly
+       when the first window of its pair finished, at most one preemption per
+       job, exactly one running slot, and a ready job starts within 4 cycles
+       of a free FFT
      - abc pdr, unbounded
    * - ``sched.order``
      - each dispatched job is the earliest of those eligible over the last 4
@@ -968,6 +978,10 @@ gives the stimulus that would hit it and why that is not in ``make test``.
      - ``foff_edge_sf7``
    * - cover_edge_tie
      - E1 and E2 have the same peak power and exponent, which counts as E1
+     - ``test-sync``
+   * - cover_pair_abort_held
+     - the abort record of a pair arrives before the record of its finished
+       first window and is held until that record, which retires the pair
      - ``test-sync``
    * - cover_peak_wrap_left
      - a peak at bin 0, whose left neighbour is bin L - 1

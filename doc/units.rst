@@ -239,6 +239,11 @@ vrx_sched:
      - out
      - 3, 1, 2
      - its channel, generation and cause (OVERWRITE, OVERRUN, CANCEL)
+   * - abort_first_done
+     - out
+     - 1
+     - FIRST_DONE: the first window of the pair finished, so its record may
+       still follow
    * - fifo_pop
      - in
      - 1
@@ -375,9 +380,10 @@ vrx_sync:
      - out, in, out, out, out, out
      - 1, 1, JOB_W, 1, JOB_W, NC
      - to vrx_sched
-   * - abort_valid, abort_ready, abort_ch, abort_gen, abort_cause
-     - in, out, in, in, in
-     - 1, 1, 3, 1, 2
+   * - abort_valid, abort_ready, abort_ch, abort_gen, abort_cause,
+       abort_first_done
+     - in, out, in, in, in, in
+     - 1, 1, 3, 1, 2, 1
      - from vrx_sched
    * - credit_release_valid, credit_release_count
      - out
@@ -431,7 +437,9 @@ abort, peak and symbol records, in that order. It copies the channel's context
 into a working word and drops a record that does not answer the channel's
 outstanding job, or whose type is not the one the channel's state waits for. A
 record that does goes to the step unit of the channel's state, and an abort
-record restarts the search instead. The plan that comes
+record restarts the search instead. An abort record with FIRST_DONE whose
+first record has not come yet is kept in the channel flags, with its cause,
+until that record, which then acts as the abort. The plan that comes
 back moves the window, may ask for a metadata or end-status burst, and gives
 the next job. When the plan asks for a pair, the machine forms the second
 window from the first (moved by N/4 for D1 and by 9M/8 for a training window,
@@ -451,7 +459,8 @@ become event pulses. The unit is split as follows.
      - the shared machine: event choice, load, record check, abort and close,
        window advance, burst request, job and write-back
    * - vrx_sync_store
-     - context words and channel flags, enable and disable held pending
+     - context words and channel flags (with a held abort and its cause),
+       enable and disable held pending
    * - vrx_sync_select
      - settings and capture timestamp of the selected channel, the fresh context
        of a channel being enabled

@@ -223,10 +223,6 @@ weakness found by a test, a probe or a review, with its reason.
   reset. With the paired slot, k-induction no longer closes at depth 16 or
   28, and no strengthening invariant has been written. The other eight proofs
   are unbounded.
-- A paired job retires on its abort record, so a record of its first window
-  still in flight is dropped by its generation or its type. Retiring on the
-  later of the two is not built, and a case with two re-enables while such a
-  record is in flight is not written (design review, job chains).
 - The OFDM unit case `track_skew` places its windows with its own back-off of
   2 samples and a 30-sample spread at M = 256, which the block no longer
   serves with its back-off of 4. It checks the tracking arithmetic only.
