@@ -35,13 +35,14 @@ def load_cycles(length):
 
 
 class Build:
-    def __init__(self, channels, max_sf, lead=True):
+    def __init__(self, channels, max_sf, lead=True, serial=False):
         self.channels = channels
         self.max_sf = max_sf
         self.ring = 3 << (max(max_sf, 9) - 1)
         self.t_max = max(css_cost(1 << max_sf), ofdm_cost(256))
         self.lead_k = self.ring // 8
         self.lead = lead
+        self.serial = serial
 
 
 class Job:
@@ -64,8 +65,12 @@ class Job:
         return 0
 
 
-def packet(sf, m_points, t_c, edge, early, k_det=4, payload=6):
-    """Links of one packet with search before and after it, start in samples."""
+def packet(sf, m_points, t_c, edge, early, k_det=4, payload=6, serial=False):
+    """Links of one packet with search before and after it, start in samples.
+
+    With serial, the second window of every pair is a link of its own, queued
+    on the record of the first (the order before the paired jobs).
+    """
     n = 1 << sf
     links = [[Job(m * n, n, 'css', 'search')] for m in range(k_det + 3)]
     aligned = (k_det + 3) * n + n // 2
@@ -87,17 +92,20 @@ def packet(sf, m_points, t_c, edge, early, k_det=4, payload=6):
     links += [[Job(w, m_points, 'ofdm', 'payload')] for w in windows[2:]]
     after = windows[-1] + symbol
     links += [[Job(after + m * n, n, 'css', 'search')] for m in range(4)]
+    if serial:
+        links = [[job] for link in links for job in link]
     return links
 
 
-def packets(max_sf):
+def packets(max_sf, serial=False):
     for sf in range(7, max_sf + 1):
         n = 1 << sf
         for m_points in (64, 128, 256):
             for t_c in (-n // 4 - 1, 0, n // 4 + 1):
                 for edge in (False, True):
                     for early in (0, m_points // 8):
-                        yield (sf, m_points, t_c, edge, early), packet(sf, m_points, t_c, edge, early)
+                        yield ((sf, m_points, t_c, edge, early),
+                               packet(sf, m_points, t_c, edge, early, serial=serial))
 
 
 def window_sums(lower, upper, weights, spans, strict):
@@ -187,7 +195,7 @@ def chain_pass(build, cases, r_bound, supply, spans):
 
 def check(build):
     """Iterate R and the latest offers to a fixed point, from the arrival of the data."""
-    cases = list(packets(build.max_sf))
+    cases = list(packets(build.max_sf, build.serial))
     supply, spans = interference(build, cases)
     offers = [[job.start + job.length for link in links for job in link] for _, links in cases]
     r_bound = demand_bound(build, cases, offers)
@@ -206,10 +214,13 @@ def main():
     parser.add_argument('--max-sf', type=int, nargs='+', default=[12])
     parser.add_argument('--no-lead', action='store_true',
                         help='give jobs 0 and 1 their own deadlines, for comparison')
+    parser.add_argument('--serial', action='store_true',
+                        help='queue the second window of each pair on the record of the '
+                        'first, the order before the paired jobs, for comparison')
     args = parser.parse_args()
     status = 0
     for channels, max_sf in [(c, m) for m in args.max_sf for c in args.channels]:
-        build = Build(channels, max_sf, not args.no_lead)
+        build = Build(channels, max_sf, not args.no_lead, args.serial)
         r_bound, least, failures = check(build)
         print(f'NUM_CHANNELS {build.channels} MAX_SF {max_sf}: RING_LEN {build.ring}, '
               f'T_max {build.t_max}, R {r_bound} samples')

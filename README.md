@@ -210,12 +210,22 @@ weakness found by a test, a probe or a review, with its reason.
   whatever the order of E1 and D1 (test plan), so the paired jobs do not
   change this.
 - `chain_sf12` (`make test-top-full`) loads six channels' E1 and D1 with two
-  search channels in real time. By the specification's demand bound, D1
-  queued after E1's record also meets the ring at SF12, so the case cannot
-  tell the paired order from the old one, and the deliberate test bug that
-  queues the second window after the first record has not been applied or
-  run. The case has not reached a verdict on any RTL, and `chain_m256_six9`
-  (six channels at MAX_SF 9) has not been run.
+  search channels in real time. It has not reached a verdict on any RTL. On
+  this release it was started once and stopped after 11 minutes (5 minutes
+  of CPU on a loaded machine). Its budget of 131.9 million cycles takes more
+  than an hour of CPU at the speed of `chain_m256`.
+  `chain_m256_six9` (six channels at MAX_SF 9) has not been run.
+- No case tells the paired order from the old one, in which the second
+  window is queued after the first record, and the deliberate test bug of
+  that order has not been built. The old order also meets the ring
+  (`chain_bound.py --serial`): E1 with D1 keeps 940 samples at offer with
+  eight channels at MAX_SF 12 (2,048 paired), and E1 with D1 and the two
+  training pairs keep 118, 93 and 84 samples with six channels at MAX_SF 9
+  (256, 128 and 84 paired), all above R. By these bounds no abort and no
+  chain assertion can fail on such a copy at the nominal rate, in
+  `chain_sf12` or in any other case. By reading the testbench, `test-sync`
+  would fail on it, because it checks that E1 and each training pair are
+  written in one transfer, but that has not been run.
 - The chain assertions of the `vrx_top` checker act only at the nominal tick
   and input rate with a sink that never held the output, and no case of
   `make test` runs so.
