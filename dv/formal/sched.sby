@@ -1,19 +1,21 @@
 # Scheduler at two channels and MAX_SF 9 against a free-running FFT model. The
-# accounting, preemption, ownership and progress properties are proved by abc pdr.
-# The order check is bounded: since the slot holds a pair, k-induction does not
-# close at depth 16 or 28, while every trace from reset up to 28 cycles holds.
+# accounting, preemption, ownership and progress properties are proved by abc pdr,
+# and the order check by k-induction with its own strengthening invariants. The
+# induction closes at depth 8, and the depth is 16 so that the inverted comparison
+# of the test bugs fails on a trace from reset (at step 11) and not only in the
+# induction step.
 [tasks]
 accounting
 order
 
 [options]
 accounting: mode prove
-order: mode bmc
-order: depth 28
+order: mode prove
+order: depth 16
 
 [engines]
 accounting: abc pdr
-order: smtbmc bitwuzla
+order: smtbmc yices
 
 [script]
 accounting: read_slang -I. vrx_sched.v vrx_sched_pair.v vrx_sched_slot.v vrx_sched_edf.v vrx_sched_props.sv --top vrx_sched_props

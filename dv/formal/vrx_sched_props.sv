@@ -222,10 +222,50 @@ module vrx_sched_props (
 
   always @(posedge clk) idle_history <= rst_n ? {idle_history[1:0], ~u_sched.run_valid_reg} : 3'd0;
 
-  // The order check is proved apart, by k-induction
+  // The order check is proved apart, by k-induction. A pair is a SYNC or TRAINING
+  // job, never SEARCH, which alone can be preempted, so a channel's offer never
+  // swaps back from the second window to the first. The induction also needs the
+  // dispatched descriptor tied to the running slot.
+`ifdef VRX_SCHED_ORDER
+  always @* if (job_valid && job_pair) assume (job_desc[`VRX_JOB_TYPE] != `VRX_TYPE_SEARCH);
+
+  reg [NC-1:0] search_pair;
+  reg [NC-1:0] second_early;
+  reg [NC-1:0] state_bad;
+
+  always @* begin
+    search_pair[0] = u_sched.g_slot[0].u_pair.u_first.busy &&
+        u_sched.g_slot[0].u_pair.u_second.busy &&
+        u_sched.g_slot[0].u_pair.u_first.desc[`VRX_JOB_TYPE] == `VRX_TYPE_SEARCH;
+    search_pair[1] = u_sched.g_slot[1].u_pair.u_first.busy &&
+        u_sched.g_slot[1].u_pair.u_second.busy &&
+        u_sched.g_slot[1].u_pair.u_first.desc[`VRX_JOB_TYPE] == `VRX_TYPE_SEARCH;
+    second_early[0] = u_sched.g_slot[0].u_pair.u_second.running &&
+        u_sched.g_slot[0].u_pair.u_first.busy;
+    second_early[1] = u_sched.g_slot[1].u_pair.u_second.running &&
+        u_sched.g_slot[1].u_pair.u_first.busy;
+    state_bad[0] = u_sched.g_slot[0].u_pair.u_first.state_reg == 2'd3 ||
+        u_sched.g_slot[0].u_pair.u_second.state_reg == 2'd3;
+    state_bad[1] = u_sched.g_slot[1].u_pair.u_first.state_reg == 2'd3 ||
+        u_sched.g_slot[1].u_pair.u_second.state_reg == 2'd3;
+  end
+`endif
+
   always @(posedge clk) begin
 `ifdef VRX_SCHED_ORDER
-    if (!init && rst_n) assert (!u_sched.start || !window_ok || order_ok);
+    if (!init && rst_n) begin
+      // Strengthening invariants
+      assert (search_pair == {NC{1'b0}});
+      assert (second_early == {NC{1'b0}});
+      assert (state_bad == {NC{1'b0}});
+      assert (u_sched.run_valid_reg ? slot_running == (2'b01 << u_sched.run_ch_reg) :
+              slot_running == 2'b00);
+      for (c = 0; c < NC; c = c + 1)
+      if (running[c]) assert (u_sched.disp_desc_reg == u_sched.slot_desc[c*`VRX_JOB_W+:`VRX_JOB_W]);
+
+      // Order
+      assert (!u_sched.start || !window_ok || order_ok);
+    end
 `else
     if (!init && rst_n) begin
       // Each queued job ends once, by fft_done or by the abort record of its

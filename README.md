@@ -229,10 +229,6 @@ weakness found by a test, a probe or a review, with its reason.
 - The chain assertions of the `vrx_top` checker act only at the nominal tick
   and input rate with a sink that never held the output, and no case of
   `make test` runs so.
-- The scheduler's order proof (`sched.order`) is bounded to 28 cycles from
-  reset. With the paired slot, k-induction no longer closes at depth 16 or
-  28, and no strengthening invariant has been written. The other eight proofs
-  are unbounded.
 - The OFDM unit case `track_skew` places its windows with its own back-off of
   2 samples and a 30-sample spread at M = 256, which the block no longer
   serves with its back-off of 4. It checks the tracking arithmetic only.
