@@ -698,9 +698,10 @@ bound checker, so every simulation checks them too.
    * - ``sched.order``
      - each dispatched job is the earliest of those eligible over the last 4
        cycles, with the tie rule. Pairs written to it are never SEARCH jobs,
-       as vrx_sync writes none, and the induction is strengthened by the
-       dispatched descriptor being the running slot's, exactly one running
-       slot and no second window running while its first is busy
+       which the bound checker of vrx_sync asserts, and the induction is
+       strengthened by the dispatched descriptor being the running slot's,
+       exactly one running slot and no second window running while its first
+       is busy
      - k-induction at depth 16, unbounded
    * - ``sched_abort`` (eight channels, MAX_SF 9)
      - each abort record is the first channel holding an abort after the

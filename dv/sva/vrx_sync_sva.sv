@@ -99,6 +99,10 @@ module vrx_sync_sva #(
         job_desc[`VRX_JOB_MODE],
         job_desc[`VRX_JOB_LOG2N]
     );
+  // A pair is E1 with D1 or a training pair. The order proof of vrx_sched
+  // assumes that no SEARCH job is ever written as a pair.
+  a_pair_not_search :
+  assert property (job_valid && job_pair |-> job_desc[`VRX_JOB_TYPE] != `VRX_TYPE_SEARCH);
   a_credit_release :
   assert property (credit_release_valid |-> credit_release_count == `VRX_PACKET_RESERVE);
   a_events_one_channel :
