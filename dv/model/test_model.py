@@ -1121,7 +1121,10 @@ def case_check(path):
                       if b["type"] == "L"]
         equalized_values = [np.abs(b["words"]) for s in case.sessions() for b in s.bursts
                             if b["type"] == "Z"]
-        assert llr_values or equalized_values
+        # A case with a good packet must carry payload values to compare
+        plans = spec.get("channels", [spec])
+        if any("expect" not in packet for plan in plans for packet in plan.get("packets", [])):
+            assert llr_values or equalized_values
         if llr_values:
             typical = float(np.median(np.concatenate(llr_values)))
             assert 15 <= typical <= 70, typical
