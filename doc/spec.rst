@@ -600,7 +600,7 @@ phase ramp. A window whose samples all fall inside one symbol of every path
 takes no intersymbol interference. With a delay spread of D samples behind the
 earliest path, that holds for starts from ``-(M/8 - D)`` to just under +1
 sample of the earliest path's symbol. The start lies in ``[-b, 1 - b)`` at the
-training windows and moves by less than 5/8 sample plus one symbol's drift
+training windows and moves by less than 5/8 sample plus eight symbols' drift
 before a slip (see Sample slip), so a spread up to ``M/8 - b - 0.7`` samples is
 served: 6 samples at M = 64, 13 at M = 128 and 27 at M = 256.
 
@@ -736,21 +736,80 @@ carries tau in 2^-8 sample (DRIFT, signed), formed from alpha as the CORDIC
 gave it and rounded half away from zero. Because 8 alpha stays within half a
 turn, tau never exceeds M/16 samples and the field needs no saturation. For
 verification DRIFT matches when it is within one LSB of ``-M alpha`` from the
-tracking above with H as stored. vrx_sync keeps the channel's slip
-count sigma (8 bits, signed), which is 0 for the first payload symbol. When
-the record of symbol j has ``tau > 5/8`` (DRIFT above 160), the window of symbol
-j + 1 starts one sample later (a slip, sigma + 1), and when ``tau < -5/8``
-(DRIFT below -160) one sample earlier (a repeat, sigma - 1). The next symbol's
-slope then shows a sample less drift, because its window has moved, so no
-other correction is kept. The limit is 5/8 rather than 1/2 for hysteresis:
-right after a slip the drift reads about ``tau - 1``, near -3/8, so the reading
-may jitter by up to 1/4 sample before the window moves back, while a limit of
-1/2 moves it back and forth on any jitter. A window then stays within 5/8 sample
-plus one symbol's drift (0.006 sample at 20 ppm and M = 256) of the training
-position, which the budget under OFDM windows takes in. The generator phase follows the moved window as
-given under OFDM windows, with a step of ``nu (9M/8 + 1)`` or ``nu (9M/8 - 1)``.
-The capture mode takes the same path. For verification a record with DRIFT
-within 2 LSB of the limit may move the next window in either way.
+tracking above with H as stored.
+
+One reading is too noisy to move a window on. At 5 dB SNR DRIFT scatters by
+about 0.17 sample RMS at M = 64 and 0.24 to 0.32 sample at M = 128 and 256,
+and a rule on single readings at a limit of 5/8 sample makes a wrong move on
+3 to 11% of the symbols of a 20 ppm packet (``make slip-study``). vrx_sync
+therefore decides on a filtered drift. Each
+channel keeps the slip count sigma and the slip level L, both in its context
+and both set to 0 on the record of TRAIN_INDEX 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - sigma
+     - 8, signed
+     - windows moved so far in this packet, in samples
+   * - L
+     - 14, signed
+     - eight times the filtered drift, in 2^-11 sample
+
+On the record of payload symbol j, with D the DRIFT limited to plus or minus
+512 (2 samples), vrx_sync forms
+
+``L' = L - floor(L / 8) + D``
+
+with the division taken as an arithmetic shift. L' is eight times the drift
+filtered with weight 1/8. When ``L' > 1280`` (5/8 sample), the window of
+symbol j + 1 starts one sample later (a slip, sigma + 1) and L becomes
+``L' - 2048``. When ``L' < -1280``, it starts one sample earlier (a repeat,
+sigma - 1) and L becomes ``L' + 2048``. Otherwise L becomes L'. L' stays
+within plus or minus 1,632 and L within 1,280, so 14 bits hold both.
+
+A moved window reads one sample less drift, so we take one sample (8 x 256)
+off the level rather than clear it. L then stays the filtered drift of the
+window where it now sits, and the next decision has the same settled filter
+behind it. A cleared level would claim the window sits at the training
+position, 3/8 sample from where it is, and would let the first noisy readings
+after the move decide alone.
+
+At the start of the payload L is 0, which is the drift of the training windows
+by definition. The filter therefore needs no fill and decides from the first
+payload symbol on, with the training position weighing in for the first few
+symbols. The true drift over those symbols is below 0.05 sample at 20 ppm.
+
+The limit of 5/8 rather than 1/2 gives hysteresis. Right after a slip the
+level reads about ``1280 - 2048``, which is -3/8 sample, so the filtered drift
+can scatter by 1/4 sample before the window moves back. The filter keeps
+``sqrt(1/15)`` of the scatter of single readings, 0.05 to 0.08 sample at 5 dB,
+where a limit of 1/2 would move the window back and forth. Because D is
+limited to 2 samples, one wild reading moves the window only when the
+filtered drift is already above 0.43 sample (L above 877). A sudden step of
+one sample, as a dropped sample gives, moves the window after the eighth
+record.
+
+On a steady drift of r samples per symbol, the filtered drift lags the
+readings by 7 r, so a window stays within ``5/8 + 8 r`` sample of the training
+position. The budget under OFDM windows takes 0.7 sample, which holds up to
+r = 0.0094 sample per symbol: 130 ppm at M = 64, 65 ppm at M = 128 and 32 ppm
+at M = 256. The drift counts samples, so the bandwidth does not enter. At
+20 ppm a symbol drifts by 0.0014, 0.0029 and 0.0058 sample at M = 64, 128 and
+256, so a window stays within 0.637, 0.648 and 0.671 sample. A 1,024-symbol
+packet at M = 256 lasts 294,912 samples (0.59 s at 500 kHz, 2.36 s at
+125 kHz) and drifts by 5.9 samples at 20 ppm, which takes six moves. Above the
+budget the window still follows, by one sample per symbol at most, but further
+from the training position.
+
+The generator phase follows the moved window as given under OFDM windows, with
+a step of ``nu (9M/8 + 1)`` or ``nu (9M/8 - 1)``. The capture mode takes the
+same path. For verification the hardware's level stays within 16 of the
+level formed from the model's rounded DRIFT values, so a level within 24 of
+either limit (1,256 to 1,304 in magnitude) may move the next window either way.
 
 Per symbol the tracking adds three pilot passes (6, 8 and 25 cycles per
 pilot), two vectorings and one CORDIC rotation per data subcarrier (25 cycles,

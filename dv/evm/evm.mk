@@ -3,7 +3,7 @@
 EVM_JOBS ?=
 EVM_FLAGS := $(if $(EVM_JOBS),--jobs $(EVM_JOBS))
 
-.PHONY: test-evm evm-full evm-model test-track test-channel evm-study
+.PHONY: test-evm evm-full evm-model test-track test-channel evm-study slip-study
 
 test-evm:
 	python3 dv/evm/run_evm.py $(EVM_FLAGS)
@@ -28,3 +28,8 @@ test-channel:
 evm-study:
 	python3 dv/evm/channel_study.py --resampler
 	python3 dv/evm/channel_study.py
+
+# Wrong window moves at 5 dB SNR over 1,024-symbol packets, former and filtered slip rule
+slip-study:
+	mkdir -p $(BUILD_ROOT)
+	set -o pipefail; python3 dv/evm/slip_study.py | tee $(BUILD_ROOT)/slip_study.log

@@ -841,7 +841,7 @@ def disable_cut():
 
 # OFDM placement, fine frequency and sample slip
 
-@check("slip and repeat only past 5/8 sample, DRIFT rounded half away from zero")
+@check("former rule: slip and repeat past 5/8 sample, DRIFT rounded half away from zero")
 def slip_limits():
     lsb = 1.0 / 256
     for code, step in ((160, 0), (160.49, 0), (160.5, 1), (161, 1), (-160.49, 0), (-160.5, -1),
@@ -854,22 +854,54 @@ def slip_limits():
         assert track.slip_choices(code * lsb) == choices, (code, choices)
 
 
-@check("a slip is not undone: the drift after it reads about tau - 1 and stays in")
+@check("filtered drift: L - floor(L/8) + DRIFT, a move past 1280, 2048 taken off at a move")
+def slip_level():
+    lsb = 1.0 / 256
+    # Hand-worked: a steady reading of one sample crosses the limit at the eighth record
+    level = 0
+    for expected in (256, 480, 676, 848, 998, 1130, 1245, 1346):
+        level = track.slip_level(level, 256 * lsb)
+        assert level == expected, (level, expected)
+    assert [track.level_step(value) for value in (1245, 1280, 1281, 1346)] == [0, 0, 1, 1]
+    assert track.level_moved(1346, 1) == -702 and track.level_moved(-1300, -1) == 748
+    # floor, not truncation, for a negative level
+    assert track.slip_level(-9, 0.0) == -7 and track.slip_level(9, 0.0) == 8
+    assert track.slip_level(-1300, -160.5 * lsb) == -1300 + 163 - 161
+    # A reading counts at most 2 samples, so one outlier moves nothing from below 878
+    assert track.slip_level(0, 4.0) == 512 and track.slip_level(0, -16.0) == -512
+    assert track.slip_level(877, 16.0) == 1280 and track.slip_level(878, 2.5) == 1281
+    assert track.slip_level(-878, -16.0) == -1280 and track.slip_level(-879, -16.0) == -1281
+    for level, choices in ((1255, {0}), (1256, {0, 1}), (1304, {0, 1}), (1305, {1}),
+                           (-1256, {0, -1}), (-1305, {-1}), (0, {0})):
+        assert track.level_choices(level) == choices, (level, choices)
+
+
+@check("a slip is not undone: the level after it reads about 1280 - 2048 and stays in")
 def slip_hysteresis():
     case = single_packet(7, 3, 300, mod="QPSK", m=256, nsym=130, seed=61, ppm=-20)
     record = [p for p in case.receiver.packets if p["good"]][0]
     assert record["slips"] and [step for _, step in record["slips"]] == [1], record["slips"]
     symbol = record["slips"][0][0]
+    levels = record["slip_levels"]
+    before = levels[symbol] + 2048
+    assert 1280 < before < 1300, before
+    assert all(abs(level) <= 1280 for level in levels), (min(levels), max(levels))
+    # The readings pass 5/8 sample several symbols before the filtered drift does
     drift = record["drift"]
-    assert 0.625 < drift[symbol] < 0.64, drift[symbol]
+    assert 0.655 < drift[symbol] < 0.68, drift[symbol]
     assert abs(drift[symbol + 1] - (drift[symbol] - 1)) < 0.05, drift[symbol:symbol + 2]
-    assert all(abs(tau) <= 0.625 for tau in drift[:symbol] + drift[symbol + 1:])
     # The windows the hardware may place a sample apart surround the slip and nothing else
     uncertain = record["uncertain"]
     assert uncertain and min(uncertain) > symbol - 4 and max(uncertain) <= symbol + 4, uncertain
     lines = [line for line in case.expect_lines() if line.startswith(("L", "D"))]
     assert sum(1 if line[0] == "L" else int(line.split()[2]) for line in lines) == 130
-    # With the limit at 1/2 the window moves about 20 symbols earlier
+    # The former rule on one reading moves about seven symbols earlier, and with the limit
+    # at 1/2 the filtered drift moves about 20 symbols earlier
+    single = model.Receiver(7, strict=False)
+    single.slip_rule = track.SLIP_RULE_SINGLE
+    single.run(case.ring)
+    first = [p for p in single.packets if p["good"]][0]["slips"][0][0]
+    assert 4 < symbol - first < 10, (symbol, first)
     half = model.Receiver(7, strict=False)
     saved = track.SLIP_LIMIT
     try:

@@ -332,6 +332,8 @@ def equalized_words(z):
 class Receiver:
     """One channel of the receiver, run over its whole sequence of ring samples."""
 
+    slip_rule = track.SLIP_RULE_FILTERED
+
     def __init__(self, sf, det_log2k=2, par_thr=160, s1=16, s2=32, llr_shift=12,
                  index_start=0, bw=0, channel=0, cap_k=2, cap_thr=0x040, eq_capture=False,
                  precision=PRECISION_HARDWARE, strict=True, complete_ofdm=True,
@@ -900,6 +902,7 @@ class Receiver:
         if "advance" not in context:
             context["advance"] = self.earliest_path(context)
             context["slip"] = 0
+            context["slip_level"] = 0
             context["alternatives"] = set()
         return (context["ofdm_base"] + tx.HEADER_SYMBOLS * self.n_chips
                 + symbol * 9 * m // 8 + m // 8 - prefix_backoff(m)
@@ -981,33 +984,62 @@ class Receiver:
                             "llrs": values})
 
     def slip_decision(self, context, record, window, symbol, tau, ring):
-        """Move the next window by the drift of this one, and follow the placements that
+        """Move the next window by the filtered drift, and follow the placements that
         the hardware may choose instead near the limit.
 
-        Alternatives are kept as offsets from the model's next window. A payload symbol
-        whose window sits at an offset in some alternative is listed as uncertain, and
-        the alternatives end when every one has come back to the model's placement.
+        An alternative is the offset of its window from the model's next window with its
+        own level. A payload symbol whose window sits at an offset in some alternative
+        is listed as uncertain. An alternative ends when its window is the model's again
+        and its level is within SLIP_LEVEL_MERGE of the model's.
         """
         m = context["m"]
-        step = track.slip_step(tau)
-        moves = {(0, choice) for choice in track.slip_choices(tau)}
-        if context["alternatives"]:
+        single = self.slip_rule == track.SLIP_RULE_SINGLE
+        level = None if single else context["slip_level"]
+        alternatives = context["alternatives"]
+        if any(offset for offset, _ in alternatives):
             record.setdefault("uncertain", []).append(symbol)
-        for offset in sorted(context["alternatives"]):
-            start = window.start + offset
-            if start < 0 or start + m > len(ring):
-                raise MarginalDecision(f"alternative window at {start} leaves the ring")
-            other = self.ofdm_window(ring, context, start)
-            _, alpha = self.tracking(context, other)
-            moves |= {(offset, choice) for choice in track.slip_choices(track.drift(m, alpha))}
+        readings = {0: tau}
+        moves = set()
+        step = None
+        for offset, own in [(0, level)] + sorted(alternatives, key=str):
+            if offset not in readings:
+                start = window.start + offset
+                if start < 0 or start + m > len(ring):
+                    raise MarginalDecision(f"alternative window at {start} leaves the ring")
+                _, alpha = self.tracking(context, self.ofdm_window(ring, context, start))
+                readings[offset] = track.drift(m, alpha)
+            if single:
+                after = None
+                taken = track.slip_step(readings[offset])
+                choices = track.slip_choices(readings[offset])
+            else:
+                after = track.slip_level(own, readings[offset])
+                taken = track.level_step(after)
+                choices = track.level_choices(after)
+            if step is None:
+                step, level = taken, after
+            moves |= {(offset, choice, after) for choice in choices}
         if symbol + 1 == context["nsym"]:
             # The grid after the packet follows the last window, but the hardware may
             # still count a slip from the last record.
-            if {offset for offset, _ in moves} | {offset + choice for offset, choice in moves} \
-                    != {0}:
+            offsets = {offset for offset, _, _ in moves}
+            if offsets | {offset + choice for offset, choice, _ in moves} != {0}:
                 self.grid_uncertain = True
             return
-        context["alternatives"] = {offset + choice - step for offset, choice in moves} - {0}
+        if not single:
+            level = track.level_moved(level, step)
+            context["slip_level"] = level
+            record.setdefault("slip_levels", []).append(level)
+        context["alternatives"] = set()
+        for offset, choice, after in moves:
+            offset += choice - step
+            if single:
+                if offset:
+                    context["alternatives"].add((offset, None))
+                continue
+            after = track.level_moved(after, choice)
+            if offset or abs(after - level) > track.SLIP_LEVEL_MERGE:
+                context["alternatives"].add((offset, after))
         if step:
             context["slip"] += step
             record.setdefault("slips", []).append((symbol, step))

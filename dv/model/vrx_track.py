@@ -95,6 +95,54 @@ def slip_choices(tau):
     return choices
 
 
+# Slip decision on the filtered drift. The level L is eight times the drift filtered with
+# weight 1/8, in 2^-11 sample: L = L - floor(L/8) + DRIFT at every payload record, with
+# DRIFT limited to 2 samples, a move when L passes 8 x 160, and L corrected by 8 x 256 at
+# a move. SLIP_RULE_SINGLE is the former rule on one DRIFT reading, for make slip-study.
+SLIP_RULE_FILTERED = "filtered"
+SLIP_RULE_SINGLE = "single"
+SLIP_FILTER_SHIFT = 3
+SLIP_DRIFT_CLIP = 512
+SLIP_LEVEL_BITS = 14
+# The hardware's level stays within 16 of the model's when every DRIFT is within one LSB,
+# and an alternative placement is dropped once its level is within 8 of the model's
+SLIP_LEVEL_BAND = 24
+SLIP_LEVEL_MERGE = 8
+
+
+def slip_level(level, tau):
+    """Level after the payload record whose drift the model puts at tau."""
+    code = max(-SLIP_DRIFT_CLIP, min(SLIP_DRIFT_CLIP, drift_code(tau)))
+    return level - (level >> SLIP_FILTER_SHIFT) + code
+
+
+def level_limit():
+    return slip_limit_code() << SLIP_FILTER_SHIFT
+
+
+def level_step(level):
+    """+1 moves the next window one sample later (slip), -1 one earlier (repeat)."""
+    if level > level_limit():
+        return 1
+    if level < -level_limit():
+        return -1
+    return 0
+
+
+def level_choices(level):
+    """Every step that the hardware may take from the model's level."""
+    choices = {level_step(level)}
+    for limit, step in ((level_limit(), 1), (-level_limit(), -1)):
+        if abs(level - limit) <= SLIP_LEVEL_BAND:
+            choices |= {0, step}
+    return choices
+
+
+def level_moved(level, step):
+    """A moved window reads one sample less drift, so the level drops by 8 x 256."""
+    return level - step * ((1 << DRIFT_BITS) << SLIP_FILTER_SHIFT)
+
+
 def training_mantissas(spectrum, exponent):
     """Integer mantissas of a training transform, X = mant 2^(e-4)."""
     scaled = spectrum * 2.0 ** (4 - exponent)
