@@ -24,11 +24,13 @@
 `define VRX_CTX_E1_EXP 295:292
 `define VRX_CTX_E1_POWER 327:296
 `define VRX_CTX_E1_PEAK 349:328
-// The OFDM frequency nu and the slip count sigma reuse the E1 fields, which
-// are dead from DF or E2 until the next E1. Each is written before it is read:
-// nu on the record of TRAIN_INDEX 1, sigma on the record of TRAIN_INDEX 3.
+// The OFDM frequency nu, the slip count sigma and the slip level reuse the E1
+// fields, which are dead from DF or E2 until the next E1. Each is written
+// before it is read: nu on the record of TRAIN_INDEX 1, sigma and the level on
+// the record of TRAIN_INDEX 3.
 `define VRX_CTX_NU 327:296
 `define VRX_CTX_SIGMA 335:328
+`define VRX_CTX_SLIP_LEVEL 349:336
 `define VRX_CTX_FC 373:350
 `define VRX_CTX_T_C 386:374
 `define VRX_CTX_EDGE 387

@@ -1,9 +1,10 @@
 // OFDM sequencing step of the shared receive machine. Both training windows
 // are transformed at the offset solution's nu, then the FINE angle of the
 // second corrects nu and both windows are transformed again, still in the ring.
-// Payload windows follow 9M/8 apart, one sample more or less when the last
-// record's DRIFT passed 5/8 sample, and the last record closes the packet. The
-// generator phase runs on by nu times the distance from window to window.
+// Payload windows follow 9M/8 apart, one sample more or less when the drift
+// filtered over the records so far passes 5/8 sample, and the last record
+// closes the packet. The generator phase runs on by nu times the distance from
+// window to window.
 `include "vrx_defs.vh"
 `include "vrx_sync_ctx.vh"
 
@@ -24,6 +25,7 @@ module vrx_sync_ofdm (
   localparam DIST_W = 15;
   localparam SENT_W = 11;
   localparam CORR_W = 27;
+  localparam LEVEL_W = 14;
 
   localparam [2:0] O_IDLE = 3'd0;
   localparam [2:0] O_STEP = 3'd1;
@@ -33,9 +35,13 @@ module vrx_sync_ofdm (
   localparam [2:0] O_FINE = 3'd5;
   localparam [2:0] O_NEXT = 3'd6;
 
-  // Slip limit, 5/8 sample in the 2^-8 of DRIFT
-  localparam [15:0] SLIP_LIMIT = 16'd160;
-  localparam [15:0] REPEAT_LIMIT = 16'hFF60;
+  // Level limits, 8 x 5/8 sample, a move of 8 x one sample, and DRIFT limited
+  // to 2 samples, all in 2^-11 sample
+  localparam signed [LEVEL_W-1:0] SLIP_LIMIT = 14'sd1280;
+  localparam signed [LEVEL_W-1:0] REPEAT_LIMIT = -14'sd1280;
+  localparam signed [LEVEL_W-1:0] MOVE_STEP = 14'sd2048;
+  localparam signed [15:0] DRIFT_HIGH = 16'sd512;
+  localparam signed [15:0] DRIFT_LOW = -16'sd512;
 
   reg [2:0] step_reg;
   reg [2:0] step_next;
@@ -49,6 +55,14 @@ module vrx_sync_ofdm (
   reg [CORR_W-1:0] corr_next;
   reg [2:0] term_count_reg;
   reg [2:0] term_count_next;
+  reg signed [LEVEL_W-1:0] drift_reg;
+  reg signed [LEVEL_W-1:0] drift_next;
+  reg signed [LEVEL_W-1:0] level_reg;
+  reg signed [LEVEL_W-1:0] level_next;
+  reg slip_reg;
+  reg slip_next;
+  reg repeat_reg;
+  reg repeat_next;
   reg done_flag;
 
   // Context fields
@@ -58,6 +72,7 @@ module vrx_sync_ofdm (
   wire [31:0] phase = work_in[`VRX_CTX_PHASE];
   wire [2:0] state = work_in[`VRX_CTX_STATE];
   wire [7:0] sigma = work_in[`VRX_CTX_SIGMA];
+  wire signed [LEVEL_W-1:0] level = work_in[`VRX_CTX_SLIP_LEVEL];
   wire eq_capture = work_in[`VRX_CTX_EQ];
 
   wire [1:0] hdr_mod = hdr[1:0];
@@ -70,9 +85,14 @@ module vrx_sync_ofdm (
   wire training = (state == `VRX_STATE_TRAINING);
   wire last_symbol = (sent == {1'b0, nsym_m1});
 
-  // DRIFT above 160 slips the next window a sample later, below -160 repeats one
-  wire slip = ~rec_drift[15] & (rec_drift > SLIP_LIMIT);
-  wire repeat_sample = rec_drift[15] & (rec_drift < REPEAT_LIMIT);
+  // Filtered drift L - floor(L/8) + DRIFT. A level above 1280 slips the next
+  // window a sample later, below -1280 repeats one.
+  wire signed [15:0] drift_in = rec_drift;
+  wire signed [LEVEL_W-1:0] drift_clipped = (drift_in > DRIFT_HIGH) ? DRIFT_HIGH[LEVEL_W-1:0] :
+      (drift_in < DRIFT_LOW) ? DRIFT_LOW[LEVEL_W-1:0] : drift_in[LEVEL_W-1:0];
+  wire signed [LEVEL_W-1:0] level_eighth = level >>> 3;
+  wire slip = slip_reg;
+  wire repeat_sample = repeat_reg;
 
   // LLR beats of one payload symbol, ceil(D b / 8) with D = 42 M / 64
   wire [2:0] bits_log2 = (hdr_mod == `VRX_MOD_BPSK) ? 3'd0 :
@@ -108,6 +128,10 @@ module vrx_sync_ofdm (
     term_next = term_reg;
     corr_next = corr_reg;
     term_count_next = term_count_reg;
+    drift_next = drift_reg;
+    level_next = level_reg;
+    slip_next = slip_reg;
+    repeat_next = repeat_reg;
     work_out = work_in;
     plan_out = {`VRX_PLAN_W{1'b0}};
     plan_out[`VRX_PLAN_DIST] = symbol_dist;
@@ -127,24 +151,37 @@ module vrx_sync_ofdm (
         term_next = first_term;
         corr_next = {CORR_W{1'b0}};
         term_count_next = 3'd0;
+        drift_next = drift_clipped;
+        slip_next = 1'b0;
+        repeat_next = 1'b0;
         step_next = (training && count == 4'd1) ? O_FINE : O_NINE;
       end
 
       // nu 9M/8 = (8 nu + nu) << (log2 M - 3)
       O_NINE: begin
         phase_step_next = {nu_reg[28:0], 3'd0} + nu_reg;
+        level_next = level - level_eighth + drift_reg;
         step_next = O_SHIFT;
       end
 
       O_SHIFT: begin
         phase_step_next = phase_step_reg << (3'd3 + {1'b0, m_code});
+        slip_next = !training && (level_reg > SLIP_LIMIT);
+        repeat_next = !training && (level_reg < REPEAT_LIMIT);
         step_next = O_SLIP;
       end
 
-      // A moved window moves the phase by one more or one less nu
+      // A moved window moves the phase by one more or one less nu, and its
+      // level by one sample
       O_SLIP: begin
-        if (!training && slip) phase_step_next = phase_step_reg + nu_reg;
-        if (!training && repeat_sample) phase_step_next = phase_step_reg - nu_reg;
+        if (slip) begin
+          phase_step_next = phase_step_reg + nu_reg;
+          level_next = level_reg - MOVE_STEP;
+        end
+        if (repeat_sample) begin
+          phase_step_next = phase_step_reg - nu_reg;
+          level_next = level_reg + MOVE_STEP;
+        end
         step_next = O_NEXT;
       end
 
@@ -175,6 +212,7 @@ module vrx_sync_ofdm (
               work_out[`VRX_CTX_COUNT] = 4'd0;
               work_out[`VRX_CTX_STATE] = `VRX_STATE_PAYLOAD;
               work_out[`VRX_CTX_SIGMA] = 8'd0;
+              work_out[`VRX_CTX_SLIP_LEVEL] = {LEVEL_W{1'b0}};
               plan_out[`VRX_PLAN_TYPE] = `VRX_TYPE_PAYLOAD;
               plan_out[`VRX_PLAN_TRAIN] = 2'd0;
               plan_out[`VRX_PLAN_LAST] = (nsym_m1 == 10'd0);
@@ -201,6 +239,7 @@ module vrx_sync_ofdm (
           work_out[`VRX_CTX_SENT] = sent + 1'b1;
           plan_out[`VRX_PLAN_LAST] = (sent + 1'b1 == {1'b0, nsym_m1});
           plan_out[`VRX_PLAN_RESERVE] = payload_reserve;
+          work_out[`VRX_CTX_SLIP_LEVEL] = level_reg;
           if (slip) begin
             work_out[`VRX_CTX_SIGMA] = sigma + 8'd1;
             plan_out[`VRX_PLAN_DIST] = symbol_dist + {{(DIST_W - 1) {1'b0}}, 1'b1};
@@ -226,6 +265,10 @@ module vrx_sync_ofdm (
       term_reg <= {CORR_W{1'b0}};
       corr_reg <= {CORR_W{1'b0}};
       term_count_reg <= 3'd0;
+      drift_reg <= {LEVEL_W{1'b0}};
+      level_reg <= {LEVEL_W{1'b0}};
+      slip_reg <= 1'b0;
+      repeat_reg <= 1'b0;
     end else begin
       step_reg <= step_next;
       nu_reg <= nu_next;
@@ -233,6 +276,10 @@ module vrx_sync_ofdm (
       term_reg <= term_next;
       corr_reg <= corr_next;
       term_count_reg <= term_count_next;
+      drift_reg <= drift_next;
+      level_reg <= level_next;
+      slip_reg <= slip_next;
+      repeat_reg <= repeat_next;
     end
   end
 

@@ -47,5 +47,6 @@ bind vrx_sync vrx_sync_sva #(
     .event_reg           (u_control.event_reg),
     .work_state          (work[`VRX_CTX_STATE]),
     .work_count          (work[`VRX_CTX_COUNT]),
-    .work_sigma          (work[`VRX_CTX_SIGMA])
+    .work_sigma          (work[`VRX_CTX_SIGMA]),
+    .work_level          (work[`VRX_CTX_SLIP_LEVEL])
 );

@@ -48,7 +48,8 @@ module vrx_sync_sva #(
     input logic [               2:0] event_reg,
     input logic [               2:0] work_state,
     input logic [               3:0] work_count,
-    input logic [               7:0] work_sigma
+    input logic [               7:0] work_sigma,
+    input logic [              13:0] work_level
 );
 
   localparam int NC = NUM_CHANNELS;
@@ -151,6 +152,26 @@ module vrx_sync_sva #(
   assert property (symbol_store && state_loaded == `VRX_STATE_TRAINING &&
                    work_state == `VRX_STATE_PAYLOAD |-> work_sigma == 8'd0 &&
                    count_loaded == 4'd3);
+
+  // The slip level starts at 0. A record that moves nothing leaves it within
+  // the limits of 1280. A slip takes 2048 off a level from 1281 to 1632, and a
+  // repeat adds 2048 to one from -1632 to -1281.
+  wire signed [13:0] level = work_level;
+  a_level_start :
+  assert property (symbol_store && state_loaded == `VRX_STATE_TRAINING &&
+                   work_state == `VRX_STATE_PAYLOAD |-> level == 14'sd0);
+  a_level_slip :
+  assert property (symbol_store && state_loaded == `VRX_STATE_PAYLOAD &&
+                   work_state == `VRX_STATE_PAYLOAD && sigma_change == 8'd1 |->
+                   level > -14'sd768 && level <= -14'sd416);
+  a_level_repeat :
+  assert property (symbol_store && state_loaded == `VRX_STATE_PAYLOAD &&
+                   work_state == `VRX_STATE_PAYLOAD && sigma_change == 8'hFF |->
+                   level < 14'sd768 && level >= 14'sd416);
+  a_level_still :
+  assert property (symbol_store && state_loaded == `VRX_STATE_PAYLOAD &&
+                   work_state == `VRX_STATE_PAYLOAD && sigma_change == 8'd0 |->
+                   level >= -14'sd1280 && level <= 14'sd1280);
 
   // Outstanding jobs, window positions and open packets per channel
   logic [NC-1:0] outstanding;

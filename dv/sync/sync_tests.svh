@@ -54,6 +54,25 @@ task automatic check_sigma(input int expected);
   if (rtl_sigma() != expected) fail($sformatf("context sigma %0d, expected %0d", rtl_sigma(), expected));
 endtask
 
+// Slip level in channel 0's context, as left by the last record before the
+// packet's last one
+function automatic int rtl_level();
+  bit [`VRX_CTX_W-1:0] word;
+  word = dut.u_store.g_channel[0].data_reg;
+  return int'($signed(word[`VRX_CTX_SLIP_LEVEL]));
+endfunction
+
+task automatic check_level(input int expected);
+  if (rtl_level() != expected) fail($sformatf("context slip level %0d, expected %0d", rtl_level(), expected));
+  if (r_level[0] != expected) fail($sformatf("reference slip level %0d, expected %0d", r_level[0], expected));
+endtask
+
+task automatic check_moves(input int slips, input int repeats);
+  if (r_slips[0] != slips || r_repeats[0] != repeats)
+    fail($sformatf("%0d slips and %0d repeats, expected %0d and %0d", r_slips[0], r_repeats[0], slips,
+                   repeats));
+endtask
+
 task automatic run_tests();
 
   // Detection with K = 2, 4, 8
@@ -1030,8 +1049,9 @@ task automatic run_tests();
     fail($sformatf("nu %h, expected nu_c - 2809259", r_nu[0]));
   done("fine_by_hand_m256");
 
-  // DRIFT around the limits: 161 slips, 160 and -160 do not, -161 repeats,
-  // and the record of the last symbol moves nothing
+  // Single readings past 5/8 sample and two outliers move nothing. Levels by
+  // hand: 161, 141, -37, 128, -48, 470, -100, 72, and the last record counts
+  // for nothing.
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 9);
   begin
@@ -1039,29 +1059,58 @@ task automatic run_tests();
     foreach (drifts[j]) ov_drift[j] = drifts[j];
   end
   go();
-  if (r_slips[0] != 2 || r_repeats[0] != 2)
-    fail($sformatf("%0d slips and %0d repeats, expected 2 and 2", r_slips[0], r_repeats[0]));
+  check_moves(0, 0);
   check_sigma(0);
-  done("drift_limits_m64");
+  check_level(72);
+  done("slip_outliers_m64");
 
-  // A steady drift slips every symbol, so the grid after the packet moves by sigma
+  // A level of exactly 1280 stays, 1281 slips: 512, 960, 1280, 1280, 1281 and
+  // then -767, -671, -587
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 8);
+  begin
+    int drifts[8] = '{512, 512, 440, 160, 161, 0, 0, 0};
+    foreach (drifts[j]) ov_drift[j] = drifts[j];
+  end
+  go();
+  check_moves(1, 0);
+  check_sigma(1);
+  check_level(-587);
+  done("slip_level_limit_m64");
+
+  // A steady drift of one sample slips at the eighth record (256, 480, 676,
+  // 848, 998, 1130, 1245, 1346), then -702, -358, -57, 207
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, -3, 0, 1, 12);
+  for (int j = 0; j < 12; j++) ov_drift[j] = 256;
+  go();
+  check_moves(1, 0);
+  check_sigma(1);
+  check_level(207);
+  done("slip_steady_drift_m128");
+
+  // The move on the record before the last leaves its corrected level
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, -3, 0, 1, 9);
-  for (int j = 0; j < 9; j++) ov_drift[j] = 200;
+  for (int j = 0; j < 9; j++) ov_drift[j] = 256;
   go();
-  if (r_sigma[0] != 8) fail($sformatf("sigma %0d, expected 8", r_sigma[0]));
-  check_sigma(8);
-  done("drift_slip_every_symbol_m128");
+  check_moves(1, 0);
+  check_level(-702);
+  done("slip_level_after_move_m128");
 
+  // DRIFT of -600 counts as -512: -512, -960, -1352 repeats to 696, then 97,
+  // -427, -885, -1286 repeats to 762. The early path moves every window too.
   begin_test();
-  packet(0, 7, 1, 3 * N7 + 37, 5, 2, 2, 6);
-  for (int j = 0; j < 6; j++) ov_drift[j] = -161;
+  packet(0, 7, 1, 3 * N7 + 37, 5, 2, 2, 8);
+  for (int j = 0; j < 8; j++) ov_drift[j] = -600;
   ov_early[14] = 1 << 20;
   go();
-  if (r_sigma[0] != -5 || r_advance[0] != 22)
-    fail($sformatf("sigma %0d and e %0d, expected -5 and 22", r_sigma[0], r_advance[0]));
-  check_sigma(-5);
-  done("drift_repeat_every_symbol_m256_early");
+  check_moves(0, 2);
+  if (r_sigma[0] != -2 || r_advance[0] != 22)
+    fail($sformatf("sigma %0d and e %0d, expected -2 and 22", r_sigma[0], r_advance[0]));
+  check_sigma(-2);
+  check_level(762);
+  done("slip_repeat_m256_early");
 
   // No drift moves nothing
   begin_test();
@@ -1075,13 +1124,53 @@ task automatic run_tests();
   begin_test();
   packet(0, 8, 2, 2 * 256 + 100, 9, 0, 0, 5);
   sc[0].eq = 1;
-  ov_drift[0] = 170;
-  ov_drift[1] = -300;
-  ov_drift[2] = -300;
-  ov_drift[3] = 161;
+  sc[0].nsym = 9;
+  sc[0].budget += 4;
+  begin
+    int drifts[9] = '{512, 512, 512, -512, -512, -512, -512, 0, 0};
+    foreach (drifts[j]) ov_drift[j] = drifts[j];
+  end
   go();
-  if (r_slips[0] != 2 || r_repeats[0] != 2) fail("capture mode did not slip and repeat");
+  check_moves(1, 1);
+  check_level(-466);
   done("drift_eq_capture");
+
+  // Each packet starts its level from 0. The first packet ends near 1280
+  // without a move, and a level carried into the second would slip on its
+  // first record.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 20);
+  ov_drift[0] = 512;
+  for (int j = 1; j < 20; j++) ov_drift[j] = 160;
+  sc[0].lead2 = sc[0].lead + packet_length(0) + 300;
+  sc[0].budget = 170;
+  want_packets[0] = 2;
+  want_ends[0] = 2;
+  go();
+  check_moves(0, 0);
+  expect_at_least("slip level at the end", rtl_level(), 1150);
+  if (rtl_level() != r_level[0]) fail($sformatf("context slip level %0d, reference %0d", rtl_level(), r_level[0]));
+  done("slip_level_new_packet");
+
+  // A disable in mid-payload with the enable set again before the record. The
+  // channel restarts its sample count, so the same packet is received afresh.
+  // The on-air truth of the metadata counts a second packet at lead2, so only
+  // the reference's jobs and bursts are checked.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 20);
+  ov_drift[0] = 512;
+  for (int j = 1; j < 20; j++) ov_drift[j] = 160;
+  sc[0].trig_state = ST_PAYLOAD;
+  sc[0].trig_index = 15;
+  sc[0].trig_kind = TRIG_REENABLE_CANCEL;
+  sc[0].truth_geometry = 0;
+  sc[0].budget = 150;
+  want_packets[0] = 2;
+  want_ends[0] = 2;
+  go();
+  check_moves(0, 0);
+  if (rtl_level() != r_level[0]) fail($sformatf("context slip level %0d, reference %0d", rtl_level(), r_level[0]));
+  done("slip_level_disable_reenable");
 
   // Disable while training job 2 or 3 is queued (cancelled) or running (record)
   for (int job = 2; job <= 3; job++) begin

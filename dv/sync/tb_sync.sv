@@ -388,6 +388,7 @@ module tb_sync;
   bit [31:0] r_nu[NC];
   bit [31:0] r_phase[NC];
   int r_sigma[NC];
+  int r_level[NC];
   int r_fine_used[NC];
   int r_slips[NC];
   int r_repeats[NC];
@@ -814,6 +815,7 @@ module tb_sync;
           r_nu[ch] = freq_word(r_f[ch], r_sf(ch));
           r_phase[ch] = 0;
           r_sigma[ch] = 0;
+          r_level[ch] = 0;
           expect_job(ch, `VRX_TYPE_TRAINING, `VRX_MODE_ROTATE,
                      r_q0[ch] - r_advance[ch] + 8 * n + r_m(ch) / 8 - r_backoff(ch), r_nu[ch], 0,
                      ofdm_aux(ch, 0, 0), 0);
@@ -828,11 +830,26 @@ module tb_sync;
     endcase
   endfunction
 
+  // Slip level of the specification: L - floor(L/8) + DRIFT, with DRIFT taken as
+  // 16 bits and limited to plus or minus 512
+  function automatic int floor_eighth(input int value);
+    return (value >= 0) ? value / 8 : -((7 - value) / 8);
+  endfunction
+
+  function automatic int next_level(input int level, input int drift);
+    int d;
+    d = int'($signed(16'(drift)));
+    if (d > 512) d = 512;
+    if (d < -512) d = -512;
+    return level - floor_eighth(level) + d;
+  endfunction
+
   // Training jobs 0 and 1 at nu_c, then 2 and 3 over the same two windows at the
-  // corrected nu, then payload windows 9M/8 apart, moved by the DRIFT limits
+  // corrected nu, then payload windows 9M/8 apart, moved when the slip level
+  // passes 5/8 sample
   function automatic void ref_symbol(input int ch, input int fine, input int drift);
     longint s, m, step, distance;
-    int nsym, payload;
+    int nsym, payload, level;
     s = r_start[ch];
     m = r_m(ch);
     step = 9 * m / 8;
@@ -864,6 +881,7 @@ module tb_sync;
           r_state[ch] = ST_PAYLOAD;
           r_count[ch] = 0;
           r_sigma[ch] = 0;
+          r_level[ch] = 0;
           r_phase[ch] = phase_after(ch, step);
           expect_job(ch, `VRX_TYPE_PAYLOAD, `VRX_MODE_ROTATE, s + step, r_nu[ch], r_phase[ch],
                      ofdm_aux(ch, nsym == 1, 0), payload);
@@ -882,15 +900,19 @@ module tb_sync;
         search_from(ch, s + m + r_backoff(ch));
       end else begin
         distance = step;
-        if (drift > 160) begin
+        level = next_level(r_level[ch], drift);
+        if (level > 1280) begin
           distance++;
           r_sigma[ch]++;
           r_slips[ch]++;
-        end else if (drift < -160) begin
+          level -= 2048;
+        end else if (level < -1280) begin
           distance--;
           r_sigma[ch]--;
           r_repeats[ch]++;
+          level += 2048;
         end
+        r_level[ch] = level;
         r_phase[ch] = phase_after(ch, distance);
         expect_job(ch, `VRX_TYPE_PAYLOAD, `VRX_MODE_ROTATE, s + distance, r_nu[ch], r_phase[ch],
                    ofdm_aux(ch, r_sent[ch] == nsym - 1, 0), payload);
@@ -1751,6 +1773,7 @@ module tb_sync;
       r_reserved[c] = 0;
       r_advance[c] = 0;
       r_sigma[c] = 0;
+      r_level[c] = 0;
       r_slips[c] = 0;
       r_repeats[c] = 0;
       exp_job_valid[c] = 0;
