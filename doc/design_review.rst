@@ -364,6 +364,7 @@ was integrated. The others are open and listed in the README's known issues.
 The row on the sinc resampler was found afterwards, by the model study of the
 EVM channels, the row on the tracking angles by the OFDM unit test, and the row
 on the wait for psi by asking which one-line faults the unit test would miss.
+The row on the slip decision was closed afterwards by the filtered drift.
 
 .. list-table::
    :header-rows: 1
@@ -419,8 +420,15 @@ on the wait for psi by asking which one-line faults the unit test would miss.
    * - at 5 dB SNR, a single noisy DRIFT reading makes a wrong slip in 2 to 6%
        of symbols
      - medium
-     - open: decide on the sum of the last four readings
-     - open
+     - the window moves on the drift filtered with weight 1/8 (the slip level
+       L of the specification), with the limit of 5/8 sample kept for
+       hysteresis and one sample taken off L at a move
+     - ``make slip-study`` (model, wrong moves at 5 dB SNR before and after),
+       sync unit cases ``slip_outliers_m64``, ``slip_level_limit_m64``,
+       ``slip_steady_drift_m128``, ``slip_level_after_move_m128``,
+       ``slip_repeat_m256_early``, ``drift_eq_capture``,
+       ``slip_level_new_packet`` and ``slip_level_disable_reenable``, the
+       top-level cases ``slip_in_pilot`` and ``repeat_in_pilot``
    * - two near-equal paths two samples apart: the up and down peaks lock to
        different paths and f is off by a whole bin, beyond the range of FINE
      - medium

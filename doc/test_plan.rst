@@ -50,7 +50,12 @@ Unit tests
        capture, clamping of mode fields, and paired jobs: E1 with D1 and both
        training pairs in one transfer with the second window checked against
        the reference, cancels between the windows, aborts of either window,
-       and a late first record dropped by its type
+       and a late first record dropped by its type. The slip cases check the
+       filtered level in the context against the reference: single readings
+       past 5/8 sample and clipped outliers move nothing, 1280 stays and 1281
+       slips, a steady drift of one sample slips at the eighth record, a
+       repeat, capture mode, and a fresh level after a new packet and after a
+       re-enable
    * - ``test-ofdm``
      - vrx_ofdm, vrx_recip
      - channel estimate and LLRs for every modulation and M against the
@@ -317,10 +322,10 @@ edges. ``make test-channel`` checks it against the sampled packet, and ``make
 evm-study`` runs every EVM case through the model on both channels.
 
 A case with ``compare`` set also checks the equalized values and LLRs
-against the model. A slip decision within three LSB of the limit (the
-specification's two and one for DRIFT's own tolerance) may go either way in
-the hardware, so the model follows both and the windows that may sit a sample
-apart are checked for EVM only. The runner prints how many there were.
+against the model. A slip level within 24 of either limit (the
+specification's band) may go either way in the hardware, so the model follows
+both placements, each with its own level, and the windows that may sit a
+sample apart are checked for EVM only. The runner prints how many there were.
 
 .. list-table::
    :header-rows: 1
@@ -347,12 +352,12 @@ apart are checked for EVM only. The runner prints how many there were.
      - SF7, M = 256, 16-QAM, taps 0.7 at delay 0 and 1.0 at delay 27 (the
        widest spread served at M = 256), +20 and -20 ppm
    * - ``slip_in_pilot``, ``repeat_in_pilot``
-     - -20 and +20 ppm at M = 256 over 124 symbols, so the drift passes 5/8
-       sample inside a payload symbol (after symbol 108 in both) and the next
-       window moves one sample later or earlier. Channel 0 sends LLRs and
-       channel 1 equalized values, both checked against the model, and the
-       EVM over the 8 symbols either side of the move must meet the target as
-       well. These are not shortened.
+     - -20 and +20 ppm at M = 256 over 124 symbols, so the filtered drift
+       passes 5/8 sample inside a payload symbol (after symbol 114 and 115 in
+       the model) and the next window moves one sample later or earlier.
+       Channel 0 sends LLRs and channel 1 equalized values, both checked
+       against the model, and the EVM over the 8 symbols either side of the
+       move must meet the target as well. These are not shortened.
    * - ``track_drift_m64``
      - two channels at SF7, M = 64, 16-QAM, 5 ppm and 128 symbols, with taps
        within the prefix. Channel 0 sends LLRs and channel 1 equalized values,
@@ -389,6 +394,56 @@ the model. The same check shows that vectoring without the pre-rotation
 returns 99.88 degrees for a vector at 170 degrees, and that stepping on data
 subcarriers alone leaves 19.7 degrees at k = 24 for M = 64 and tau = 0.5,
 which falls outside the tolerance.
+
+Sample slip
+~~~~~~~~~~~
+
+``make slip-study`` counts the model's wrong window moves at 5 dB SNR. It
+receives QPSK packets of 1,024 symbols at SF7 on the exact channel, two at
+each of M = 64, 128 and 256 and +20 and -20 ppm, and decides the slips of
+every packet twice on the same samples, once with the former rule on single
+DRIFT readings and once with the filtered drift of the specification. A move
+is wrong when it leaves the window no nearer its training position, so when
+the window's true drift before the move is half a sample or less in the
+move's direction. Because the noise on the training symbols also biases the
+reference of every reading (by up to 0.26 sample in these packets), the study
+prints a second count against each packet's own mean DRIFT error. A
+noise-free packet of each M and clock offset must read the true drift within
+0.02 sample and make no wrong move with the filter, or the study fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure, 12 packets, 12,288 symbols
+     - Single reading
+     - Filtered drift
+     - Make target
+   * - wrong moves, share of symbols
+     - 869 of 1,739 moves, 7.07% (3.0 to 3.8% at M = 64, 6.9 to 10.9% at
+       M = 128 and 256)
+     - 12 of 41 moves, 0.098%
+     - ``slip-study``
+   * - wrong moves against each packet's bias
+     - 868, 7.06%
+     - 4, 0.033%
+     - ``slip-study``
+   * - largest distance of a window from its training position
+     - 1.63 sample
+     - 0.90 sample
+     - ``slip-study``
+
+The requirements give no figure for wrong moves. The noise-free packets make
+1, 3 and 6 moves at M = 64, 128 and 256 with the filter and keep every window
+within 0.637, 0.649 and 0.673 sample of its training position, as the
+specification expects. The 0.90 sample at 5 dB comes from a packet whose
+readings are biased by 0.24 sample, which the filter follows (known issues).
+
+With the filtered drift the model moves the window of ``slip_in_pilot`` after
+payload symbol 114 and that of ``repeat_in_pilot`` after symbol 115. Both
+cases pass at the port with LLRs and equalized values against the model, and
+the EVM over the 8 symbols either side of the move is -45.8 and -46.0 dB
+(``make test-evm``). ``ppm20_long_m256`` passes as well, with its LLRs over
+1,024 symbols against the model (``make test-top-full``).
 
 Results
 ~~~~~~~
@@ -446,10 +501,17 @@ figure on the same samples beside it. Every case meets the target.
      - -40.7, -40.4 dB
      - -40.6, -40.4 dB
    * - ``slip_in_pilot``, ``repeat_in_pilot`` (124 symbols)
-     - -45.7, -46.0 dB
+     - -45.7, -46.1 dB
      - -45.7, -46.1 dB
      - not shortened
      -
+
+The ``slip_in_pilot`` and ``repeat_in_pilot`` figures were measured with the
+filtered drift, and the others with the former slip rule on single DRIFT
+readings. With the filtered drift, ``make evm-model`` gives every whole
+packet of the ``evm_*`` cases within 0.1 dB of the model column above, with
+1, 3 and 6 moves at M = 64, 128 and 256. The port has not measured those
+cases again.
 
 Before this release the same cases missed the target: the model over the
 sinc channel stayed between -21 and -34 dB over whole packets. The
@@ -955,10 +1017,10 @@ gives the stimulus that would hit it and why that is not in ``make test``.
      - a 16-QAM PAYLOAD job starts
      - ``pkt_sf8``
    * - cover_slip
-     - a DRIFT above 160 moves the next payload window one sample later
+     - a slip level above 1280 moves the next payload window one sample later
      - ``slip_in_pilot``
    * - cover_repeat
-     - a DRIFT below -160 moves it one sample earlier
+     - a slip level below -1280 moves it one sample earlier
      - ``repeat_in_pilot``
    * - cover_edge_e1
      - near the B/4 edges E1 is stronger than E2, so f is negative

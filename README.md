@@ -52,7 +52,7 @@ SRAM holds 1,235,776 bits.
   before the second pair forms the estimate. Pilot tracking of the phase slope
   and then the common phase of every payload symbol with a shift-add CORDIC
   whose angles are kept in 2^-24 turn,
-  sample slip and repeat when the drift passes 5/8 sample, and OFDM windows
+  sample slip and repeat when the filtered drift passes 5/8 sample, and OFDM windows
   placed from the earliest path seen in the down-chirp spectrum. Max-log LLRs
   scaled by the channel gain, 8 bits each, with a register-set scaling.
 - Earliest-deadline-first scheduling with preemption of search jobs, an
@@ -141,7 +141,8 @@ same deadlines in ticks. The test plan names them.
 | Packets detected at the model's 90% point, SF 10 to 12 (96, 64 and 64 trials) | 95, 60 and 61, each equal to the model's count and inside its counts at -0.5 and +0.5 dB | within 0.5 dB of the model | `frac-full` |
 | Packets detected at the model's 90% point, 64 trials | SF7 59 at -5.5 dB, SF8 58 at -8.9 dB, both equal to the model's count and inside its counts at -0.5 and +0.5 dB | within 0.5 dB of the model | `test-frac` |
 | Post-equalization EVM at +-20 ppm, multipath within the prefix, 1,024 symbols, SF7, exact channel | -42.4 to -43.7 dB at M = 64 (6-sample spread, both tap orders), -42.2 to -43.5 dB at M = 128 (13 samples), -41.0 and -41.5 dB at M = 256 (20 samples), -40.4 and -40.7 dB at M = 256 (27 samples), -40.8 dB with a 0.02-bin residual | -35 dB or better | `evm-full` |
-| Post-equalization EVM, the same cases cut to 32 symbols, and across a slip and a repeat | -41.3 to -44.0 dB, and -45.7 and -46.0 dB | -35 dB or better | `test-evm` |
+| Post-equalization EVM, the same cases cut to 32 symbols, and across a slip and a repeat | -41.3 to -44.0 dB, and -45.7 and -46.1 dB | -35 dB or better | `test-evm` |
+| Wrong window moves at 5 dB SNR in the model, 12 packets of 1,024 symbols, M = 64 to 256, +-20 ppm | 0.098% of symbols (the former single-reading rule 7.07%) | none set | `slip-study` |
 | OFDM payload symbol with tracking, hand-off cycles | 1,393 at M = 64, 5,274 at M = 256 | 10,800 at M = 64 (eight 500 kHz channels) | `test-ofdm` |
 | Least slack of any chain of a packet against the ring when its window is offered, eight channels at MAX_SF 12 | 1,858 samples (header), against a demand bound of 100 | not below the demand bound | `chain-bound` |
 | SRAM, logical bits | 1,235,776 | at most 1,250,000 | `synth` |
@@ -197,8 +198,10 @@ weakness found by a test, a probe or a review, with its reason.
   get a false e of 2 or 3 and still pass, because their windows stay in the
   prefix. With the back-off of 4 at M = 256 a false e of 2 on a 26-sample
   spread gives -28.9 dB in the model.
-- The slip decision uses one DRIFT reading, so at 5 dB SNR 2 to 6% of symbols
-  make a wrong move (design review).
+- At 5 dB SNR the noise on the training symbols biases the reference of the
+  drift readings by up to 0.26 sample, and the filtered slip decision follows
+  the readings, so a window may sit 0.90 sample from its training position,
+  beyond the 0.7 sample that the window placement budgets (`make slip-study`).
 - Two near-equal paths two samples apart can put f a whole bin off, beyond
   the range of FINE (design review).
 - `small_m256` of the small build still runs at 120 cycles per sample. Its
