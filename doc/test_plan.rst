@@ -71,8 +71,14 @@ Unit tests
        against the CAP_THR floor in the worst noise-free cases, that CAP_THR
        below 4.5 acts as 4.5 (a packet whose own header windows reach 3.1
        times the reference is received at CAP_THR 0, 2.5 and 4.4 and dropped
-       when the register value is taken as it stands), and that the model
-       receives every case's transmitted packets
+       when the register value is taken as it stands), that the model
+       receives every case's transmitted packets, and that the generated EVM
+       cases match the served spreads of the specification
+       (``gen_evm_cases.py --check``). Cases marked ``"test_model": "short"``
+       are checked in their short EVM form, because the exact channel of a
+       whole packet costs minutes of model time, and ``evm-full`` checks their
+       whole packets. A case listed in ``dv/tests/known_failures.txt`` may
+       miss its intent here, and the miss is printed
 
 Top-level tests
 ---------------
@@ -248,6 +254,24 @@ ring overwrites D1 before the FFT can start it. The SF12 packet cases use 64.
        SF12 channel's search windows, so one of the two waits for the other's
        transform, and the SF7 search jobs, whose deadlines are later, wait
        behind both
+   * - ``near_paths_sf7``, ``near_paths_sf7_mirror``
+     - two near-equal paths two samples apart at SF7 (1.0 at delay 0 and
+       0.9j at delay 2, and the mirror 0.9j at delay 0 and 1.0 at delay 2), on
+       four channels with f fractions and timing fractions of (0, 0), (0.25,
+       0.25), (0.5, 0) and (0.875, 0.75), in capture mode. Every packet must
+       be received with the model's f within 0.02 bin of the sent one (the
+       requirements' noise-free bias, ``f_tolerance``), and F, T and the
+       equalized values must match the model. The specification gives F
+       only against the model (2^-6 bin) and the algorithm's error on a single
+       path. Capture mode is used because the null that the two paths leave
+       in the band takes some LLRs to zero, which the intent check would
+       count as bit errors
+   * - ``snr5_long_m64``
+     - two channels at SF7, M = 64, QPSK, 1,024 symbols at 5 dB SNR, at +20
+       and -20 ppm. The noisy DRIFT readings move the window back and forth
+       (about 150 and 90 moves in the model), and every LLR must match the
+       model, except the symbols whose window the hardware may place a
+       sample apart near a slip decision
    * - ``eq_capture``
      - equalized-symbol bursts in capture mode against the model
    * - ``ppm20_long_m256`` (full)
@@ -346,6 +370,20 @@ apart are checked for EVM only. The runner prints how many there were.
    * - ``evm_m256_early_p20``, ``evm_m256_early_m20``
      - SF7, M = 256, 16-QAM, taps 0.7 at delay 0 and 1.0 at delay 27 (the
        widest spread served at M = 256), +20 and -20 ppm
+   * - ``evm_sf<SF>_m<M>_<paths>_<p20|m20>``
+     - the matrix that ``dv/evm/gen_evm_cases.py`` writes (``make evm-cases``):
+       SF7 and SF12 at M = 64, 128 and 256, and SF10 at M = 64, each at +20
+       and -20 ppm with a single path (``single``), with taps 0.7 at delay 0
+       and 1.0 at the widest spread served (``early``) and with 1.0 at delay 0
+       and 0.7 at that spread (``late``). QPSK at M = 64 and 128, 16-QAM at
+       M = 256. The spread is read from the specification's OFDM windows
+       (today 6, 13 and 27 samples), so the files follow it once regenerated,
+       and ``test-model`` fails while they differ
+   * - ``evm_weak_early_m64``, ``evm_weak_late_m64``
+     - SF7, M = 64, QPSK, +20 ppm, taps 0.24 at delay 0 and 1.0 at delay 5,
+       and the mirror 1.0 at delay 0 and 0.24 at delay 5, on four channels
+       with f fractions and timing fractions of (0, 0), (0, 0.25), (0.25, 0)
+       and (0.5, 0.5)
    * - ``slip_in_pilot``, ``repeat_in_pilot``
      - -20 and +20 ppm at M = 256 over 124 symbols, so the drift passes 5/8
        sample inside a payload symbol (after symbol 108 in both) and the next
@@ -361,6 +399,20 @@ apart are checked for EVM only. The runner prints how many there were.
        both channels (3,456 cycles) is shorter than their two transforms and
        tracked hand-offs (about 5,440 cycles), and bursts are still queued
        when the testbench stops waiting.
+
+The SF12 cases of the matrix take 64 cycles per sample, as the SF12 packet
+cases do, and the others 48. The four-channel cases take 192.
+
+Earliest-path map on a single path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make path-sweep`` (``dv/evm/path_sweep.py``) sends one noise-free packet
+on a single path for each fraction f + i/64, i = 0 to 64, at SF7 and SF10
+with timing fractions 0, 0.25 and 0.5 (390 packets), and reads the path maps
+that the model keeps for the OFDM windows from its packet record. Every bit
+set is a false path, and the run fails on any. It lists each packet with a
+bit set and how many give e (or l) above 0 at each M. It is not part of
+``make test`` while the map of this release still sets false bits.
 
 Pilot tracking
 ~~~~~~~~~~~~~~

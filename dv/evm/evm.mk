@@ -3,7 +3,7 @@
 EVM_JOBS ?=
 EVM_FLAGS := $(if $(EVM_JOBS),--jobs $(EVM_JOBS))
 
-.PHONY: test-evm evm-full evm-model test-track test-channel evm-study
+.PHONY: test-evm evm-full evm-model test-track test-channel evm-study evm-cases path-sweep
 
 test-evm:
 	python3 dv/evm/run_evm.py $(EVM_FLAGS)
@@ -28,3 +28,12 @@ test-channel:
 evm-study:
 	python3 dv/evm/channel_study.py --resampler
 	python3 dv/evm/channel_study.py
+
+# The SF, M and spread matrix of EVM cases, written from the specification's served spreads
+evm-cases:
+	python3 dv/evm/gen_evm_cases.py
+
+# False paths of the model's earliest-path map over one bin of a single path, outside CI
+# while the map still sets them
+path-sweep:
+	python3 dv/evm/path_sweep.py

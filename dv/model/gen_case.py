@@ -152,8 +152,9 @@ class Session:
 
     def build_stream(self):
         # Optional packet keys: taps, delay, ppm and slip_at (one sample dropped)
-        # shape the channel; tx_sync, mod_field, m_field, reserved, padding and crc_flip
-        # make the packet fail on purpose, and expect then names the failure. A packet
+        # shape the channel; f_tolerance bounds |f - foff| of the model in bins;
+        # tx_sync, mod_field, m_field, reserved, padding and crc_flip make the packet
+        # fail on purpose, and expect then names the failure. A packet
         # may also start at an absolute sample ("at") and so overlap the one
         # before it.
         plan = self.plan
@@ -209,6 +210,7 @@ class Session:
                               "channel": "exact" if exact else "resampled",
                               "strongest": max(taps, key=lambda tap: abs(tap[1]))[0]
                               if taps else 0,
+                              "f_tolerance": packet.get("f_tolerance"),
                               "noise_free": plan.snr_db is None})
             position += nominal
             self.sent[-1]["end"] = position
@@ -306,7 +308,10 @@ class Session:
                                 f"sent {sent['header']:x}")
                 continue
             allowed = intent_tolerance(sent, n_chips)
-            if abs(got["f"] - sent["foff"]) > allowed:
+            # A packet may hold f to a tighter limit than the intent check's own
+            f_allowed = allowed if sent["f_tolerance"] is None else min(allowed,
+                                                                         sent["f_tolerance"])
+            if abs(got["f"] - sent["foff"]) > f_allowed:
                 problems.append(f"packet {sent['number']}: f {got['f']:.4f}, sent {sent['foff']}")
             boundary = intended_boundary(sent, n_chips)
             if not sent["slip"] and abs(got["header_boundary"] - boundary) > allowed:
@@ -862,6 +867,10 @@ def level_field(value, value_range):
     return expected, tolerance
 
 
+# Exit status of --write-anyway when the model misses the case's intent
+INTENT_STATUS = 3
+
+
 def load_case(path):
     with open(path) as handle:
         return Case(json.load(handle))
@@ -871,14 +880,18 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("case", help="test case JSON")
     parser.add_argument("outdir", help="folder for stim.txt and expect.txt")
+    parser.add_argument("--write-anyway", action="store_true",
+                        help="write the files of a case with intent problems too, and "
+                        f"exit with status {INTENT_STATUS}")
     args = parser.parse_args()
 
     case = load_case(args.case)
     problems = case.check_intent()
     if problems:
         for problem in problems:
-            print(f"{case.name}: {problem}", file=sys.stderr)
-        return 1
+            print(f"{case.name}: intent: {problem}", file=sys.stderr)
+        if not args.write_anyway:
+            return 1
 
     stim = case.stim_lines()
     if case.spec["max_cycles"] < case.required_cycles:
@@ -900,7 +913,7 @@ def main():
                       f"packet {sent['number']} SF {session.sf} "
                       f"M {sent['m']} {MODULATION_NAMES[sent['mod']]}: EVM {100 * evm:.3f}% "
                       f"({decibels:.1f} dB) over {symbols} symbols")
-    return 0
+    return INTENT_STATUS if problems else 0
 
 
 if __name__ == "__main__":

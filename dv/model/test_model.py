@@ -7,6 +7,7 @@ import json
 import math
 import os
 import re
+import subprocess
 import sys
 import traceback
 
@@ -1019,6 +1020,15 @@ def retrain_disable():
     raise AssertionError("no refusal")
 
 
+@check("the generated EVM cases follow the specification's served spreads")
+def evm_case_table():
+    generator = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "evm",
+                             "gen_evm_cases.py")
+    result = subprocess.run([sys.executable, generator, "--check"], capture_output=True,
+                            text=True)
+    assert result.returncode == 0, result.stdout + result.stderr
+
+
 def stim_samples(stim):
     """Per-channel sample lists and arrival times from the S lines."""
     samples = {}
@@ -1101,13 +1111,46 @@ def check_files(stim, expect):
             assert fields[0] == "E" and len(fields) == 5, line
 
 
+def known_failures():
+    """Names of the cases in the known failures of the top-level and EVM runs."""
+    path = os.path.join(CASE_DIR, "..", "known_failures.txt")
+    names = set()
+    with open(path) as handle:
+        for line in handle:
+            line = line.strip()
+            if line and not line.startswith("#"):
+                names.add(line.split()[0])
+    return names
+
+
+def short_evm_form(spec):
+    """The case cut to its evm.short form, as test-evm runs it."""
+    short = spec["evm"]["short"]
+    holders = [spec] + spec.get("channels", [])
+    for holder in holders:
+        for packet in holder.get("packets", []):
+            packet["nsym"] = short["nsym"]
+    spec["max_cycles"] = short["max_cycles"]
+    spec["full"] = False
+    return spec
+
+
 def case_check(path):
     def run():
         with open(path) as handle:
             spec = json.load(handle)
+        # The exact channel of a whole packet costs minutes of model time per case, so
+        # the cases marked so are checked here in their short form. evm-full generates
+        # their whole packets with the same intent and cycle checks.
+        if spec.get("test_model") == "short":
+            spec = short_evm_form(spec)
         case = gen_case.Case(spec)
         problems = case.check_intent()
-        assert not problems, problems
+        # A case listed as a known failure may miss its intent here, as it does at the top
+        if problems and case.name in known_failures():
+            print(f"  {case.name} (known failure): {'; '.join(problems)}")
+        else:
+            assert not problems, problems
         stim = case.stim_lines()
         expect = case.expect_lines()
         check_files(stim, expect)

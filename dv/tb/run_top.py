@@ -23,6 +23,8 @@ BUILD_DIR = pathlib.Path(os.environ.get("VRX_TB_BUILD", ROOT / "build" / "tb")).
 RTL_LIST = ROOT / "rtl" / "vrx.f"
 SVA_LIST = ROOT / "dv" / "sva" / "vrx_sva.f"
 GEN_CASE = ROOT / "dv" / "model" / "gen_case.py"
+# Exit status of gen_case.py --write-anyway for a case whose model misses its intent
+INTENT_STATUS = 3
 
 TB_SOURCES = [
     "dv/tb/vrx_axis_source.sv",
@@ -181,13 +183,23 @@ def case_plan(case):
     return mode, CASE_DIR / (case["name"] + ".json"), int(case["max_cycles"]), int(case["sink_ready_pct"])
 
 
-def generate(source, out):
-    """Run the model on one case JSON, returning an error text or None."""
+def generate(source, out, intent=None):
+    """Run the model on one case JSON, returning an error text or None.
+
+    With a list for intent, a case whose model misses its intent is still written and its
+    problems go to the list, so that the simulation runs and the case fails after it.
+    """
     for stale in ("stim.txt", "expect.txt"):
         (out / stale).unlink(missing_ok=True)
-    gen = subprocess.run([sys.executable, str(GEN_CASE), str(source), str(out)], cwd=ROOT,
-                         capture_output=True, text=True)
+    cmd = [sys.executable, str(GEN_CASE), str(source), str(out)]
+    if intent is not None:
+        cmd.append("--write-anyway")
+    gen = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
     (out / "gen_case.log").write_text(gen.stdout + gen.stderr)
+    if intent is not None and gen.returncode == INTENT_STATUS:
+        intent += [line.split("intent: ", 1)[1] for line in gen.stderr.splitlines()
+                   if "intent: " in line]
+        return None
     if gen.returncode != 0:
         tail = (gen.stderr.strip().splitlines() or [f"exit status {gen.returncode}"])[-1]
         return f"gen_case.py failed on {source.name}: {tail}"
@@ -241,8 +253,9 @@ def run_case(path, build_errors):
         return False, build_errors[case["build"]], time.monotonic() - start, False
 
     error = None
+    intent = []
     if source is not None:
-        error = generate(source, out)
+        error = generate(source, out, intent if mode == "case" else None)
     elif mode in HELPER_MODES:
         error = generate_helpers(case, out)
     if error:
@@ -274,13 +287,18 @@ def run_case(path, build_errors):
     if not verdicts:
         return False, "no verdict line: " + last_error(text, f"exit status {sim.returncode}"), seconds, False
     verdict = verdicts[0]
+    missed = "; intent: " + "; ".join(intent) if intent else ""
     if verdict.group(1) == "FAILED":
-        return False, verdict.group(3) or "no reason given", seconds, verdict.group(2) == name
+        return False, (verdict.group(3) or "no reason given") + missed, seconds, \
+            verdict.group(2) == name
     if verdict.group(2) != name:
         return False, f"verdict names {verdict.group(2)}", seconds, False
     if sim.returncode != 0:
         return False, "exit status {} after TEST PASSED: {}".format(
             sim.returncode, last_error(text, "no error text")), seconds, False
+    # The hardware agreed with the model, but the model missed what the case was sent for
+    if intent:
+        return False, missed[2:], seconds, True
 
     # Every expect_log pattern must match some line of the simulation output
     lines = text.splitlines()

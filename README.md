@@ -106,7 +106,9 @@ each test's mutants once that test passes on an unmutated copy, and
 whose old text is gone. Outside CI, `make test-top-full` adds the long
 top-level cases, `make frac-full` and `make evm-full` run the full statistics,
 `make evm-study` compares the model's EVM on the exact channel and through the
-sinc resampler, `make chain-bound` evaluates the specification's chain bounds,
+sinc resampler, `make evm-cases` writes the SF, M and spread matrix of EVM cases
+from the specification's served spreads, `make path-sweep` counts the false
+paths of the model's earliest-path map on a single path, `make chain-bound` evaluates the specification's chain bounds,
 and `make synth` synthesizes the default build and times it at the slow
 corner. `make pnr` lays out each unit at the small build with the stock
 OpenROAD flow and checks routing and timing at both corners
