@@ -378,12 +378,20 @@ apart are checked for EVM only. The runner prints how many there were.
        and 0.7 at that spread (``late``). QPSK at M = 64 and 128, 16-QAM at
        M = 256. The spread is read from the specification's OFDM windows
        (today 6, 13 and 27 samples), so the files follow it once regenerated,
-       and ``test-model`` fails while they differ
+       and ``test-model`` fails while they differ. The model must find e
+       equal to the spread for ``early`` and 0 for the others, so a false
+       path on a single path fails the intent check. ``test-evm`` runs the
+       SF7 and SF10 cases and three SF12 cases in their short form
+       (``evm_sf12_m64_single_p20``, ``evm_sf12_m128_early_m20`` and
+       ``evm_sf12_m256_late_p20``). The other SF12 cases carry ``"ci":
+       false`` and run whole in ``evm-full`` only
    * - ``evm_weak_early_m64``, ``evm_weak_late_m64``
      - SF7, M = 64, QPSK, +20 ppm, taps 0.24 at delay 0 and 1.0 at delay 5,
        and the mirror 1.0 at delay 0 and 0.24 at delay 5, on four channels
        with f fractions and timing fractions of (0, 0), (0, 0.25), (0.25, 0)
-       and (0.5, 0.5)
+       and (0.5, 0.5). The model must find e = 5, and e = 0 in the mirror.
+       The hardware's e and l are not visible at the ports and are judged by
+       the EVM, which a window placed from the strong path alone misses
    * - ``slip_in_pilot``, ``repeat_in_pilot``
      - -20 and +20 ppm at M = 256 over 124 symbols, so the drift passes 5/8
        sample inside a payload symbol (after symbol 108 in both) and the next

@@ -36,12 +36,20 @@ LLR_SHIFT = 15
 # Every SF and M of the customer's list, and SF10 at M = 64 only
 MATRIX = [(7, m) for m in SIZES] + [(12, m) for m in SIZES] + [(10, 64)]
 
+# SF12 cases that test-evm runs in their short form, one per M. A short SF12 case
+# simulates about 7.5 million cycles, so the other fifteen run whole in evm-full only.
+CI_SF12 = {(64, "single", 20), (128, "early", -20), (256, "late", 20)}
+
 # Path profiles: a single path, the weaker path first, the weaker path last
 PROFILES = {
     "single": lambda spread: [],
     "early": lambda spread: [[0, 0.7, 0.0], [spread, 1.0, 0.0]],
     "late": lambda spread: [[0, 1.0, 0.0], [spread, 0.7, 0.0]],
 }
+
+# e that the model must find, the earliest path's lead on the strongest
+ADVANCE = {"single": lambda spread: 0, "early": lambda spread: spread,
+           "late": lambda spread: 0}
 
 
 def section(text, title):
@@ -125,11 +133,17 @@ def case_spec(sf, m, profile, ppm, spread, seed):
               "foff": settings["foff"], "ppm": ppm}
     if taps:
         packet["taps"] = taps
+    packet["advance"] = ADVANCE[profile](spread)
 
     def samples(count):
         return settings["lead_in"] + tx.packet_length(sf, m, count) + longest \
             + settings["tail"] + 1
 
+    evm = {"target_db": -35,
+           "short": {"nsym": SHORT_SYMBOLS,
+                     "max_cycles": planned_cycles(sf, settings["gap"], samples(SHORT_SYMBOLS))}}
+    if sf == 12 and (m, profile, ppm) not in CI_SF12:
+        evm["ci"] = False
     spec = {
         "generated_by": f"{MARK}, do not edit",
         "exact_channel": True,
@@ -151,10 +165,7 @@ def case_spec(sf, m, profile, ppm, spread, seed):
         "amplitude": settings["amplitude"],
         "eq_capture": True,
         "complete_ofdm": True,
-        "evm": {"target_db": -35,
-                "short": {"nsym": SHORT_SYMBOLS,
-                          "max_cycles": planned_cycles(sf, settings["gap"],
-                                                       samples(SHORT_SYMBOLS))}},
+        "evm": evm,
         "tail": settings["tail"],
         "packets": [packet],
     }

@@ -423,6 +423,16 @@ def main():
         return 1
     form = "full" if args.full else "short"
 
+    # Cases marked "ci": false run whole in evm-full only, because even their short
+    # form is long. A named case runs in either form.
+    skipped = []
+    if form == "short" and not args.case:
+        skipped = [path for path in paths
+                   if json.loads(path.read_text())["evm"].get("ci", True) is False]
+        paths = [path for path in paths if path not in skipped]
+    for path in skipped:
+        print(f"SKIP {path.stem}: whole packet only, runs in evm-full", flush=True)
+
     if args.model:
         status = 0
         for path in paths:
@@ -480,6 +490,8 @@ def main():
                 print(f"FAIL {name} ({seconds:.0f} s): {reason}", flush=True)
 
     summary = f"{passed} passed, {failed} failed"
+    if skipped:
+        summary += f", {len(skipped)} skipped"
     if known_failed:
         summary += f" ({known_failed} known)"
     print(summary)

@@ -152,7 +152,8 @@ class Session:
 
     def build_stream(self):
         # Optional packet keys: taps, delay, ppm and slip_at (one sample dropped)
-        # shape the channel; f_tolerance bounds |f - foff| of the model in bins;
+        # shape the channel; f_tolerance bounds |f - foff| of the model in bins, and
+        # advance is the e that the model must find;
         # tx_sync, mod_field, m_field, reserved, padding and crc_flip make the packet
         # fail on purpose, and expect then names the failure. A packet
         # may also start at an absolute sample ("at") and so overlap the one
@@ -211,6 +212,7 @@ class Session:
                               "strongest": max(taps, key=lambda tap: abs(tap[1]))[0]
                               if taps else 0,
                               "f_tolerance": packet.get("f_tolerance"),
+                              "advance": packet.get("advance"),
                               "noise_free": plan.snr_db is None})
             position += nominal
             self.sent[-1]["end"] = position
@@ -313,6 +315,9 @@ class Session:
                                                                          sent["f_tolerance"])
             if abs(got["f"] - sent["foff"]) > f_allowed:
                 problems.append(f"packet {sent['number']}: f {got['f']:.4f}, sent {sent['foff']}")
+            if sent["advance"] is not None and got.get("advance") != sent["advance"]:
+                problems.append(f"packet {sent['number']}: e {got.get('advance')}, the "
+                                f"earliest path comes {sent['advance']} samples early")
             boundary = intended_boundary(sent, n_chips)
             if not sent["slip"] and abs(got["header_boundary"] - boundary) > allowed:
                 problems.append(f"packet {sent['number']}: header start "
