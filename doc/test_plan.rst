@@ -258,7 +258,7 @@ ring overwrites D1 before the FFT can start it. The SF12 packet cases use 64.
      - two near-equal paths two samples apart at SF7 (1.0 at delay 0 and
        0.9j at delay 2, and the mirror 0.9j at delay 0 and 1.0 at delay 2), on
        four channels with f fractions and timing fractions of (0, 0), (0.25,
-       0.25), (0.5, 0) and (0.875, 0.75), in capture mode. Every packet must
+       0.25), (0.5, 0) and (0.875, 0.25), in capture mode. Every packet must
        be received with the model's f within 0.02 bin of the sent one (the
        requirements' noise-free bias, ``f_tolerance``), and F, T and the
        equalized values must match the model. The specification gives F
@@ -268,10 +268,15 @@ ring overwrites D1 before the FFT can start it. The SF12 packet cases use 64.
        count as bit errors
    * - ``snr5_long_m64``
      - two channels at SF7, M = 64, QPSK, 1,024 symbols at 5 dB SNR, at +20
-       and -20 ppm. The noisy DRIFT readings move the window back and forth
-       (about 150 and 90 moves in the model), and every LLR must match the
-       model, except the symbols whose window the hardware may place a
-       sample apart near a slip decision
+       and -20 ppm. Every LLR must match the model, except the symbols
+       whose window the hardware may place a sample apart near a slip
+       decision, so the hardware's window moves must follow the model's. The
+       drift over the packet needs two moves at most. With the slip decided
+       on single DRIFT readings the model makes 142 and 88 moves, of which
+       140 and 86 (13.7% and 8.4% of the symbols) go beyond the net movement
+       and are wrong. With the drift filtered as the slip rule under
+       development does it, the model makes 2 and 1 moves and none is wrong
+       (both counted on this case's own packets)
    * - ``eq_capture``
      - equalized-symbol bursts in capture mode against the model
    * - ``ppm20_long_m256`` (full)
