@@ -184,7 +184,7 @@ weakness found by a test, a probe or a review, with its reason.
   the window placement serves no more (specification, OFDM windows). A
   29-sample spread at M = 256 gives -13.8 dB in the model, where the former
   one-sample back-off gave -43.7 dB.
-- Every EVM case is at SF7. At SF11 and SF12 the timing drifts over the header
+- At SF11 and SF12 the timing drifts over the header
   at 20 ppm by up to 0.54 sample before the training windows, which no slip
   sees. At SF12, M = 64 and +20 ppm even a single path on the exact channel
   gives -31.2 dB over a whole packet in the model, and a 13-sample spread at
@@ -199,6 +199,18 @@ weakness found by a test, a probe or a review, with its reason.
   get a false e of 2 or 3 and still pass, because their windows stay in the
   prefix. With the back-off of 4 at M = 256 a false e of 2 on a 26-sample
   spread gives -28.9 dB in the model.
+- Three top-level cases fail on their intent and are listed in
+  `dv/tests/known_failures.txt`, and the hardware agrees with the model on
+  each. In `evm_weak_early_m64` the EARLY threshold of 1/16 misses a path of
+  0.24 five samples before 1.0 on two of its four channels (e = 0, -15.9 and
+  -18.2 dB over 32 symbols). In `near_paths_sf7` and `near_paths_sf7_mirror`
+  the model fails the sync word at f + 0.25 bin and timing fraction 0.25, and
+  the mirror puts f 0.048 bin off at f + 0.5 bin.
+- The SF, M and spread matrix of EVM cases has not been run whole
+  (`evm-full`). `test-evm` runs the SF7 and SF10 cases and one SF12 case per
+  M on 32-symbol packets. Whole SF12 packets are expected to miss -35 dB
+  through the drift over the header (above). `make path-sweep` is
+  outside CI while the earliest-path map of this release sets false bits.
 - The slip decision uses one DRIFT reading, so at 5 dB SNR 2 to 6% of symbols
   make a wrong move (design review).
 - Two near-equal paths two samples apart can put f a whole bin off, beyond
