@@ -416,6 +416,17 @@ apart are checked for EVM only. The runner prints how many there were.
 The SF12 cases of the matrix take 64 cycles per sample, as the SF12 packet
 cases do, and the others 48. The four-channel cases take 192.
 
+In their short form an SF7 case of the matrix simulates 0.29, 0.41 and 0.65
+million cycles at M = 64, 128 and 256 (10 to 21 s of CPU), an SF10 case 1.36
+million (about 48 s) and an SF12 case 6.6 million (220 s), almost all of it in
+the CSS part of the packet, so a shorter payload saves little. The weak-path
+cases simulate 1.35 million cycles each (45 s). Together the new cases add
+about 39 million cycles and 22 minutes of CPU to ``test-evm``, and
+``near_paths_sf7``, ``near_paths_sf7_mirror`` and ``snr5_long_m64`` add 1.0,
+1.0 and 7.5 million cycles (32, 32 and 243 s) to ``test-top``. Running every
+SF12 short form would add another 55 minutes of CPU, which is why
+``test-evm`` takes three of them.
+
 Earliest-path map on a single path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

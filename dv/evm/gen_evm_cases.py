@@ -37,7 +37,8 @@ LLR_SHIFT = 15
 MATRIX = [(7, m) for m in SIZES] + [(12, m) for m in SIZES] + [(10, 64)]
 
 # SF12 cases that test-evm runs in their short form, one per M. A short SF12 case
-# simulates about 7.5 million cycles, so the other fifteen run whole in evm-full only.
+# simulates 6.6 million cycles (220 s of CPU), so the other fifteen run whole in
+# evm-full only.
 CI_SF12 = {(64, "single", 20), (128, "early", -20), (256, "late", 20)}
 
 # Path profiles: a single path, the weaker path first, the weaker path last
