@@ -332,8 +332,10 @@ values are not compared with the model burst by burst, because the testbench
 stops at its first mismatch and we want the EVM of the whole packet. The
 runner prints the model's EVM next to the one measured at the port, and
 ``make evm-model`` prints the model's EVM of every whole packet without
-simulating. ``test-evm`` takes about one minute on two jobs when the
-testbench is already built, and a fresh Verilator build adds about five.
+simulating. Without the cases of the SF, M and spread matrix and the
+weak-path cases, which add about 22 minutes of CPU (below), ``test-evm``
+takes about one minute on two jobs when the testbench is already built, and
+a fresh Verilator build adds about five.
 
 The EVM cases sample the sent waveform in closed form at the receiver's
 drifted instants (``exact_channel`` in the case file), with each tap a delayed
