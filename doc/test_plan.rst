@@ -84,8 +84,14 @@ Unit tests
        against the CAP_THR floor in the worst noise-free cases, that CAP_THR
        below 4.5 acts as 4.5 (a packet whose own header windows reach 3.1
        times the reference is received at CAP_THR 0, 2.5 and 4.4 and dropped
-       when the register value is taken as it stands), and that the model
-       receives every case's transmitted packets
+       when the register value is taken as it stands), that the model
+       receives every case's transmitted packets, and that the generated EVM
+       cases match the served spreads of the specification
+       (``gen_evm_cases.py --check``). Cases marked ``"test_model": "short"``
+       are checked in their short EVM form, because the exact channel of a
+       whole packet costs minutes of model time, and ``evm-full`` checks their
+       whole packets. A case listed in ``dv/tests/known_failures.txt`` may
+       miss its intent here, and the miss is printed
 
 Top-level tests
 ---------------
@@ -261,6 +267,29 @@ ring overwrites D1 before the FFT can start it. The SF12 packet cases use 64.
        SF12 channel's search windows, so one of the two waits for the other's
        transform, and the SF7 search jobs, whose deadlines are later, wait
        behind both
+   * - ``near_paths_sf7``, ``near_paths_sf7_mirror``
+     - two near-equal paths two samples apart at SF7 (1.0 at delay 0 and
+       0.9j at delay 2, and the mirror 0.9j at delay 0 and 1.0 at delay 2), on
+       four channels with f fractions and timing fractions of (0, 0), (0.25,
+       0.25), (0.5, 0) and (0.875, 0.25), in capture mode. Every packet must
+       be received with the model's f within 0.02 bin of the sent one (the
+       requirements' noise-free bias, ``f_tolerance``), and F, T and the
+       equalized values must match the model. The specification gives F
+       only against the model (2^-6 bin) and the algorithm's error on a single
+       path. Capture mode is used because the null that the two paths leave
+       in the band takes some LLRs to zero, which the intent check would
+       count as bit errors
+   * - ``snr5_long_m64``
+     - two channels at SF7, M = 64, QPSK, 1,024 symbols at 5 dB SNR, at +20
+       and -20 ppm. Every LLR must match the model, except the symbols
+       whose window the hardware may place a sample apart near a slip
+       decision, so the hardware's window moves must follow the model's. The
+       drift over the packet needs two moves at most. With the slip decided
+       on single DRIFT readings the model makes 142 and 88 moves, of which
+       140 and 86 (13.7% and 8.4% of the symbols) go beyond the net movement
+       and are wrong. With the drift filtered as the slip rule under
+       development does it, the model makes 2 and 1 moves and none is wrong
+       (both counted on this case's own packets)
    * - ``eq_capture``
      - equalized-symbol bursts in capture mode against the model
    * - ``ppm20_long_m256`` (full)
@@ -316,8 +345,10 @@ values are not compared with the model burst by burst, because the testbench
 stops at its first mismatch and we want the EVM of the whole packet. The
 runner prints the model's EVM next to the one measured at the port, and
 ``make evm-model`` prints the model's EVM of every whole packet without
-simulating. ``test-evm`` takes about one minute on two jobs when the
-testbench is already built, and a fresh Verilator build adds about five.
+simulating. Without the cases of the SF, M and spread matrix and the
+weak-path cases, which add about 22 minutes of CPU (below), ``test-evm``
+takes about one minute on two jobs when the testbench is already built, and
+a fresh Verilator build adds about five.
 
 The EVM cases sample the sent waveform in closed form at the receiver's
 drifted instants (``exact_channel`` in the case file), with each tap a delayed
@@ -359,6 +390,28 @@ sample apart are checked for EVM only. The runner prints how many there were.
    * - ``evm_m256_early_p20``, ``evm_m256_early_m20``
      - SF7, M = 256, 16-QAM, taps 0.7 at delay 0 and 1.0 at delay 27 (the
        widest spread served at M = 256), +20 and -20 ppm
+   * - ``evm_sf<SF>_m<M>_<paths>_<p20|m20>``
+     - the matrix that ``dv/evm/gen_evm_cases.py`` writes (``make evm-cases``):
+       SF7 and SF12 at M = 64, 128 and 256, and SF10 at M = 64, each at +20
+       and -20 ppm with a single path (``single``), with taps 0.7 at delay 0
+       and 1.0 at the widest spread served (``early``) and with 1.0 at delay 0
+       and 0.7 at that spread (``late``). QPSK at M = 64 and 128, 16-QAM at
+       M = 256. The spread is read from the specification's OFDM windows
+       (today 6, 13 and 27 samples), so the files follow it once regenerated,
+       and ``test-model`` fails while they differ. The model must find e
+       equal to the spread for ``early`` and 0 for the others, so a false
+       path on a single path fails the intent check. ``test-evm`` runs the
+       SF7 and SF10 cases and three SF12 cases in their short form
+       (``evm_sf12_m64_single_p20``, ``evm_sf12_m128_early_m20`` and
+       ``evm_sf12_m256_late_p20``). The other SF12 cases carry ``"ci":
+       false`` and run whole in ``evm-full`` only
+   * - ``evm_weak_early_m64``, ``evm_weak_late_m64``
+     - SF7, M = 64, QPSK, +20 ppm, taps 0.24 at delay 0 and 1.0 at delay 5,
+       and the mirror 1.0 at delay 0 and 0.24 at delay 5, on four channels
+       with f fractions and timing fractions of (0, 0), (0, 0.25), (0.25, 0)
+       and (0.5, 0.5). The model must find e = 5, and e = 0 in the mirror.
+       The hardware's e and l are not visible at the ports and are judged by
+       the EVM, which a window placed from the strong path alone misses
    * - ``slip_in_pilot``, ``repeat_in_pilot``
      - -20 and +20 ppm at M = 256 over 124 symbols, so the filtered drift
        passes 5/8 sample inside a payload symbol (after symbol 114 and 115 in
@@ -374,6 +427,31 @@ sample apart are checked for EVM only. The runner prints how many there were.
        both channels (3,456 cycles) is shorter than their two transforms and
        tracked hand-offs (about 5,440 cycles), and bursts are still queued
        when the testbench stops waiting.
+
+The SF12 cases of the matrix take 64 cycles per sample, as the SF12 packet
+cases do, and the others 48. The four-channel cases take 192.
+
+In their short form an SF7 case of the matrix simulates 0.29, 0.41 and 0.65
+million cycles at M = 64, 128 and 256 (10 to 21 s of CPU), an SF10 case 1.36
+million (about 48 s) and an SF12 case 6.6 million (220 s), almost all of it in
+the CSS part of the packet, so a shorter payload saves little. The weak-path
+cases simulate 1.35 million cycles each (45 s). Together the new cases add
+about 39 million cycles and 22 minutes of CPU to ``test-evm``, and
+``near_paths_sf7``, ``near_paths_sf7_mirror`` and ``snr5_long_m64`` add 1.0,
+1.0 and 7.5 million cycles (32, 32 and 243 s) to ``test-top``. Running every
+SF12 short form would add another 55 minutes of CPU, which is why
+``test-evm`` takes three of them.
+
+Earliest-path map on a single path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make path-sweep`` (``dv/evm/path_sweep.py``) sends one noise-free packet
+on a single path for each fraction f + i/64, i = 0 to 64, at SF7 and SF10
+with timing fractions 0, 0.25 and 0.5 (390 packets), and reads the path maps
+that the model keeps for the OFDM windows from its packet record. Every bit
+set is a false path, and the run fails on any. It lists each packet with a
+bit set and how many give e (or l) above 0 at each M. It is not part of
+``make test`` while the map of this release still sets false bits.
 
 Pilot tracking
 ~~~~~~~~~~~~~~
