@@ -91,7 +91,7 @@ def run_top():
     file_list.write_text("\n".join(lines) + "\n")
     env = dict(os.environ, VRX_TB_BUILD=str(BUILD / "tb"))
     command = [sys.executable, str(ROOT / "dv" / "tb" / "run_top.py"), "--case", TOP_CASE,
-               "--rtl-list", str(file_list), "--no-sva", "--jobs", "3"]
+               "--rtl-list", str(file_list), "--no-sva", "--jobs", "2"]
     return subprocess.run(command, cwd=ROOT, env=env).returncode
 
 
