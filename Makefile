@@ -92,9 +92,9 @@ test: test-run
 
 # Layout, unit by unit at the small build, and the gate-level checks. The whole
 # block is too large for one layout on this machine. The datapaths are the same
-# at every size and only the per-channel state grows with NUM_CHANNELS, so the
-# small build of each unit has the paths of the full block. make -j2 pnr runs
-# two layouts at once. See syn/layout.rst.
+# at every size, but the channel selects and the address counters of the full
+# block are longer than here and are timed only by make synth. make -j2 pnr
+# runs two layouts at once. See syn/layout.rst.
 PNR_UNITS := vrx_sync vrx_ofdm vrx_regs vrx_sched vrx_ingest vrx_peak vrx_fft
 PNR_PARAMS := NUM_CHANNELS 1 MAX_SF 8
 PNR_CORES ?= 3

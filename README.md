@@ -150,10 +150,12 @@ same deadlines in ticks. The test plan names them.
 | SRAM, logical bits | 1,235,776 | at most 1,250,000 | `synth` |
 | General multipliers | 4 | 4 | `synth` |
 | Standard cells after synthesis (plus 34 macros) | 203,512 | | `synth` |
-| Standard cells after synthesis, small build (NUM_CHANNELS 1, MAX_SF 8) | 104,805 | | `gate-synth` |
+| Cells after synthesis, small build (NUM_CHANNELS 1, MAX_SF 8) | 112,186 (plus 12 macros) | | `gate-synth` |
 | Cells with the hierarchy kept | 157,961, of which the context store 16,541 | | `synth` |
 | Worst setup slack at the slow corner, 600 MHz, before placement | +204.7 ps (the operand select in front of the multiplier of vrx_ingest) | not negative | `synth` |
 | Gate-level reset from X in Icarus, small build netlist | every control output known after reset, ID register read back | every control output known | `gate-reset` |
+| Packet received end to end on the small build's netlist, LLRs against the model | not measured (the testbench build did not finish) | LLRs match the model | `gate-test` |
+| Layout of each unit at the small build: routed nets, router DRC, setup and hold slack at WC and BC | not measured (no layout has reached routing) | every net routed, 0 DRC, no negative slack | `pnr` |
 | `make lint elab test formal coverage mutants` from a clean clone, 8-core machine | not measured to completion (see Known issues) | about half an hour | `.ci/run` |
 
 The detection figures carry their 95% Clopper-Pearson intervals in the test
@@ -161,7 +163,8 @@ plan. A figure marked `test-top-full`, `frac-full` or `evm-full` is run
 outside CI. The figures of `test-top-full`, `frac-full` and `evm-full` come
 from the previous release's RTL (see Known issues). The synthesis figures come
 from one run of the RTL before its last scheduler and sync changes were
-merged.
+merged. The `gate-synth` and `gate-reset` figures come from the RTL of this
+release.
 
 ## Known issues
 
@@ -249,14 +252,22 @@ weakness found by a test, a probe or a review, with its reason.
 - The OFDM unit case `track_skew` places its windows with its own back-off of
   2 samples and a 30-sample spread at M = 256, which the block no longer
   serves with its back-off of 4. It checks the tracking arithmetic only.
-- Timing comes from synthesis before placement with an ideal clock.
-  `make pnr` lays each unit out at the small build (NUM_CHANNELS 1, MAX_SF 8),
-  because the small top is 104,805 cells. No layout has finished. vrx_sync
-  (31,631 cells) reached global route with +126.8 ps of setup slack and no
-  hold violation at either corner on estimated parasitics, and its detailed
-  route was stopped unfinished. vrx_ofdm was stopped in global placement, and
-  the other five units have not been started. `make gate-test`, the netlist of
-  the small build against the model, has not finished either.
+- Timing comes from synthesis before placement with an ideal clock, and
+  `make pnr` has never passed. It lays each unit out at the small build
+  (NUM_CHANNELS 1, MAX_SF 8), because even the small top is 112,186 cells. No
+  layout has reached routing, so no routed net, DRC count or corner report
+  exists for any unit. On this release `make pnr-vrx_regs` (9,607 cells) was
+  still in global placement 70 minutes after its start, on a machine at load
+  50 to 80, and vrx_sched, vrx_ingest
+  and vrx_peak were queued behind it. On the earlier RTL, vrx_sync (31,631
+  cells) reached global route with +126.8 ps of setup slack and no hold
+  violation at either corner on estimated parasitics before it was stopped,
+  and vrx_ofdm was stopped in global placement. vrx_fft has never been
+  started.
+- `make gate-test`, the packet `small_m256` on the small build's netlist
+  against the model, has not finished. Its Verilator build makes 156 MB of
+  C++, and on the shared machine two compile jobs finished 61 of 156 object
+  files in 34 minutes before it was stopped. `make gate-reset` passes.
 - `make coverage` reuses the simulations of `make test`, whose coverage
   instrumentation roughly doubles their CPU time (1.9 times on `smoke`).
   `cover_overrun_header` has no test and is waived with the stimulus it needs.
