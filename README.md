@@ -257,10 +257,10 @@ weakness found by a test, a probe or a review, with its reason.
   (NUM_CHANNELS 1, MAX_SF 8), because even the small top is 112,186 cells. No
   layout has finished detailed route, so no routed net, DRC count or corner
   report after routing exists for any unit. On this release
-  `make pnr-vrx_regs` (9,607 cells) was in placement 80 minutes after its
-  start, on a machine at load 50 to 80, with vrx_sched, vrx_ingest and
-  vrx_peak queued behind it. After global placement, with an ideal clock, its
-  worst setup slack is +323.2 ps and its worst hold slack +5.7 ps. On an earlier version of the RTL, vrx_sync (31,631 cells)
+  `make pnr-vrx_regs` (9,607 cells) finished detailed placement 94 minutes
+  after its start, on a machine at load 35 to 80, with vrx_sched, vrx_ingest
+  and vrx_peak queued behind it. There, with an ideal clock, its worst setup
+  slack is +325.0 ps and its worst hold slack +5.7 ps. On an earlier version of the RTL, vrx_sync (31,631 cells)
   reached global route with +126.8 ps of setup slack and no hold violation at
   either corner on estimated parasitics before it was stopped, and vrx_ofdm
   was stopped in global placement. vrx_fft has never been started.
