@@ -150,11 +150,11 @@ same deadlines in ticks. The test plan names them.
 | SRAM, logical bits | 1,235,776 | at most 1,250,000 | `synth` |
 | General multipliers | 4 | 4 | `synth` |
 | Standard cells after synthesis (plus 34 macros) | 203,512 | | `synth` |
-| Cells after synthesis, small build (NUM_CHANNELS 1, MAX_SF 8) | 112,186 (plus 12 macros) | | `gate-synth` |
+| Cells after synthesis, small build (NUM_CHANNELS 1, MAX_SF 8) | 114,418 (plus 12 macros) | | `gate-synth` |
 | Cells with the hierarchy kept | 157,961, of which the context store 16,541 | | `synth` |
 | Worst setup slack at the slow corner, 600 MHz, before placement | +204.7 ps (the operand select in front of the multiplier of vrx_ingest) | not negative | `synth` |
 | Gate-level reset from X in Icarus, small build netlist | every control output known after reset, ID register read back | every control output known | `gate-reset` |
-| Packet received end to end on the small build's netlist, LLRs against the model | not measured (the testbench build did not finish) | LLRs match the model | `gate-test` |
+| Packet received end to end on the small build's netlist, LLRs against the model | not measured (the testbench build did not finish, RTL before the latest scheduler change) | LLRs match the model | `gate-test` |
 | Layout of each unit at the small build: routed nets, router DRC, setup and hold slack at WC and BC | not measured (no layout has reached routing) | every net routed, 0 DRC, no negative slack | `pnr` |
 | `make lint elab test formal coverage mutants` from a clean clone, 8-core machine | not measured to completion (see Known issues) | about half an hour | `.ci/run` |
 
@@ -254,18 +254,21 @@ weakness found by a test, a probe or a review, with its reason.
   serves with its back-off of 4. It checks the tracking arithmetic only.
 - Timing comes from synthesis before placement with an ideal clock, and
   `make pnr` has never passed. It lays each unit out at the small build
-  (NUM_CHANNELS 1, MAX_SF 8), because even the small top is 112,186 cells. No
+  (NUM_CHANNELS 1, MAX_SF 8), because even the small top is 114,418 cells. No
   layout has finished detailed route, so no routed net, DRC count or corner
-  report after routing exists for any unit. On this release
-  `make pnr-vrx_regs` (9,607 cells) finished detailed placement 94 minutes
-  after its start, on a machine at load 35 to 80, with vrx_sched, vrx_ingest
-  and vrx_peak queued behind it. There, with an ideal clock, its worst setup
-  slack is +325.0 ps and its worst hold slack +5.7 ps. On an earlier version of the RTL, vrx_sync (31,631 cells)
-  reached global route with +126.8 ps of setup slack and no hold violation at
-  either corner on estimated parasitics before it was stopped, and vrx_ofdm
-  was stopped in global placement. vrx_fft has never been started.
+  report after routing exists for any unit. On the RTL before the latest
+  scheduler change, which left vrx_regs as it was, `make pnr-vrx_regs`
+  (9,607 cells) finished detailed placement 94 minutes after its start, on a
+  machine at load 35 to 80, with vrx_sched, vrx_ingest and vrx_peak queued
+  behind it. There, with an ideal clock, its worst setup slack is +325.0 ps
+  and its worst hold slack +5.7 ps. On an earlier version of the RTL,
+  vrx_sync (31,631 cells) reached global route with +126.8 ps of setup slack
+  and no hold violation at either corner on estimated parasitics before it
+  was stopped, and vrx_ofdm was stopped in global placement. vrx_fft has
+  never been started.
 - `make gate-test`, the packet `small_m256` on the small build's netlist
-  against the model, has not finished. Its Verilator build makes 156 MB of
+  against the model, has not finished (RTL before the latest scheduler
+  change). Its Verilator build makes 156 MB of
   C++, and on the shared machine two compile jobs finished 61 of 156 object
   files in 34 minutes before it was stopped. `make gate-reset` passes.
 - `make coverage` reuses the simulations of `make test`, whose coverage
