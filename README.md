@@ -155,7 +155,7 @@ same deadlines in ticks. The test plan names them.
 | Worst setup slack at the slow corner, 600 MHz, before placement | +204.7 ps (the operand select in front of the multiplier of vrx_ingest) | not negative | `synth` |
 | Gate-level reset from X in Icarus, small build netlist | every control output known after reset, ID register read back | every control output known | `gate-reset` |
 | Packet received end to end on the small build's netlist, LLRs against the model | not measured (the testbench build did not finish, RTL before the latest scheduler change) | LLRs match the model | `gate-test` |
-| Layout of each unit at the small build: routed nets, router DRC, setup and hold slack at WC and BC | not measured (no layout has reached routing) | every net routed, 0 DRC, no negative slack | `pnr` |
+| Layout of each unit at the small build: routed nets, router DRC, setup and hold slack at WC and BC | not measured (no layout has reached routing, vrx_regs failed hold in clock tree synthesis) | every net routed, 0 DRC, no negative slack | `pnr` |
 | `make lint elab test formal coverage mutants` from a clean clone, 8-core machine | not measured to completion (see Known issues) | about half an hour | `.ci/run` |
 
 The detection figures carry their 95% Clopper-Pearson intervals in the test
@@ -258,10 +258,12 @@ weakness found by a test, a probe or a review, with its reason.
   layout has finished detailed route, so no routed net, DRC count or corner
   report after routing exists for any unit. On the RTL before the latest
   scheduler change, which left vrx_regs as it was, `make pnr-vrx_regs`
-  (9,607 cells) finished detailed placement 94 minutes after its start, on a
-  machine at load 35 to 80, with vrx_sched, vrx_ingest and vrx_peak queued
-  behind it. There, with an ideal clock, its worst setup slack is +325.0 ps
-  and its worst hold slack +5.7 ps. On an earlier version of the RTL,
+  (9,607 cells) failed in clock tree synthesis 115 minutes after its start:
+  958 endpoints missed hold by up to 182.8 ps, all at the write data of the
+  control FIFO's macros, and the hold repair stopped at -55.8 ps on the
+  flow's limit of buffers. After detailed placement, with an ideal clock, its
+  worst setup slack was +325.0 ps and its worst hold slack +5.7 ps.
+  vrx_sched was started after it, and vrx_ingest and vrx_peak are queued. On an earlier version of the RTL,
   vrx_sync (31,631 cells) reached global route with +126.8 ps of setup slack
   and no hold violation at either corner on estimated parasitics before it
   was stopped, and vrx_ofdm was stopped in global placement. vrx_fft has
