@@ -163,8 +163,8 @@ plan. A figure marked `test-top-full`, `frac-full` or `evm-full` is run
 outside CI. The figures of `test-top-full`, `frac-full` and `evm-full` come
 from the previous release's RTL (see Known issues). The synthesis figures come
 from one run of the RTL before its last scheduler and sync changes were
-merged. The `gate-synth` and `gate-reset` figures come from the RTL of this
-release.
+merged. The `gate-synth` and `gate-reset` figures come from the RTL just before
+the latest change to the OFDM window timing of vrx_sync.
 
 ## Known issues
 
