@@ -1086,4 +1086,20 @@ task automatic test_pair_record_owed();
   wait_drained(4000);
   expect_done_marks('{1, 0, 0, 1, 1, 0});
   expect_count("fft_abort", n_fft_abort, 2);
+
+  // The second overwritten in its own load after the first finished: one
+  // record OVERWRITE, marked, as soon as the load is abandoned
+  fft_load_delay = 1000;
+  set_w(6, 32'd5000);
+  write_pair_ready(6, T_TRAINING, T_TRAINING, 7, 500, 468);
+  wait_run_phase(6, PH_XFORM, 2000);
+  wait_run_phase(6, PH_LOAD, 4000);
+  cycles(30);
+  set_w(6, 32'(5000 - 468 + RL));
+  wait_drained(4000);
+  expect_aborts('{3, 3, 3, 4, 5, 2, 6},
+                '{C_CANCEL, C_CANCEL, C_CANCEL, C_OVERWRITE, C_CANCEL, C_OVERWRITE, C_OVERWRITE});
+  expect_done_marks('{1, 0, 0, 1, 1, 0, 1});
+  expect_count("fft_abort", n_fft_abort, 3);
+  expect_count("ev_overflow ch 6", ev_ovf_count[6], 1);
 endtask
