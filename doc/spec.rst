@@ -977,7 +977,9 @@ PAYLOAD), besides records of an old generation and records of a channel with
 nothing outstanding.
 
 A pair ends with at most one abort record, which ends every job of the pair
-that has not ended:
+that has not ended. No job of a pair reserves output room (the first HEADER
+job and the PAYLOAD jobs are never paired), so a pair is never aborted for
+output overrun, and its abort record is OVERWRITE or CANCEL:
 
 .. list-table::
    :header-rows: 1
@@ -985,16 +987,20 @@ that has not ended:
    * - Event
      - Outcome
    * - First window overwritten while queued or in its load
-     - both dropped, one abort record (OVERWRITE or OVERRUN as for a single job)
+     - both dropped, one abort record OVERWRITE
    * - Second window overwritten while queued
      - the second is dropped at once, and its abort record follows when the first
        job has left the FFT (at once if it has already)
+   * - Second window overwritten in its own load, the first job finished
+     - the load is abandoned, and the abort record OVERWRITE follows at once
    * - Cancel (the channel is disabled) with the first window queued or in its
        load
      - both dropped, one abort record CANCEL
-   * - Cancel with the first job past its load
+   * - Cancel with the first job past its load and the second window queued
      - the first job finishes and sends its record, the second is dropped, and
        its abort record CANCEL follows when the first job has left the FFT
+   * - Cancel with the second window in its own load, the first job finished
+     - the load is abandoned, and the abort record CANCEL follows at once
 
 The abort record comes only once no job of the pair holds the FFT, so a
 disable waits for the whole pair to leave the FFT, and a generation change
@@ -1004,13 +1010,44 @@ forms it after the read-out, vrx_ofdm after the hand-off, and vrx_sync takes
 abort records first. The abort record of a pair therefore carries FIRST_DONE,
 which is set when the first window finished, and the pair retires on the
 later of its abort record and, with FIRST_DONE set, the record of its first
-window. When the abort record comes first, vrx_sync keeps it with its cause,
-writes no job and does not close the channel. The first record then ends the
-pair as the abort record would have: the packet ends with OVERFLOW or
-OUTPUT_OVERRUN and the search restarts, or, after a disable, the channel
-closes. When the first record came before the abort record, the abort record
-retires the pair at once. Every job that finishes sends exactly one record,
-so a held abort always ends.
+window. What the abort record does to the channel's outstanding jobs depends
+on which came first:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Abort record
+     - Outstanding after it
+   * - FIRST_DONE clear (the first job did not finish)
+     - none, both jobs retire
+   * - FIRST_DONE set, the first record already taken
+     - none, the second job retires
+   * - FIRST_DONE set, the first record not yet taken
+     - the pair stays outstanding, and the abort is held
+
+The pair must stay outstanding while the abort is held, because vrx_sync
+drops records of a channel with nothing outstanding, and a dropped first
+record would leave the abort held for good. A held abort keeps its cause in
+the context, writes no job and does not close the channel. The first record
+then ends the pair as the abort record would have: an open packet ends with
+OVERFLOW and the search restarts after the second window. When the first
+record came before the abort record, the abort record retires the pair at
+once.
+
+A held abort ends within P = 2,048 cycles of its abort record (see Start
+bound). The first job left the FFT before the abort record was sent, and
+vrx_sync takes the record of a job that left the FFT within P. Every job that
+finishes sends exactly one record, so a held abort ends in every case, but
+the figure assumes the conditions of Start bound.
+
+A disable that comes while an abort is held only marks the channel as
+cancelled. The first record then closes the channel as a cancel does: an open
+packet ends with DISABLED and with no OVERFLOW end status before it, the
+search does not restart, and a pending enable takes effect afterwards. The
+overflow flag and its interrupt were already raised when the window was
+overwritten, but the packet is not counted in CH_ABORT_OVERFLOW. For example,
+with job 3's window overwritten while queued and job 2 still to send its
+record, a disable ends the packet with DISABLED on job 2's record.
 
 No record of a retired pair is therefore ever in flight. An enable held
 pending during the disable takes effect only after both records, so the
@@ -1021,8 +1058,8 @@ FIRST_DONE once E1 has left the FFT and E1's record up to 100 cycles later.
 Only then does it close and start the next generation, once.
 
 A capture ends a packet only on a HEADER record, when no pair is outstanding.
-An abort ends the packet as for any job (OVERFLOW or OUTPUT_OVERRUN), and the
-fresh grid after it starts from the second window of the pair, not the first.
+An abort ends the packet with OVERFLOW as for any job, and the fresh grid
+after it starts from the second window of the pair, not the first.
 
 Start bound
 ~~~~~~~~~~~
@@ -1048,7 +1085,11 @@ at MAX_SF 8 and 9 would miss the retransform chain by a few samples. The load en
 ``T_max = max(T_CSS(2^MAX_SF), T_OFDM(256))``, 117,381 cycles at MAX_SF 12 and
 13,203 at MAX_SF 8 and 9. vrx_sync writes a channel's next job at most
 ``P = 2,048`` cycles after the last job of the link before it released the
-FFT, or after the link's abort record. Assertions check the hand-off and P.
+FFT, or after the link's abort record. For a held abort (see Paired jobs), P
+counts from the later of the abort record and the record of the pair's first
+window, which can come up to about 100 cycles later for a CSS first job. The
+hold only delays the search after an aborted packet, so no chain bound below
+changes. Assertions check the hand-off and P.
 
 A ready job of a channel at rate code r starts within
 
@@ -1194,7 +1235,8 @@ Errors and mode changes
        way ends the packet before it opens, with no burst and no counter
    * - Channel disabled
      - at a job boundary: a queued job or one in its load is cancelled, a job past
-       its load finishes, an open packet ends with DISABLED
+       its load finishes, an open packet ends with DISABLED, also when a pair's
+       abort is held for its first record (see Paired jobs)
    * - Channel enabled while its disable is still in progress
      - held pending (CH_STATUS.PENDING) until the old job has retired and the end
        status is queued

@@ -49,5 +49,7 @@ bind vrx_sync vrx_sync_sva #(
     .work_state          (work[`VRX_CTX_STATE]),
     .work_count          (work[`VRX_CTX_COUNT]),
     .work_sigma          (work[`VRX_CTX_SIGMA]),
-    .work_level          (work[`VRX_CTX_SLIP_LEVEL])
+    .work_level          (work[`VRX_CTX_SLIP_LEVEL]),
+    .store_outstanding   (u_store.outstanding_reg),
+    .store_held          (u_store.held_reg)
 );

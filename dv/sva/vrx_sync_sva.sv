@@ -50,7 +50,9 @@ module vrx_sync_sva #(
     input logic [               2:0] work_state,
     input logic [               3:0] work_count,
     input logic [               7:0] work_sigma,
-    input logic [              13:0] work_level
+    input logic [              13:0] work_level,
+    input logic [  NUM_CHANNELS-1:0] store_outstanding,
+    input logic [  NUM_CHANNELS-1:0] store_held
 );
 
   localparam int NC = NUM_CHANNELS;
@@ -104,6 +106,10 @@ module vrx_sync_sva #(
   // assumes that no SEARCH job is ever written as a pair.
   a_pair_not_search :
   assert property (job_valid && job_pair |-> job_desc[`VRX_JOB_TYPE] != `VRX_TYPE_SEARCH);
+  // A pair reserves no output room, so it is never aborted with output overrun
+  a_pair_no_reserve :
+  assert property (job_valid && job_pair |->
+      job_desc[`VRX_JOB_RESERVE] == '0 && job_second[`VRX_JOB_RESERVE] == '0);
   a_credit_release :
   assert property (credit_release_valid |-> credit_release_count == `VRX_PACKET_RESERVE);
   a_events_one_channel :
@@ -190,6 +196,12 @@ module vrx_sync_sva #(
   for (genvar c = 0; c < NC; c++) begin : g_owed
     a_owed_record_active :
     assert property (record_owed[c] |-> ch_active[c]);
+    // The held abort keeps the first job outstanding, or its record would be
+    // dropped and the hold would never end
+    a_owed_outstanding :
+    assert property (record_owed[c] |-> store_outstanding[c]);
+    a_held_outstanding :
+    assert property (store_held[c] |-> store_outstanding[c] && ch_active[c]);
   end
   logic [NC-1:0] outstanding_gen;
   logic [NC-1:0] seen;

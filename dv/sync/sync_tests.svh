@@ -1310,4 +1310,26 @@ task automatic run_tests();
   go();
   if (late_taken[0] != 1) fail("the late first record was not sent");
   done("pair_late_training2_record_two_reenables");
+
+  // A disable while an overwrite abort is held for the first record: that
+  // record closes the channel, with DISABLED for an open packet and no search
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 3);
+  sc[0].trig_state = ST_DOWN;
+  sc[0].trig_index = 0;
+  sc[0].trig_kind = TRIG_LATE_FIRST_DISABLE;
+  want_packets[0] = 0;
+  want_ends[0] = 0;
+  go();
+  if (late_taken[0] != 1) fail("the late first record was not sent");
+  done("pair_late_e1_record_disable");
+
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 3);
+  sc[0].trig_state = ST_TRAINING;
+  sc[0].trig_index = 2;
+  sc[0].trig_kind = TRIG_LATE_FIRST_DISABLE;
+  go();
+  if (late_taken[0] != 1) fail("the late first record was not sent");
+  done("pair_late_training2_record_disable");
 endtask

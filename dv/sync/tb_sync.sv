@@ -328,6 +328,7 @@ module tb_sync;
   localparam int TRIG_DOUBLE_REENABLE = 6;
   localparam int TRIG_LATE_FIRST = 7;
   localparam int TRIG_LATE_FIRST_REENABLE = 8;
+  localparam int TRIG_LATE_FIRST_DISABLE = 9;
 
   // Trigger index of the first search window after a packet end
   localparam int TRIG_AFTER_END = -2;
@@ -1483,7 +1484,9 @@ module tb_sync;
   // the first window. The pair retires only on that record: until then the
   // channel writes no job, and with reenable a disable followed by two enables
   // stays pending, so that the generation of the record cannot come back.
-  task automatic late_first_flow(input int ch, input bit reenable);
+  // With disable_held an overwrite abort is held when the channel is disabled:
+  // the record then closes the channel with DISABLED and no search follows.
+  task automatic late_first_flow(input int ch, input bit reenable, input bit disable_held = 1'b0);
     bit [`VRX_JOB_W-1:0] d;
     bit gen;
     int waited;
@@ -1503,6 +1506,16 @@ module tb_sync;
     held_second[ch] = 0;
     r_start[ch] = unwrap(ch, second_desc[ch][`VRX_JOB_START]);
     send_abort(ch, gen, reenable ? `VRX_ABORT_CANCEL : `VRX_ABORT_OVERWRITE, 1'b1);
+    if (disable_held) begin
+      repeat (20) @(posedge clk);
+      disable_channel(ch);
+      waited = 0;
+      while (!ch_cancel[ch] && waited < 200) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!ch_cancel[ch]) fail($sformatf("ch%0d ch_cancel not raised by a disable during the hold", ch));
+    end
     if (reenable) begin
       enable(ch);
       repeat (5) @(posedge clk);
@@ -1512,13 +1525,28 @@ module tb_sync;
     end
     repeat (300) @(posedge clk);
     if (held[ch]) fail($sformatf("ch%0d wrote a job before the record of its finished first window", ch));
-    if (!ch_active[ch] || (reenable && (!ch_cancel[ch] || !ch_pending[ch])))
+    if (!ch_active[ch] || ((reenable || disable_held) && !ch_cancel[ch]) ||
+        (reenable && !ch_pending[ch]))
       fail($sformatf("ch%0d retired before the record of its finished first window", ch));
     if (int'(d[`VRX_JOB_TYPE]) >= `VRX_TYPE_TRAINING) send_symbol(ch, gen, d, 1234, 0);
     else send_peak(ch, gen, env_peak(ch, d, held_start[ch]), d);
     r_out[ch] = 0;
-    if (reenable) ref_close(ch);
+    if (reenable || disable_held) ref_close(ch);
     else ref_abort(ch, `VRX_ABORT_OVERWRITE);
+    if (disable_held) begin
+      // The test ends 200 cycles after the reference closes the channel
+      late_taken[ch]++;
+      waited = 0;
+      while ((ch_active[ch] || ch_cancel[ch]) && waited < 100) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (ch_active[ch] || ch_cancel[ch])
+        fail($sformatf("ch%0d did not close on the record that retired its pair", ch));
+      repeat (60) @(posedge clk);
+      if (held[ch]) fail($sformatf("ch%0d wrote a job after the disable", ch));
+      return;
+    end
     waited = 0;
     while (!held[ch] && waited < 400) begin
       @(posedge clk);
@@ -1564,6 +1592,7 @@ module tb_sync;
                 TRIG_TOGGLE: toggle_flow(c);
                 TRIG_LATE_FIRST: late_first_flow(c, 1'b0);
                 TRIG_LATE_FIRST_REENABLE: late_first_flow(c, 1'b1);
+                TRIG_LATE_FIRST_DISABLE: late_first_flow(c, 1'b0, 1'b1);
                 default: disable_flow(c, sc[c].trig_kind);
               endcase
             end else begin
