@@ -43,8 +43,8 @@ Unit tests
        windows, each window's own overwrite abort, preemption of and by either
        window), FIRST_DONE on every abort record against the model, with
        ``pair_record_owed`` setting it by a cancel past the first load, by an
-       overwrite of the second after the first has left and by a cancel in the
-       second's load, and clearing it on the jobs of two re-enables and on a
+       overwrite of the second after the first has left, by a cancel in the
+       second's load and by an overwrite in the second's load, and clearing it on the jobs of two re-enables and on a
        first aborted in its load, and two random runs with pairs
    * - ``test-sync``
      - vrx_sync
@@ -58,7 +58,12 @@ Unit tests
        until that record with no job written (``pair_late_*_record_retires``),
        also across a disable and two enables, which stay pending until the
        record and then restart the channel once on the other generation
-       (``pair_late_*_record_two_reenables``). The slip cases check the
+       (``pair_late_*_record_two_reenables``), and across a disable that
+       comes while an overwrite abort is held, where the first record closes
+       the channel with DISABLED for an open packet and no search follows
+       (``pair_late_*_record_disable``). The checker asserts that a held abort
+       keeps the pair outstanding and that no pair reserves output room. The
+       slip cases check the
        filtered level in the context against the reference: single readings
        past 5/8 sample and clipped outliers move nothing, 1280 stays and 1281
        slips, a steady drift of one sample slips at the eighth record, a
@@ -725,7 +730,9 @@ written to its ring exactly once. At the nominal tick and with a sink that has
 never held the output, it asserts one chain bound per chain of a packet
 (search, sync, header, training, payload): every window is offered at least R
 samples before its deadline. It also asserts the OFDM hand-off bound of 32M
-cycles and the record latency P of 2,048 cycles that the chain bounds assume. Each unit's checker
+cycles and the record latency P of 2,048 cycles that the chain bounds assume,
+counted for a held pair abort from the record of the first window, and that a
+held pair abort ends within P of its abort record. Each unit's checker
 covers its own handshakes, FIFOs and records.
 
 Formal proofs

@@ -29,6 +29,13 @@ module vrx_top_sva #(
     input logic                                 abort_valid,
     input logic                                 abort_ready,
     input logic [                          2:0] abort_ch,
+    input logic                                 abort_first_done,
+    input logic                                 pk_valid,
+    input logic                                 pk_ready,
+    input logic [                `VRX_PK_W-1:0] pk_record,
+    input logic                                 of_valid,
+    input logic                                 of_ready,
+    input logic [                `VRX_OF_W-1:0] of_record,
     input logic                                 disp_valid,
     input logic                                 disp_ready,
     input logic [               `VRX_JOB_W-1:0] disp_desc,
@@ -299,15 +306,49 @@ module vrx_top_sva #(
 
   // (b3) Record latency P and the OFDM hand-off -----------------------------------
   // A channel whose last job of a link ends, by its end or its abort record,
-  // has its next job written within P cycles while it stays active.
+  // has its next job written within P cycles while it stays active. An abort
+  // record marked FIRST_DONE that comes before the record of the pair's first
+  // window is held, so P then counts from that record, and the hold itself
+  // ends within P of the abort record.
   generate
     for (gc = 0; gc < NC; gc++) begin : g_record
       logic [1:0] outstanding;
       logic       timing;
       longint     elapsed;
       logic       ends_one;
+      logic       first_owed;
+      logic       held;
+      longint     held_cycles;
+      logic       record_take;
 
       assign ends_one = running && run_ch == gc && fft_done;
+      assign record_take = (pk_valid && pk_ready && pk_record[`VRX_PK_CH] == gc) ||
+          (of_valid && of_ready && of_record[`VRX_OF_CH] == gc);
+
+      // The first record of a pair is owed from the pair's write to its take
+      always_ff @(posedge clk) begin
+        if (!rst_n || !ch_active[gc]) begin
+          first_owed <= 1'b0;
+          held <= 1'b0;
+          held_cycles <= 0;
+        end else if (job_valid && job_ready && job_desc[`VRX_JOB_CH] == gc) begin
+          first_owed <= job_pair;
+          held <= 1'b0;
+        end else if (record_take) begin
+          first_owed <= 1'b0;
+          held <= 1'b0;
+        end else if (abort_valid && abort_ready && abort_ch == gc) begin
+          held <= first_owed && abort_first_done;
+          held_cycles <= 0;
+        end else if (held) begin
+          held_cycles <= held_cycles + 1;
+        end
+      end
+
+      a_held_abort_bound :
+      assert property (held_cycles <= RECORD_CYCLES)
+      else $error("vrx_top: abort of channel %0d held %0d cycles for its first record", gc,
+                  held_cycles);
 
       always_ff @(posedge clk) begin
         if (!rst_n || !ch_active[gc] || ch_cancel[gc]) begin
@@ -320,6 +361,9 @@ module vrx_top_sva #(
           elapsed <= 0;
         end else if (abort_valid && abort_ready && abort_ch == gc) begin
           outstanding <= 2'd0;
+          timing <= !(first_owed && abort_first_done);
+          elapsed <= 0;
+        end else if (held && record_take) begin
           timing <= 1'b1;
           elapsed <= 0;
         end else if (ends_one && outstanding != 2'd0) begin
