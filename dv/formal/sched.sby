@@ -29,3 +29,4 @@ prep -top vrx_sched_props
 ../../rtl/vrx_sched_slot.v
 ../../rtl/vrx_sched_edf.v
 vrx_sched_props.sv
+vrx_sched_harness.svh

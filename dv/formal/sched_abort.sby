@@ -19,3 +19,4 @@ prep -top vrx_sched_abort_props
 ../../rtl/vrx_sched_slot.v
 ../../rtl/vrx_sched_edf.v
 vrx_sched_abort_props.sv
+vrx_sched_harness.svh
