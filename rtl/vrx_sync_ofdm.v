@@ -35,8 +35,8 @@ module vrx_sync_ofdm (
   localparam [2:0] O_FINE = 3'd5;
   localparam [2:0] O_NEXT = 3'd6;
 
-  // Level limits, 8 x 5/8 sample, a move of 8 x one sample, and DRIFT limited
-  // to 2 samples, all in 2^-11 sample
+  // Level limits of 5/8 sample and the move of one sample, in 2^-11 sample, and
+  // DRIFT limited to 2 samples, in 2^-8 sample
   localparam signed [LEVEL_W-1:0] SLIP_LIMIT = 14'sd1280;
   localparam signed [LEVEL_W-1:0] REPEAT_LIMIT = -14'sd1280;
   localparam signed [LEVEL_W-1:0] MOVE_STEP = 14'sd2048;
@@ -93,6 +93,10 @@ module vrx_sync_ofdm (
   wire signed [LEVEL_W-1:0] level_eighth = level >>> 3;
   wire slip = slip_reg;
   wire repeat_sample = repeat_reg;
+
+  // The slip count saturates, while the window itself keeps moving
+  wire sigma_top = (sigma == 8'h7F);
+  wire sigma_bottom = (sigma == 8'h80);
 
   // LLR beats of one payload symbol, ceil(D b / 8) with D = 42 M / 64
   wire [2:0] bits_log2 = (hdr_mod == `VRX_MOD_BPSK) ? 3'd0 :
@@ -241,11 +245,11 @@ module vrx_sync_ofdm (
           plan_out[`VRX_PLAN_RESERVE] = payload_reserve;
           work_out[`VRX_CTX_SLIP_LEVEL] = level_reg;
           if (slip) begin
-            work_out[`VRX_CTX_SIGMA] = sigma + 8'd1;
+            if (!sigma_top) work_out[`VRX_CTX_SIGMA] = sigma + 8'd1;
             plan_out[`VRX_PLAN_DIST] = symbol_dist + {{(DIST_W - 1) {1'b0}}, 1'b1};
           end
           if (repeat_sample) begin
-            work_out[`VRX_CTX_SIGMA] = sigma - 8'd1;
+            if (!sigma_bottom) work_out[`VRX_CTX_SIGMA] = sigma - 8'd1;
             plan_out[`VRX_PLAN_DIST] = symbol_dist - {{(DIST_W - 1) {1'b0}}, 1'b1};
           end
         end

@@ -135,8 +135,8 @@ module vrx_sync_sva #(
     end
   endgenerate
 
-  // The slip count moves by at most one per payload record, and the last
-  // training record clears it
+  // The slip count moves by at most one per payload record and never wraps, and
+  // the last training record clears it
   logic [7:0] sigma_loaded;
   logic [2:0] state_loaded;
   logic [3:0] count_loaded;
@@ -153,6 +153,11 @@ module vrx_sync_sva #(
   assert property (symbol_store && state_loaded == `VRX_STATE_PAYLOAD &&
                    work_state == `VRX_STATE_PAYLOAD |->
                    sigma_change == 8'd0 || sigma_change == 8'd1 || sigma_change == 8'hFF);
+  a_sigma_saturate :
+  assert property (symbol_store && state_loaded == `VRX_STATE_PAYLOAD &&
+                   work_state == `VRX_STATE_PAYLOAD |->
+                   !(sigma_loaded == 8'h7F && work_sigma == 8'h80) &&
+                   !(sigma_loaded == 8'h80 && work_sigma == 8'h7F));
   a_sigma_start :
   assert property (symbol_store && state_loaded == `VRX_STATE_TRAINING &&
                    work_state == `VRX_STATE_PAYLOAD |-> work_sigma == 8'd0 &&

@@ -50,8 +50,13 @@ function automatic int rtl_sigma();
   return int'($signed(word[`VRX_CTX_SIGMA]));
 endfunction
 
+// The context's count saturates at 127 and -128, the reference's follows the window
 task automatic check_sigma(input int expected);
+  int saturated;
+  saturated = (r_sigma[0] > 127) ? 127 : (r_sigma[0] < -128) ? -128 : r_sigma[0];
   if (rtl_sigma() != expected) fail($sformatf("context sigma %0d, expected %0d", rtl_sigma(), expected));
+  if (saturated != expected)
+    fail($sformatf("reference sigma %0d saturates to %0d, expected %0d", r_sigma[0], saturated, expected));
 endtask
 
 // Slip level in channel 0's context, as left by the last record before the
@@ -1119,6 +1124,21 @@ task automatic run_tests();
   go();
   if (r_sigma[0] != 0 || r_slips[0] != 0 || r_repeats[0] != 0) fail("a window moved without drift");
   done("drift_none");
+
+  // A persistent DRIFT of 2 samples moves the window every four or five
+  // records, so the count passes its range within 700 symbols. It stays at
+  // its limit while the windows keep moving.
+  for (int sign = -1; sign <= 1; sign += 2) begin
+    begin_test();
+    packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 700);
+    for (int j = 0; j < 700; j++) ov_drift[j] = sign * 600;
+    go();
+    expect_at_least("net moves", sign * r_sigma[0], 140);
+    if (sign > 0) check_moves(r_sigma[0], 0);
+    else check_moves(0, -r_sigma[0]);
+    check_sigma(sign > 0 ? 127 : -128);
+    done(sign > 0 ? "slip_count_saturate_high" : "slip_count_saturate_low");
+  end
 
   // Capture mode takes the same path
   begin_test();
