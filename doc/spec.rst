@@ -754,22 +754,33 @@ and both set to 0 on the record of TRAIN_INDEX 3.
      - Meaning
    * - sigma
      - 8, signed
-     - windows moved so far in this packet, in samples
+     - windows moved so far in this packet, in samples, saturating at 127
+       and -128
    * - L
      - 14, signed
-     - eight times the filtered drift, in 2^-11 sample
+     - the filtered drift, in 2^-11 sample (eight times it in DRIFT units)
 
 On the record of payload symbol j, with D the DRIFT limited to plus or minus
 512 (2 samples), vrx_sync forms
 
 ``L' = L - floor(L / 8) + D``
 
-with the division taken as an arithmetic shift. L' is eight times the drift
-filtered with weight 1/8. When ``L' > 1280`` (5/8 sample), the window of
-symbol j + 1 starts one sample later (a slip, sigma + 1) and L becomes
-``L' - 2048``. When ``L' < -1280``, it starts one sample earlier (a repeat,
-sigma - 1) and L becomes ``L' + 2048``. Otherwise L becomes L'. L' stays
-within plus or minus 1,632 and L within 1,280, so 14 bits hold both.
+with the division taken as an arithmetic shift. L' is the drift filtered with
+weight 1/8, in 2^-11 sample, because a steady DRIFT of D settles it at 8D.
+When ``L' > 1280`` (5/8 sample), the window of symbol j + 1 starts one
+sample later (a slip, sigma + 1) and L becomes ``L' - 2048``. When
+``L' < -1280``, it starts one sample earlier (a repeat, sigma - 1) and L
+becomes ``L' + 2048``. Otherwise L becomes L'. From any
+stored level within plus or minus 1,280, L' stays within 1,632 and the new L
+within 1,280 again (416 to 767 in magnitude after a move). Twelve bits would
+hold both, so two bits of the 14-bit field are spare.
+
+The slip count saturates at 127 and -128 while the windows keep moving. The
+distance from one window to the next carries every move, and nothing in the
+hardware reads sigma back, so a saturated count changes no window. Only a
+drift far beyond the budget below gets there. A DRIFT held at its limit of 2
+samples moves the window every four or five records, and the count then
+reaches 127 on record 546.
 
 A moved window reads one sample less drift, so we take one sample (8 x 256)
 off the level rather than clear it. L then stays the filtered drift of the
@@ -783,11 +794,16 @@ by definition. The filter therefore needs no fill and decides from the first
 payload symbol on, with the training position weighing in for the first few
 symbols. The true drift over those symbols is below 0.05 sample at 20 ppm.
 
-The limit of 5/8 rather than 1/2 gives hysteresis. Right after a slip the
-level reads about ``1280 - 2048``, which is -3/8 sample, so the filtered drift
-can scatter by 1/4 sample before the window moves back. The filter keeps
-``sqrt(1/15)`` of the scatter of single readings, 0.05 to 0.08 sample at 5 dB,
-where a limit of 1/2 would move the window back and forth. Because D is
+The requirement asks for a slip or repeat when the drift passes half a
+sample. We move at a filtered 5/8 instead, which departs from that wording to
+give hysteresis. With a limit of 1/2, a window just moved would read -1/2
+sample, right at the opposite limit, and the scatter of the filtered drift
+would move it back and forth. The filter keeps ``sqrt(1/15)`` of the scatter of
+single readings, 0.05 to 0.08 sample at 5 dB. At 5/8 the level right after a
+slip reads about ``1280 - 2048``, which is -3/8 sample, so the filtered drift
+can scatter by 1/4 sample before the window moves back. The later limit still
+keeps a window within the 0.7 sample budget of the OFDM windows up to 32 ppm
+at M = 256 (see below), which covers the 20 ppm of the requirement. Because D is
 limited to 2 samples, one wild reading moves the window only when the
 filtered drift is already above 0.43 sample (L above 877). A sudden step of
 one sample, as a dropped sample gives, moves the window after the eighth
@@ -799,7 +815,12 @@ position. The budget under OFDM windows takes 0.7 sample, which holds up to
 r = 0.0094 sample per symbol: 130 ppm at M = 64, 65 ppm at M = 128 and 32 ppm
 at M = 256. The drift counts samples, so the bandwidth does not enter. At
 20 ppm a symbol drifts by 0.0014, 0.0029 and 0.0058 sample at M = 64, 128 and
-256, so a window stays within 0.637, 0.648 and 0.671 sample. A 1,024-symbol
+256, so a window stays within 0.637, 0.648 and 0.671 sample. These bounds
+hold without noise. At 5 dB SNR the noise on the training symbols biases every
+DRIFT of a packet by up to about a quarter sample, and in the twelve packets of
+1,024 symbols at 20 ppm of ``make slip-study`` the windows stood up to 0.90
+sample from the training position, beyond the budget. The EVM target applies
+to a noise-free channel, so no target is missed. A 1,024-symbol
 packet at M = 256 lasts 294,912 samples (0.59 s at 500 kHz, 2.36 s at
 125 kHz) and drifts by 5.9 samples at 20 ppm, which takes six moves. Above the
 budget the window still follows, by one sample per symbol at most, but further
@@ -807,9 +828,22 @@ from the training position.
 
 The generator phase follows the moved window as given under OFDM windows, with
 a step of ``nu (9M/8 + 1)`` or ``nu (9M/8 - 1)``. The capture mode takes the
-same path. For verification the hardware's level stays within 16 of the
-level formed from the model's rounded DRIFT values, so a level within 24 of
-either limit (1,256 to 1,304 in magnitude) may move the next window either way.
+same path.
+
+For verification the hardware's level stays within 16 of the level that the
+model forms from its own rounded DRIFT values, each of which may be one LSB
+off. A model level within 24 of either limit (1,256 to 1,304 in magnitude) may
+therefore move the next window either way. At such a record the model follows
+both placements, each with its own window, DRIFT and level, and any later
+record may split them again. The top-level testbench only counts the LLRs or
+equalized values of a symbol whose window may sit a sample off the model's,
+and checks every other symbol in full against the placement that the model
+keeps. Two placements are merged once they reach the same window with levels
+within 8 of each other, which the margin of 24 includes. A split on the last
+record, whose DRIFT moves nothing, leaves the search grid after the packet
+open, and the model refuses a case that detects a packet after it. The slip cases of the
+top level (``slip_in_pilot`` and ``repeat_in_pilot``) reach the band, and
+four or five symbols of each of their packets are counted only.
 
 Per symbol the tracking adds three pilot passes (6, 8 and 25 cycles per
 pilot), two vectorings and one CORDIC rotation per data subcarrier (25 cycles,
@@ -821,8 +855,9 @@ eight 500 kHz channels leaves.
 After the last payload symbol the end-status burst closes the packet, and the
 channel returns to SEARCH with a fresh grid starting at
 ``Q_0 - e + 8N + (n + 2) 9M/8 + sigma``, the first sample after the packet,
-with sigma the slip count of the last payload window (the DRIFT of the last
-record moves nothing).
+with sigma the net moves of the packet's windows (the DRIFT of the last record
+moves nothing). The grid is placed from the last window, so it stays right
+when the count in the context has saturated.
 
 Equalizer and LLRs
 ~~~~~~~~~~~~~~~~~~

@@ -62,8 +62,9 @@ Unit tests
        filtered level in the context against the reference: single readings
        past 5/8 sample and clipped outliers move nothing, 1280 stays and 1281
        slips, a steady drift of one sample slips at the eighth record, a
-       repeat, capture mode, and a fresh level after a new packet and after a
-       re-enable
+       repeat, capture mode, a fresh level after a new packet and after a
+       re-enable, and a DRIFT held at its limit for 700 symbols each way,
+       which stops the slip count at 127 and -128 while the windows move on
    * - ``test-ofdm``
      - vrx_ofdm, vrx_recip
      - channel estimate and LLRs for every modulation and M against the

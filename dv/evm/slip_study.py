@@ -120,6 +120,7 @@ def main():
 
     failures = []
     totals = {rule: [0, 0, 0, 0] for rule in RULES}
+    farthest = {rule: 0.0 for rule in RULES}
     for m in args.m or [64, 128, 256]:
         for ppm in (20.0, -20.0):
             clean = receive(build_ring(m, ppm, None, args.nsym, 1), track.SLIP_RULE_FILTERED)
@@ -145,6 +146,7 @@ def main():
                     count = len(record["drift"])
                     for index, value in enumerate((count, len(found), len(wrong), len(own))):
                         totals[rule][index] += value
+                    farthest[rule] = max(farthest[rule], largest)
                     print(f"M {m} {ppm:+.0f} ppm seed {100 + seed} {rule:8s}: {len(found):4d} "
                           f"moves, {len(wrong):4d} wrong of {count} symbols "
                           f"({100 * len(wrong) / count:.2f}%), {len(own):4d} against the "
@@ -157,7 +159,8 @@ def main():
         count, found, wrong, own = totals[rule]
         print(f"{rule} rule at {args.snr} dB: {wrong} wrong moves of {found} in {count} "
               f"symbols, {100 * wrong / count:.3f}% of symbols, {own} "
-              f"({100 * own / count:.3f}%) against each packet's bias")
+              f"({100 * own / count:.3f}%) against each packet's bias, windows within "
+              f"{farthest[rule]:.2f} sample of the training position")
     for failure in failures:
         print(f"FAIL {failure}")
     return 1 if failures else 0
