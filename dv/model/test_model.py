@@ -876,11 +876,47 @@ def slip_level():
         assert track.level_choices(level) == choices, (level, choices)
 
 
+@check("level bounds: |L'| <= 1632 from every stored level and DRIFT, |L| <= 1280 after it")
+def slip_level_bounds():
+    level = np.arange(-1280, 1281, dtype=np.int64)[:, None]
+    drift = np.arange(-512, 513, dtype=np.int64)[None, :]
+    after = level - (level >> track.SLIP_FILTER_SHIFT) + drift
+    assert after.min() == -1632 and after.max() == 1632, (after.min(), after.max())
+    limit = track.level_limit()
+    moved = after - 2048 * (after > limit) + 2048 * (after < -limit)
+    assert np.abs(moved).max() == 1280, np.abs(moved).max()
+    # Twelve bits would hold both, the 14-bit field has two spare
+    assert after.max() < 1 << 11 and -after.min() <= 1 << 11
+
+
+@check("persistent DRIFT of 2 samples: a move every 4 or 5 records, sigma stops at 127 and -128")
+def slip_count_saturates():
+    # floor() makes the two signs differ slightly: the 128th move comes on record 546
+    # with 239 moves in all, or on record 549 with 238
+    for sign, last, total in ((1, 546, 239), (-1, 549, 238)):
+        level, sigma, offset, moves = 0, 0, 0, []
+        for symbol in range(1024):
+            level = track.slip_level(level, sign * 600 / 256)
+            step = track.level_step(level)
+            level = track.level_moved(level, step)
+            if step:
+                moves.append(symbol)
+                offset += step
+                sigma = track.slip_count(sigma, step)
+        assert set(np.diff(moves)) == {4, 5} and moves[0] == 2, moves[:4]
+        # The window keeps moving after the count has stopped
+        assert moves[127] == last and offset == sign * len(moves) == sign * total, (moves[127], offset)
+        assert sigma == (127 if sign > 0 else -128), sigma
+    assert track.slip_count(127, 1) == 127 and track.slip_count(127, -1) == 126
+    assert track.slip_count(-128, -1) == -128 and track.slip_count(-128, 1) == -127
+
+
 @check("a slip is not undone: the level after it reads about 1280 - 2048 and stays in")
 def slip_hysteresis():
     case = single_packet(7, 3, 300, mod="QPSK", m=256, nsym=130, seed=61, ppm=-20)
     record = [p for p in case.receiver.packets if p["good"]][0]
     assert record["slips"] and [step for _, step in record["slips"]] == [1], record["slips"]
+    assert record["sigma"] == 1, record["sigma"]
     symbol = record["slips"][0][0]
     levels = record["slip_levels"]
     before = levels[symbol] + 2048

@@ -902,6 +902,7 @@ class Receiver:
         if "advance" not in context:
             context["advance"] = self.earliest_path(context)
             context["slip"] = 0
+            context["sigma"] = 0
             context["slip_level"] = 0
             context["alternatives"] = set()
         return (context["ofdm_base"] + tx.HEADER_SYMBOLS * self.n_chips
@@ -1042,6 +1043,8 @@ class Receiver:
                 context["alternatives"].add((offset, after))
         if step:
             context["slip"] += step
+            context["sigma"] = track.slip_count(context["sigma"], step)
+            record["sigma"] = context["sigma"]
             record.setdefault("slips", []).append((symbol, step))
 
     def equalized_symbol(self, context, window, symbol, rotation):

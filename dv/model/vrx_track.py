@@ -95,10 +95,11 @@ def slip_choices(tau):
     return choices
 
 
-# Slip decision on the filtered drift. The level L is eight times the drift filtered with
-# weight 1/8, in 2^-11 sample: L = L - floor(L/8) + DRIFT at every payload record, with
-# DRIFT limited to 2 samples, a move when L passes 8 x 160, and L corrected by 8 x 256 at
-# a move. SLIP_RULE_SINGLE is the former rule on one DRIFT reading, for make slip-study.
+# Slip decision on the filtered drift. The level L is the drift filtered with weight 1/8,
+# in 2^-11 sample, so eight times it in DRIFT units: L = L - floor(L/8) + DRIFT at every
+# payload record, with DRIFT limited to 2 samples, a move when L passes 8 x 160, and L
+# corrected by 8 x 256 at a move. SLIP_RULE_SINGLE is the former rule on one DRIFT
+# reading, for make slip-study.
 SLIP_RULE_FILTERED = "filtered"
 SLIP_RULE_SINGLE = "single"
 SLIP_FILTER_SHIFT = 3
@@ -136,6 +137,15 @@ def level_choices(level):
         if abs(level - limit) <= SLIP_LEVEL_BAND:
             choices |= {0, step}
     return choices
+
+
+# The slip count of the context saturates, and the window keeps moving
+SLIP_COUNT_MAX = 127
+SLIP_COUNT_MIN = -128
+
+
+def slip_count(sigma, step):
+    return max(SLIP_COUNT_MIN, min(SLIP_COUNT_MAX, sigma + step))
 
 
 def level_moved(level, step):
