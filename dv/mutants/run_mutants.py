@@ -232,7 +232,7 @@ def main():
     def worker():
         while True:
             item = jobs.get()
-            if item is None:
+            if item[2] == "stop":
                 return
             _, _, kind, payload = item
             try:
@@ -263,8 +263,9 @@ def main():
     for thread in threads:
         thread.start()
     jobs.join()
+    # Stop entries sort after every job and never compare with each other
     for _ in threads:
-        jobs.put(None)
+        jobs.put((float("inf"), next(order), "stop", None))
     for thread in threads:
         thread.join()
 
