@@ -597,3 +597,203 @@ own.
        ``pair_late_training2_record_two_reenables``; the bound checkers of
        vrx_sched and vrx_sync and ``sched.accounting`` assert the flag and
        the held abort
+
+Review of the filtered slip decision and the retirement of paired jobs
+----------------------------------------------------------------------
+
+The slip decision on a filtered drift (Sample slip) and the retirement of a
+paired job on the later of its abort record and its first window's record
+(Paired jobs) were read against the requirements by a reviewer with no part
+in them, with small NumPy checks of its own. The slip rule was read in a
+draft whose range and noise figures were corrected before integration. The
+paired-job rule was read after its RTL was written, and every row of it asks
+for behaviour to be stated rather than changed, so the RTL was read against
+each row and the specification now states what it does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - the table gave L as eight times the filtered drift in 2^-11 sample,
+       where a steady DRIFT D settles L at 8D, the filtered drift in 2^-11
+       sample
+     - low
+     - L is the filtered drift in 2^-11 sample (eight times it in DRIFT
+       units), in the specification and the comments
+     - wording; the limits 1280 and 2048 are unchanged and checked by the
+       ``slip_level_*`` sync cases and the model check ``slip_level``
+   * - the range of L was claimed from a filter that never moves
+     - low
+     - L' stays within 1,632 and L within 1,280 in magnitude, so two bits of
+       the 14-bit field are spare
+     - model check ``slip_level_bounds`` (every stored L with every D),
+       checker assertions ``a_level_*``
+   * - a level within the verification band of a limit may move either way,
+       and the text did not say how the comparison stays in step after such
+       a move
+     - medium
+     - the specification describes the model's two placements inside the
+       band, the symbols counted only for EVM while they differ, and their
+       merge once they share a window
+     - top-level ``slip_in_pilot`` and ``repeat_in_pilot``, which reach the
+       band, and the model check ``slip_hysteresis``
+   * - the window's bound of 5/8 sample plus eight symbols' drift holds only
+       without noise; at 5 dB a window stood 0.77 sample from its training
+       position
+     - low
+     - the specification says the bound is noise-free and gives the 5 dB
+       figure (0.90 sample in ``make slip-study``); the EVM target is for a
+       noise-free channel, and the excess is a known issue
+     - ``make slip-study``
+   * - the 8-bit slip count wrapped under a persistent large drift
+     - low
+     - sigma saturates at 127 and -128 in the RTL and the model
+     - sync cases ``slip_count_saturate_high`` and ``slip_count_saturate_low``,
+       checker assertion ``a_sigma_saturate``, model check
+       ``slip_count_saturates``, mutant m34
+   * - the window moves at a filtered 5/8 sample where the requirements say
+       half a sample
+     - low
+     - recorded as a deviation with its reason: a window just moved reads
+       -1/2, so a limit of 1/2 would move it back on noise, and 5/8 keeps
+       windows within the 0.7-sample budget up to 32 ppm at M = 256
+     - model check ``slip_hysteresis``
+   * - an abort record with FIRST_DONE held for the first record: the
+       specification did not say that the pair stays outstanding, and a
+       count cleared on the abort would drop the first record and leave the
+       channel waiting for ever
+     - medium
+     - the specification gives the outstanding count after the abort record
+       in each of the three cases (FIRST_DONE clear, first record taken,
+       first record still owed), and a held abort ends within P = 2,048
+       cycles of its record
+     - ``a_owed_outstanding`` and ``a_held_outstanding`` in the vrx_sync
+       checker, ``a_held_abort_bound`` in the top checker, ``test-sync``
+       ``pair_late_*_record_retires``
+   * - a disable while an OVERWRITE abort is held for the first record: end
+       status and the channel's next state were undefined
+     - medium
+     - the first record closes the channel, an open packet ends with DISABLED
+       and no OVERFLOW status, the search does not restart and a pending
+       enable then takes effect (Paired jobs, Errors and mode changes)
+     - ``test-sync`` ``pair_late_e1_record_disable`` and
+       ``pair_late_training2_record_disable``, the second against the
+       reference's end status
+   * - the start bound's P counted from the pair's abort record, although the
+       next job is written only after a held abort ends
+     - low
+     - P counts from the later of the abort record and the first window's
+       record; the hold only delays the search after an aborted packet, so no
+       chain bound changes
+     - ``a_record_latency`` in the top checker, counting from the later record
+   * - the outcome table of a pair left out the second window overwritten or
+       cancelled in its own load after the first job finished, and named
+       OUTPUT_OVERRUN although no job of a pair reserves output room
+     - low
+     - two rows added (the load is abandoned and the abort record follows at
+       once), OUTPUT_OVERRUN dropped for pairs
+     - ``test-sched`` ``pair_record_owed`` (overwrite and cancel in the second
+       load), ``a_pair_no_reserve`` in the vrx_sync checker
+
+Review of the drafted path map and window placement
+---------------------------------------------------
+
+A path map from Hann-windowed bins, path offsets e and l with a same-path rule
+in the offset solution, re-timing at the last header symbol and a window
+placed in the middle of the range free of intersymbol interference were
+drafted in the specification and the model, and the drafts were read against
+the requirements by a reviewer with no part in them. The reviewer worked the
+rules through small NumPy checks of its own on clean and cyclic channels,
+not through the project's model. These rules are not in this release: the
+path map, the offsets and the placement of this release are the ones
+described in the specification, and every row below stays open until a
+change that builds them answers it. The model runs of the drafts on the
+exact channel met -35 dB at SF7, SF10 and SF12 for the single path and both
+orders of the largest spread they served, which is why the work is worth
+taking up again with these rows fixed first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - same-path rule: the near-equal threshold (half the peak's amplitude)
+       was applied to the up and the down window separately, so a path near
+       half amplitude was moved to in one window only; with 0.5 ten samples
+       early the windows disagreed in 381 of 1,000 draws and f came out
+       5 bins off in 364
+     - high
+     - decide the path once for both windows and move neither peak when they
+       disagree
+     - open; a test with an early path of 0.45 to 0.55 at 10 and 30 samples in
+       the coarse and the fine solution is to come with the rule
+   * - spread served: M/8 - 2 samples holds only for paths on whole samples;
+       two taps at that spread with a half-sample delay gave -24.2 dB at
+       M = 64 and -26.8 dB at M = 256
+     - high
+     - run the EVM targets at delays 0 and 0.5 and state as served the spread
+       that meets -35 dB in that run
+     - open
+   * - placement in the middle of the measured range gives away the room kept
+       for paths below the significance threshold: 0.17 at 29 samples
+       (M = 256) gave -24.5 dB against -34.6 dB with the back-off of M/64,
+       and dense exponential tails at M = 64 gave -25 to -31 dB
+     - high
+     - keep the window near the earliest path with a capped back-off, or take
+       l as the last bin above a lower threshold; add an exponential profile
+       to the EVM runs
+     - open
+   * - the exception for the bin two from the peak reported a false
+       near-equal path on the aligned windows, which hold a chirp boundary
+       (15 of 1,040 single paths at N = 128), putting f_c a bin off
+     - medium
+     - apply the near-equal move only to windows without a chirp boundary
+     - open
+   * - peak bin chosen on rectangular bins and path bins on Hann bins, so near
+       a fraction of 1/2 e and l came out one sample off (up to 32 of 2,048
+       draws), and a path one sample away was never mapped
+     - medium
+     - measure path positions from the Hann maximum at the peak, or budget
+       half a sample more per side
+     - open
+   * - the second read of the FFT buffer for the path map was not counted in
+       the job's hold time, so the start bound and the chain bounds were
+       understated
+     - medium
+     - add the second read to T_CSS and recompute every bound
+     - open
+   * - the drafted placement still moved the windows by e in the Earliest path
+       section although V already contained e
+     - medium
+     - one definition of e and l, measured on the fine down window
+     - open
+   * - no rule for a measured spread above the served spread or above M/8
+     - medium
+     - clamp the spread at the served value, report the clamp, and test it
+     - open
+   * - the context fields kept for the path choices were listed incompletely
+     - low
+     - list every kept field with its width and lifetime
+     - open
+   * - the second read was given as bins k - 33 to k + 33; it needs k - 34 to
+       k + 34 (69 cycles)
+     - low
+     - correct the range
+     - open
+   * - rounding interval of the placement given as [-1/2, 1/2) where it is
+       (-1/2, 1/2]
+     - low
+     - correct the interval
+     - open
+   * - the slip allowance of the placement budget did not follow the filtered
+       slip decision (5/8 plus eight symbols' drift)
+     - low
+     - use the filtered decision's bound
+     - open

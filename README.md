@@ -163,8 +163,8 @@ plan. A figure marked `test-top-full`, `frac-full` or `evm-full` is run
 outside CI. The figures of `test-top-full`, `frac-full` and `evm-full` come
 from the previous release's RTL (see Known issues). The synthesis figures come
 from one run of the RTL before its last scheduler and sync changes were
-merged. The `gate-synth` and `gate-reset` figures come from the RTL just before
-the latest change to the OFDM window timing of vrx_sync.
+merged. The `gate-synth` and `gate-reset` figures come from the RTL before the
+filtered slip decision of vrx_sync.
 
 ## Known issues
 
@@ -221,6 +221,14 @@ weakness found by a test, a probe or a review, with its reason.
   outside CI while the earliest-path map of this release sets false bits.
 - Two near-equal paths two samples apart can put f a whole bin off, beyond
   the range of FINE (design review).
+- A path map from Hann-windowed bins, re-timing at the last header symbol
+  and windows placed from the measured earliest and latest paths were
+  drafted and run in the model, where they met -35 dB at SF7, SF10 and SF12
+  on the exact channel. They are not in this release, because their review
+  found three faults of high severity (design review, drafted path map and
+  window placement): the same-path rule decided per window, a served spread
+  that holds only for paths on whole samples, and a placement that gives
+  away the room kept for weak late paths.
 - `small_m256` of the small build still runs at 120 cycles per sample. Its
   overflow at 40 came from the chain of retransform jobs, which the paired
   jobs and the chain bounds now cover at the nominal input rate, but the case
@@ -246,6 +254,12 @@ weakness found by a test, a probe or a review, with its reason.
   `chain_sf12` or in any other case. By reading the testbench, `test-sync`
   would fail on it, because it checks that E1 and each training pair are
   written in one transfer, but that has not been run.
+- The top checker's bound on a held pair abort (`a_held_abort_bound`) and
+  the latency of a held abort's record counted from the first window's
+  record (`a_record_latency`) compile and run in every top-level case, but
+  no top-level case is known to hold an abort. The unit cases
+  `pair_late_*_record_*` of `test-sync` hold one and check the vrx_sync
+  checker's own assertions.
 - The chain assertions of the `vrx_top` checker act only at the nominal tick
   and input rate with a sink that never held the output, and no case of
   `make test` runs so.
