@@ -39,6 +39,20 @@ def cpu_count():
         return os.cpu_count() or 1
 
 
+def default_jobs():
+    """Copies at once: one per core, but at most one per 5 GB of memory.
+
+    A copy's unit testbench compile takes up to 2.6 GB (tb_sched), and make test
+    runs its own builds beside the mutants, so a copy is given about twice that.
+    """
+    try:
+        with open("/proc/meminfo") as handle:
+            total_kb = int(next(line for line in handle if line.startswith("MemTotal")).split()[1])
+    except (OSError, StopIteration, ValueError):
+        return cpu_count()
+    return max(1, min(cpu_count(), total_kb // (5 << 20)))
+
+
 def copy_tree(destination):
     if destination.exists():
         shutil.rmtree(destination)
@@ -177,7 +191,7 @@ def check_table(rows):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--jobs", type=int, default=cpu_count(), help="tests and proofs at once")
+    parser.add_argument("--jobs", type=int, default=default_jobs(), help="tests and proofs at once")
     parser.add_argument("--check", action="store_true",
                         help="only report rows whose line moved or whose old text is gone")
     parser.add_argument("ids", nargs="*", help="mutant ids to run (all when empty)")
