@@ -154,7 +154,7 @@ same deadlines in ticks. The test plan names them.
 | Cells with the hierarchy kept | 157,961, of which the context store 16,541 | | `synth` |
 | Worst setup slack at the slow corner, 600 MHz, before placement | +204.7 ps (the operand select in front of the multiplier of vrx_ingest) | not negative | `synth` |
 | Gate-level reset from X in Icarus, small build netlist | every control output known after reset, ID register read back | every control output known | `gate-reset` |
-| Packet received end to end on the small build's netlist, LLRs against the model | not measured (the testbench build did not finish, RTL before the latest scheduler change) | LLRs match the model | `gate-test` |
+| Packet received end to end on the small build's netlist, LLRs against the model | not measured (the testbench build did not finish) | LLRs match the model | `gate-test` |
 | Layout of each unit at the small build: routed nets, router DRC, setup and hold slack at WC and BC | not measured (no layout has reached routing, vrx_regs failed hold in clock tree synthesis) | every net routed, 0 DRC, no negative slack | `pnr` |
 | `make lint elab test formal coverage mutants` from a clean clone, 8-core machine | not measured to completion (see Known issues) | about half an hour | `.ci/run` |
 
@@ -270,23 +270,26 @@ weakness found by a test, a probe or a review, with its reason.
   `make pnr` has never passed. It lays each unit out at the small build
   (NUM_CHANNELS 1, MAX_SF 8), because even the small top is 114,418 cells. No
   layout has finished detailed route, so no routed net, DRC count or corner
-  report after routing exists for any unit. On the RTL before the latest
-  scheduler change, which left vrx_regs as it was, `make pnr-vrx_regs`
+  report after routing exists for any unit. On the RTL before a paired job
+  retired on its later record, which left vrx_regs as it was, `make pnr-vrx_regs`
   (9,607 cells) failed in clock tree synthesis 115 minutes after its start:
   958 endpoints missed hold by up to 182.8 ps, all at the write data of the
   control FIFO's macros, and the hold repair stopped at -55.8 ps on the
   flow's limit of buffers. After detailed placement, with an ideal clock, its
   worst setup slack was +325.0 ps and its worst hold slack +5.7 ps.
-  vrx_sched was started after it, and vrx_ingest and vrx_peak are queued. On an earlier version of the RTL,
+  `make pnr-vrx_sched`, started after it, reached detailed route, which had
+  not finished when this release was made, and vrx_ingest and vrx_peak are
+  queued behind it. On an earlier version of the RTL,
   vrx_sync (31,631 cells) reached global route with +126.8 ps of setup slack
   and no hold violation at either corner on estimated parasitics before it
   was stopped, and vrx_ofdm was stopped in global placement. vrx_fft has
   never been started.
 - `make gate-test`, the packet `small_m256` on the small build's netlist
-  against the model, has not finished (RTL before the latest scheduler
-  change). Its Verilator build makes 156 MB of
-  C++, and on the shared machine two compile jobs finished 61 of 156 object
-  files in 34 minutes before it was stopped. `make gate-reset` passes.
+  against the model, has not finished. Its Verilator build makes 156 MB of
+  C++. On the shared machine two compile jobs finished 61 of 156 object
+  files in 34 minutes before they were stopped, and a second try with four
+  jobs was still in Verilator after an hour and was stopped to keep memory
+  for a CI run. `make gate-reset` passes.
 - `make coverage` reuses the simulations of `make test`, whose coverage
   instrumentation roughly doubles their CPU time (1.9 times on `smoke`).
   `cover_overrun_header` has no test and is waived with the stimulus it needs.
@@ -297,13 +300,21 @@ weakness found by a test, a probe or a review, with its reason.
   output-merge turns and the 2^-24-turn tracking, and have not been rerun.
   `test-frac` and `test-evm` run in CI on this RTL.
 - `.ci/run` (`lint elab test formal coverage mutants`) has not been timed to
-  completion on this release. One run from a clean clone started on an idle
-  machine (load 0.8) and, with the tests beside the proofs and the mutants,
-  was still building the coverage-instrumented top-level testbench after 27
-  minutes. Its `lint`, `elab` and the unit tests `test-fft`, `test-ofdm`,
-  `test-regs` and `test-sync` passed. Its `formal` failed on two proofs that
-  were then fixed and rerun alone (the abort proof missed the paired slot's
-  file, and the order proof is now bounded). The aim is half an hour.
+  completion on this release. On the last code of this release, from a clean
+  clone and beside one long simulation and a layout, `lint`, `elab` and
+  `formal` passed (nine proofs, all unbounded, 191 s of wall time), the unit
+  targets `test-channel`, `test-fft`, `test-ingest`, `test-mult`, `test-ofdm`,
+  `test-peak`, `test-regs` and `test-track` passed with coverage, and the
+  mutant baselines of `test-sched` and `test-sync` passed. The mutants then
+  compiled eight copies at once, four of them the scheduler testbench at
+  about 3 GB of compiler memory each, and exhausted the machine's 24 GB, so
+  the run was stopped. The runner now takes at most one copy per 5 GB. The
+  top-level cases, the coverage figure and the mutants have not been run to
+  the end on this release's last code. The aim is half an hour.
+- A mutant whose copy fails to compile inside its test's own build (after
+  the runner's lint of the copy has passed, for example when the compiler
+  runs out of memory) counts as killed, because the runner sees only the
+  test's exit status.
 - Mutant m09 survives and is waived as equivalent by reasoning (written in
   the table). eqy cannot decide it, because the two registers it changes
   differ outside ST_FIX and so cannot be match points, and the partitions that
