@@ -39,6 +39,8 @@ module vrx_sync_detect (
   localparam SUM_W = `VRX_CTX_RUN_SUM_W;
   localparam FRAC_W = `VRX_PK_FRAC_W;
 
+  localparam [BIN_W-1:0] SYNC_SLACK = 3;
+
   localparam [3:0] D_IDLE = 4'd0;
   localparam [3:0] D_SEARCH_DIFF = 4'd1;
   localparam [3:0] D_SEARCH_RUN = 4'd2;
@@ -115,6 +117,16 @@ module vrx_sync_detect (
     input [BIN_W-1:0] mask;
     begin
       near = (diff == {BIN_W{1'b0}}) | (diff == {{(BIN_W - 1) {1'b0}}, 1'b1}) | (diff == mask);
+    end
+  endfunction
+
+  // A sync-word peak may sit up to three bins off, because an echo moves the
+  // peaks of shifted chirps and of the preamble in opposite directions
+  function near_sync;
+    input [BIN_W-1:0] diff;
+    input [BIN_W-1:0] mask;
+    begin
+      near_sync = (diff <= SYNC_SLACK) | (diff >= mask - (SYNC_SLACK - 1'b1));
     end
   endfunction
 
@@ -228,9 +240,9 @@ module vrx_sync_detect (
           work_out[`VRX_CTX_COUNT]  = count + 4'd1;
           work_out[`VRX_CTX_REF]    = bin_masked;
           work_out[`VRX_CTX_UPRIME] = rec_signed;
-        end else if (state == `VRX_STATE_ALIGN && near(diff_a_reg, n_mask)) begin
+        end else if (state == `VRX_STATE_ALIGN && near_sync(diff_a_reg, n_mask)) begin
           work_out[`VRX_CTX_STATE] = `VRX_STATE_SYNC;
-        end else if (state == `VRX_STATE_SYNC && near(diff_b_reg, n_mask)) begin
+        end else if (state == `VRX_STATE_SYNC && near_sync(diff_b_reg, n_mask)) begin
           work_out[`VRX_CTX_STATE] = `VRX_STATE_DOWN;
           work_out[`VRX_CTX_COUNT] = 4'd0;
           plan_out[`VRX_PLAN_MODE] = `VRX_MODE_DOWN;

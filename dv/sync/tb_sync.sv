@@ -214,6 +214,12 @@ module tb_sync;
     return (d == 0) || (d == 1) || (d == n - 1);
   endfunction
 
+  function automatic bit within_three(input longint diff, input longint n);
+    longint d;
+    d = pmod(diff, n);
+    return (d <= 3) || (d >= n - 3);
+  endfunction
+
   // Transmitted header word, CRC-8 0x07 from 0xFF over bits 0 to 17
   function automatic bit [25:0] header_word(input int mod, input int mcode, input int nsym,
                                             input int reserved, input int crc_flip);
@@ -689,10 +695,10 @@ module tb_sync;
           r_ref[ch] = bin;
           r_u_prime[ch] = rsmod(p, real'(n));
           expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s + n, 0, 0, 0, 0);
-        end else if (r_state[ch] == ST_ALIGN && within_one(bin - sc[ch].s1 - r_ref[ch], n)) begin
+        end else if (r_state[ch] == ST_ALIGN && within_three(bin - sc[ch].s1 - r_ref[ch], n)) begin
           r_state[ch] = ST_SYNC;
           expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s + n, 0, 0, 0, 0);
-        end else if (r_state[ch] == ST_SYNC && within_one(bin - sc[ch].s2 - r_ref[ch], n)) begin
+        end else if (r_state[ch] == ST_SYNC && within_three(bin - sc[ch].s2 - r_ref[ch], n)) begin
           // E1 at A_j - N/4
           r_state[ch] = ST_DOWN;
           r_count[ch] = 0;
