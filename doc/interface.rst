@@ -134,7 +134,9 @@ data burst a waiting control burst goes next. A burst that waits to start is
 therefore passed by at most one burst of the other kind, counting the one in
 progress, so a data burst waits behind at most four control beats and a
 control burst behind at most one data burst. The first time both kinds wait
-after reset, the control burst goes first.
+after reset, the control burst goes first. The turns are taken where bursts
+enter the output FIFO, so at m_axis a burst also waits behind every beat
+already in that FIFO (up to 256).
 
 Metadata burst (TUSER 0), four beats:
 
@@ -176,10 +178,12 @@ Metadata burst (TUSER 0), four beats:
      - HEADER bits 25:0 (fields and CRC)
    * - 3
      - 61:58
-     - SF
+     - SF in effect, after an out-of-range value is taken as the nearest legal
+       one
    * - 3
      - 63:62
-     - BW code
+     - BW code in effect, after an out-of-range value is taken as the nearest
+       legal one
 
 LLR burst (TUSER 1), one per payload symbol: ``ceil(D b / 8)`` beats, byte j of
 beat i is the signed LLR number ``8 i + j`` of the symbol. Unused bytes of the last
@@ -302,7 +306,7 @@ Global registers:
      - FFT_CYCLES
      - WC
      - 0
-     - cycles counted alongside FFT_BUSY
+     - every clock cycle, counted alongside FFT_BUSY
    * - 0x040
      - DROPPED_ABSENT
      - WC
@@ -324,7 +328,8 @@ Channel registers, at ``0x400 + 0x80 c``:
      - RW
      - 0x000220C0
      - [0] ENABLE, [7:4] SF (7 to 12), [9:8] BW (0 500 kHz, 1 250 kHz,
-       2 125 kHz), [10] EQ_CAPTURE, [13:12] DET_LOG2K (1 or 2), [18:16] CAP_K
+       2 125 kHz), [10] EQ_CAPTURE, [13:12] DET_LOG2K (1 or 2), [18:16] CAP_K.
+       The fields read back as written.
    * - 0x04
      - CH_SYNC_WORD
      - RW
@@ -334,7 +339,8 @@ Channel registers, at ``0x400 + 0x80 c``:
      - CH_THRESHOLD
      - RW
      - 0x004000A0
-     - [11:0] PAR_THR, Q8.4; [27:16] CAP_THR, Q8.4, values below 72 (4.5,
+     - [11:0] PAR_THR, Q8.4, read when the peak unit starts on each window
+       and acting from then on; [27:16] CAP_THR, Q8.4, values below 72 (4.5,
        which includes the reset value) act as 72 and read back as written
    * - 0x0C
      - CH_NCO_FREQ
@@ -345,7 +351,7 @@ Channel registers, at ``0x400 + 0x80 c``:
      - CH_GAIN
      - RW
      - 0x000C0100
-     - [15:0] GAIN, Q8.8; [20:16] LLR_SHIFT
+     - [15:0] GAIN, Q8.8; [20:16] LLR_SHIFT, a mode field
    * - 0x14
      - CH_STATUS
      - RO, W1C on [4]
@@ -418,7 +424,10 @@ Channel registers, at ``0x400 + 0x80 c``:
      - WC
      - 0
      - samples accepted while the channel was inactive, including those
-       between the disabling write and the deactivation
+       between the disabling write and the deactivation. Every accepted
+       sample of a channel below NUM_CHANNELS is either written to its ring
+       or counted here. A sample accepted before the disabling write may
+       still be written.
    * - 0x64
      - CH_SATURATED
      - WC
@@ -432,6 +441,9 @@ Channel registers, at ``0x400 + 0x80 c``:
 
 Requests that meet
 ------------------
+
+The cycle of an APB read or write is its access phase: a read returns the
+value in that cycle, and a write acts at its end.
 
 .. list-table::
    :header-rows: 1
@@ -458,5 +470,10 @@ Requests that meet
    * - ENABLE cleared and set again before the old job retires
      - the enable is held pending (PENDING set) and takes effect when the old job
        has retired
-   * - Mode fields written while the channel is enabled
+   * - Mode fields written while the channel is enabled (SF, BW, the sync
+       word, DET_LOG2K, EQ_CAPTURE and LLR_SHIFT, sampled when the channel
+       becomes active)
      - no effect until the next enable
+   * - PAR_THR written while the peak unit works on a window of the channel
+     - PAR_THR is read when the peak unit starts on each window, and acts
+       from the next window on

@@ -64,9 +64,11 @@ SRAM holds 1,235,776 bits.
   most six channels, because their 768-sample ring is too short for the
   training chain at seven or eight, and `vrx_top` stops at elaboration above
   that.
-- Abort records leave in turn across channels within NUM_CHANNELS + 1 cycles,
-  and the output takes control and LLR bursts in turn when both wait, so
-  neither kind waits behind more than one burst of the other.
+- Abort records leave in turn across channels within NUM_CHANNELS + 1 cycles.
+  Control and LLR bursts take turns where they enter the output FIFO when both
+  wait, so neither kind is passed there by more than one burst of the other.
+  At m_axis a burst also waits behind every beat already in that FIFO (up to
+  256).
 - APB4 register file with per-channel configuration, status and statistics,
   interrupts, a 64-bit timestamp counter, and metadata carrying the arrival
   time, RSSI, SNR and the offset estimates in Q11.8.
