@@ -232,8 +232,9 @@ Timestamp capture
 The 64-bit timestamp counter counts clock cycles. It is zero in the first cycle
 after reset, counts every cycle and can be loaded by software. Whenever a sample of a channel
 is accepted whose index is a multiple of 256, the ingest keeps the counter value
-and that index as the channel's newest capture. The receiver copies the capture
-into the packet at the offset solution and reports it with the signed offset
+and that index as the channel's newest capture. The receiver copies the newest
+capture into the packet when it processes the record of header symbol h_p, and
+reports it with the signed offset
 from the captured sample to the header start. The header start is the true
 boundary of the first header symbol, ``H_0 + T_c - t'`` (Header below),
 so OFFSET carries the fraction of t' in 2^-8 sample.
@@ -421,19 +422,29 @@ peak bins with a reference bin r, which is 0 at the start of the aligned grid
 and then the peak bin of the last aligned window accepted as preamble. A
 window whose peak is within one bin of r modulo N is still preamble, and at
 most ``9 - K`` such windows may follow detection. The first window that is not
-preamble must peak at ``s1 + r`` and the next at ``s2 + r``, each within one bin
-modulo N. Once ``9 - K`` preamble windows have followed detection, the next
+preamble must peak at ``s1 + r`` and the next at ``s2 + r``, each within three
+bins modulo N. Once ``9 - K`` preamble windows have followed detection, the next
 window is checked as the sync word only. Taking r from the aligned windows
 instead of from U keeps the search windows' bias out of the test, which
 otherwise fails about one noise-free packet in a hundred at K = 2.
+
+The sync word gets three bins of slack because of multipath. An echo d samples
+behind the first path adds a second tone d bins away, with a phase against the
+first that depends on the chirp's cyclic shift. The integer peak of a shifted
+chirp can therefore sit on the other path, or between the two, from the
+preamble window that set r. For example, with taps 0.91 and 0.39 e^(j pi)
+1.3 samples apart at SF 7, a second sync-word window peaked two bins below
+``s2 + r``. Two near-equal paths two samples apart give offsets of up to three
+bins in a double-precision study, and single echoes of 0.3 to 0.5 at up to 3
+samples give at most one.
 
 The fractional peak of the last aligned window accepted as preamble, as a
 signed offset from 0 modulo N, replaces U' for the offset solution. When no
 aligned preamble window was seen, U' stays ``U - R``.
 Aligned windows do not use the PAR flag. Anything else counts a sync
 failure and returns the channel to SEARCH with a fresh grid that starts at the
-next window start on the aligned grid. s1 and s2 must be more than one bin away
-from 0 and from each other, modulo N.
+next window start on the aligned grid. s1 and s2 must lie more than four bins
+from 0 modulo N, so that a sync-word window is never taken for preamble.
 
 Offset solution
 ~~~~~~~~~~~~~~~
@@ -621,14 +632,47 @@ window placed from the strong path takes 4 samples of the next symbol, which
 leaves about -14 dB of intersymbol interference. A path i samples earlier than
 the strongest sits i bins lower in the down-chirp spectrum, because a larger
 timing t lowers the peak ``f - t``. The peak record of every down-dechirped
-window therefore carries EARLY, a 31-bit map whose bit ``i - 2`` is set when
-``16 P[(k - i) mod N] > P[k]``, for i = 2 to 32, with k the peak bin. Bin k - 1
-is left out because it belongs to the main lobe of a fractional peak. vrx_sync
-keeps the map of D1 in the channel context (31 bits). Once the header gives M,
-e is the largest i up to M/8 whose bit is set, or 0, and every OFDM window of
-the packet and the search grid after it move e samples earlier. In the example the bit of i = 6 is
-set (0.49 against 1/16), so e = 6. In the mirrored channel (1.0 at delay 0,
-0.7 at delay 6) the weaker path lies above the peak, and e = 0.
+window therefore carries EARLY, a 31-bit map of the bins below the peak.
+
+The map is taken on windowed bins, because the rectangular window's leakage
+from a single path whose fraction is near -1/2 already reaches -10 dB two bins
+below its peak. For each bin m, with X the complex mantissas as stored (indices
+modulo L), the peak unit forms
+
+``Y[m] = X[m] - ((X[m-1] + X[m+1]) >>> 2)``
+
+for I and Q apart, with the sum taken at full width and shifted arithmetically.
+This is the transform of the window ``1 - cos(2 pi n / L) / 2``, whose leakage
+two bins or more from a tone stays about 22 dB below the tone at every
+fraction. The magnitude is estimated with shifts, from ``A = max(|Y_I|, |Y_Q|)``
+and ``B = min(|Y_I|, |Y_Q|)``, as
+
+``|Y| = max(A, A - (A >> 3) + (B >> 1))``,
+
+which is within 3% of the true magnitude. Bit ``i - 2`` of EARLY is set when
+``8 |Y[(k - i) mod L]| > |Y[k]|``, for i = 2 to 32, with k the peak bin of the
+record. Bin k - 1 is left out because it belongs to the main lobe of a
+fractional peak. A path is therefore taken as significant down to about 18 dB
+below the strongest, so a path of 0.24 (12.4 dB down) is found with room for
+the scalloping of a path between samples.
+
+vrx_sync keeps the map of the fine down window in the channel context (31
+bits). That is the window whose fractional peak gives F_D: DF away from the
+edges, and the stronger of E1 and E2 near them. These windows start within
+about a sample of a down-chirp boundary, so no phase step falls inside them.
+D1 holds a chirp boundary at t', and the step there spreads even a single
+path past the threshold, so its map is not used. Once the header gives M, e is
+the largest i up to M/8 whose bit is set, or 0, and every OFDM window of the
+packet and the search grid after it move e samples earlier. In the example the
+bit of i = 6 is set (0.7 against 1/8 of 1.0), so e = 6. In the mirrored channel
+(1.0 at delay 0, 0.7 at delay 6) the weaker path lies above the peak, and e = 0.
+
+In a double-precision study of a single noise-free path, with the fraction
+swept in 1/64-bin steps and the window starting up to two samples from the
+chirp boundary, no bit was set, and a path of 0.24 five or five and a half
+samples before the strongest was found in every trial. Noise lowers that
+margin. At low SNR a noise bin can pass 1/8 of the peak, which moves the
+windows earlier but stays inside the prefix for a single path.
 
 Training and channel estimate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1253,8 +1297,9 @@ Errors and mode changes
    * - Event
      - Outcome
    * - A packet job aborted (overflow or overrun)
-     - the channel returns to SEARCH with a fresh grid starting at the first
-       window start after the abort
+     - the channel returns to SEARCH with a fresh grid starting at the end of
+       the aborted window, its start plus its length (for a pair, of the
+       second window)
    * - Header CRC or field check fails
      - no metadata, header error counter, interrupt, back to search
    * - Sync word mismatch
@@ -1287,7 +1332,7 @@ after the APB write that sets its ENABLE bit (the shared state machine may be
 busy with another channel's record). Samples of the channel accepted before
 that are dropped and counted in CH_DROPPED, so software waits for SEARCH before
 it starts the channel's samples. Mode fields of a channel (SF, BW, sync word,
-K) are sampled when the channel becomes active. Enabling a channel restarts its
+K, EQ_CAPTURE and LLR_SHIFT) are sampled when the channel becomes active. Enabling a channel restarts its
 SEQUENCE at zero and leaves its counters unchanged. Out-of-range values act as the nearest legal one: SF below 7
 as 7 and above MAX_SF as MAX_SF, BW 3 as 2, DET_LOG2K 0 as 1 and 3 as 2.
 K is at most 4 because a run of 8 windows ends so late in the eight-chirp
