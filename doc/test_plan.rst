@@ -112,6 +112,14 @@ testbench reads registers with a mask, so CH_FREQ and CH_TIME are compared on
 the bits that every value within that tolerance shares, and not at all when
 the tolerance band crosses zero.
 
+A case listed in ``dv/tests/known_failures.txt`` counts as a known failure
+only when it fails on nothing but the checks and channels that its line names.
+In ``test-top`` the testbench must pass and the model may miss only the named
+intent checks. In ``test-evm`` the named channels may also miss the EVM
+target, while the scoreboard, the bursts of every channel and the EVM of every
+other channel must pass. Any other failure of a listed case fails the run, and
+so does a line that the runners cannot parse.
+
 Most cases send their samples faster than real time to keep the run short.
 The case's gap between samples is written to TICK_CYCLES as well, so
 deadlines still count samples and only the FFT's spare time between jobs

@@ -179,12 +179,14 @@ def decibels(error, power):
 def measure(case, bursts, evm):
     """EVM of every capture-mode packet at the port, against the sent points.
 
-    Returns the report lines and the list of failures.
+    Returns the report lines, the list of failures and the (channel, failure) of every
+    packet whose EVM is above the target.
     """
     target = evm["target_db"]
     around = evm.get("around_slip")
     lines = []
     failures = []
+    above = []
     for session in case.sessions():
         if not session.plan.eq_capture:
             continue
@@ -220,8 +222,8 @@ def measure(case, bursts, evm):
                              f"model {reference:.1f} dB, {sent.get('channel', 'resampled')} "
                              "channel)")
                 if not value <= target:
-                    failures.append(f"ch {channel}: EVM {value:.1f} dB over {count} symbols "
-                                    f"above the target of {target} dB")
+                    above.append((channel, f"ch {channel}: EVM {value:.1f} dB over {count} "
+                                           f"symbols above the target of {target} dB"))
                 if around is not None:
                     slips = record.get("slips", [])
                     if not slips:
@@ -238,7 +240,7 @@ def measure(case, bursts, evm):
                                             f"{what} after symbol {symbol}")
     if not lines and not failures:
         failures.append("no capture-mode packet to measure")
-    return lines, failures
+    return lines, failures, above
 
 
 def untracked_receiver(session):
@@ -306,14 +308,15 @@ def untracked_check(case, evm):
 def run_case(path, form, build_errors):
     """Generate, simulate and measure one case in its short or full form.
 
-    Returns (passed, reason, lines, seconds, ran), where ran says that the simulation
-    reached its verdict. A case without a short form runs whole.
+    Returns (passed, reason, lines, seconds, misses). misses holds the (check, channel)
+    of every intent problem and every channel above the EVM target when nothing else
+    failed, and is None otherwise. A case without a short form runs whole.
     """
     start = time.monotonic()
     spec = json.loads(path.read_text())
     spec.setdefault("name", path.stem)
     if spec["name"] != path.stem:
-        return False, "name does not match the file name", [], 0.0, False
+        return False, "name does not match the file name", [], 0.0, None
     if form == "short" and "short" in spec["evm"]:
         spec = short_form(spec)
     else:
@@ -321,13 +324,17 @@ def run_case(path, form, build_errors):
     out = BUILD_DIR / "cases" / f"{path.stem}_{form}"
     out.mkdir(parents=True, exist_ok=True)
     if build_errors.get(spec["build"]):
-        return False, build_errors[spec["build"]], [], time.monotonic() - start, False
+        return False, build_errors[spec["build"]], [], time.monotonic() - start, None
 
     case, error, exempt, problems = generate(spec, out)
     if error:
-        return False, "; ".join([error] + problems), [], time.monotonic() - start, False
+        return False, "; ".join([error] + problems), [], time.monotonic() - start, None
     lines = []
-    failures = [f"intent: {problem}" for problem in problems]
+    failures = []
+    missed = [f"intent: {problem}" for problem in problems]
+    misses = run_top.intent_misses(problems)
+    if misses is None:
+        failures, missed = missed, []
     if "untracked_above_db" in spec["evm"]:
         lines, untracked = untracked_check(case, spec["evm"])
         failures += untracked
@@ -353,7 +360,7 @@ def run_case(path, form, build_errors):
                              timeout=SIM_TIMEOUT_S)
     except subprocess.TimeoutExpired:
         return False, f"wall-clock time-out after {SIM_TIMEOUT_S} s", lines, \
-            time.monotonic() - start, False
+            time.monotonic() - start, None
     text = sim.stdout + sim.stderr
     (out / "sim.log").write_text(" ".join(cmd) + "\n" + text)
 
@@ -366,10 +373,14 @@ def run_case(path, form, build_errors):
     elif sim.returncode != 0:
         failures.append(f"exit status {sim.returncode} after TEST PASSED")
 
-    measured, problems = measure(case, observed_bursts(text), spec["evm"])
+    measured, problems, above = measure(case, observed_bursts(text), spec["evm"])
     lines += measured
     failures += problems
-    return not failures, "; ".join(failures), lines, time.monotonic() - start, bool(verdicts)
+    missed += [failure for _, failure in above]
+    if misses is not None:
+        misses |= {("evm", channel) for channel, _ in above}
+    return not failures and not missed, "; ".join(failures + missed), lines, \
+        time.monotonic() - start, None if failures else misses
 
 
 def model_figures(path, form):
@@ -413,6 +424,13 @@ def main():
     parser.add_argument("--model", action="store_true",
                         help="print the model's EVM of every case without simulating")
     args = parser.parse_args()
+
+    try:
+        known = run_top.read_known_failures()
+    except (OSError, ValueError) as error:
+        print(f"known failures: {error}")
+        print("0 passed, 1 failed")
+        return 1
 
     paths = evm_cases()
     if args.case:
@@ -462,17 +480,16 @@ def main():
 
     # Longest cases start first so that they do not finish alone at the end.
     paths.sort(key=planned_cycles, reverse=True)
-    known = run_top.read_known_failures()
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {pool.submit(run_top.slotted(run_case), path, form, build_errors): path.stem for path in paths}
         for future in concurrent.futures.as_completed(futures):
             name = futures[future]
             try:
-                ok, reason, lines, seconds, ran = future.result()
+                ok, reason, lines, seconds, misses = future.result()
             except Exception as error:  # a crash in one case is that case's failure
-                ok, reason, lines, seconds, ran = False, f"runner error: {error!r}", [], 0.0, \
-                    False
+                ok, reason, lines, seconds, misses = False, f"runner error: {error!r}", [], \
+                    0.0, None
             for line in lines:
                 print(f"  {name}: {line}")
             if ok:
@@ -481,12 +498,11 @@ def main():
                 print(f"PASS {name} ({seconds:.0f} s){note}", flush=True)
             else:
                 failed += 1
-                # A listed case is excused only when its simulation reached a verdict.
-                if name in known and ran:
+                if run_top.excused(known, name, misses):
                     known_failed += 1
-                    reason += f" [known failure: {known[name]}]"
+                    reason += f" [known failure: {run_top.named(known[name])}]"
                 elif name in known:
-                    reason += " [listed as a known failure, but it did not run to a verdict]"
+                    reason += f" [listed for {run_top.named(known[name])} only]"
                 print(f"FAIL {name} ({seconds:.0f} s): {reason}", flush=True)
 
     summary = f"{passed} passed, {failed} failed"

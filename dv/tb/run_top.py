@@ -54,6 +54,23 @@ SIM_TIMEOUT_FULL_S = 4 * 3600
 LARGE_SOURCE_BYTES = 4000000
 VERDICT = re.compile(r"^TEST (PASSED|FAILED) (\S+?)(?:: (.*))?$")
 
+# The model's intent problems by check, as gen_case.py words them after "channel N: "
+INTENT_CHECKS = {
+    "received": r"\d+ good headers received, \d+ sent",
+    "header": r"packet \d+: header [0-9a-f]+, sent [0-9a-f]+",
+    "f": r"packet \d+: f \S+, sent \S+",
+    "e": r"packet \d+: e \S+, the earliest path comes \d+ samples early",
+    "start": r"packet \d+: header start \S+, sent \S+",
+    "equalized": r"packet \d+: \d+ equalized symbols off their sent point",
+    "bits": r"packet \d+: \d+ hard bit errors",
+    "header_errors": r"fewer header errors than bad headers sent",
+    "sync_fails": r"fewer sync failures than mismatched sync words sent",
+    "captures": r"\d+ captures, \d+ intended",
+}
+# evm is a channel above the EVM target at the port, measured by run_evm.py
+KNOWN_CHECKS = set(INTENT_CHECKS) | {"evm"}
+KNOWN_LINE = re.compile(r"(\S+)((?: \w+:\d+(?:,\d+)*)+) -- \S.*")
+
 
 def cpu_count():
     try:
@@ -234,10 +251,11 @@ def generate_helpers(case, out):
 
 
 def run_case(path, build_errors):
-    """Generate and simulate one case, returning (passed, reason, seconds, judged).
+    """Generate and simulate one case, returning (passed, reason, seconds, misses).
 
-    judged is true when the testbench itself reached a verdict, which is the only
-    kind of failure that a known-failure line may excuse.
+    misses holds the (check, channel) of every intent problem of the model when the
+    testbench passed and nothing else failed, and is None after any other failure.
+    Only these misses can be excused by a known-failure line.
     """
     start = time.monotonic()
     name = path.stem
@@ -247,10 +265,10 @@ def run_case(path, build_errors):
         case = load_case(path)
         mode, source, max_cycles, ready_pct = case_plan(case)
     except (OSError, ValueError, KeyError, TypeError) as error:
-        return False, f"bad case description: {error}", time.monotonic() - start, False
+        return False, f"bad case description: {error}", time.monotonic() - start, None
 
     if build_errors.get(case["build"]):
-        return False, build_errors[case["build"]], time.monotonic() - start, False
+        return False, build_errors[case["build"]], time.monotonic() - start, None
 
     error = None
     intent = []
@@ -259,7 +277,7 @@ def run_case(path, build_errors):
     elif mode in HELPER_MODES:
         error = generate_helpers(case, out)
     if error:
-        return False, error, time.monotonic() - start, False
+        return False, error, time.monotonic() - start, None
 
     seed = zlib.crc32(name.encode()) % 1000000 + 1
     timeout = SIM_TIMEOUT_FULL_S if case.get("full") is True else SIM_TIMEOUT_S
@@ -277,7 +295,7 @@ def run_case(path, build_errors):
     try:
         sim = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
-        return False, f"wall-clock time-out after {timeout} s", time.monotonic() - start, False
+        return False, f"wall-clock time-out after {timeout} s", time.monotonic() - start, None
     text = sim.stdout + sim.stderr
     (out / "sim.log").write_text(" ".join(cmd) + "\n" + text)
 
@@ -285,38 +303,76 @@ def run_case(path, build_errors):
     verdicts = [match for match in verdicts if match]
     seconds = time.monotonic() - start
     if not verdicts:
-        return False, "no verdict line: " + last_error(text, f"exit status {sim.returncode}"), seconds, False
+        return False, "no verdict line: " + last_error(text, f"exit status {sim.returncode}"), seconds, None
     verdict = verdicts[0]
     missed = "; intent: " + "; ".join(intent) if intent else ""
     if verdict.group(1) == "FAILED":
-        return False, (verdict.group(3) or "no reason given") + missed, seconds, \
-            verdict.group(2) == name
+        return False, (verdict.group(3) or "no reason given") + missed, seconds, None
     if verdict.group(2) != name:
-        return False, f"verdict names {verdict.group(2)}", seconds, False
+        return False, f"verdict names {verdict.group(2)}", seconds, None
     if sim.returncode != 0:
         return False, "exit status {} after TEST PASSED: {}".format(
-            sim.returncode, last_error(text, "no error text")), seconds, False
-    # The hardware agreed with the model, but the model missed what the case was sent for
-    if intent:
-        return False, missed[2:], seconds, True
+            sim.returncode, last_error(text, "no error text")), seconds, None
 
     # Every expect_log pattern must match some line of the simulation output
     lines = text.splitlines()
     for pattern in case.get("expect_log", []):
         if not any(re.search(pattern, line) for line in lines):
-            return False, f"no output line matches expect_log {pattern!r}", seconds, False
-    return True, "", seconds, True
+            return False, f"no output line matches expect_log {pattern!r}" + missed, seconds, None
+
+    # The hardware agreed with the model, but the model missed what the case was sent for
+    if intent:
+        return False, missed[2:], seconds, intent_misses(intent)
+    return True, "", seconds, set()
 
 
 def read_known_failures():
+    """Map every listed case to the set of (check, channel) failures that its line excuses.
+
+    Raises ValueError on a line that does not parse, so that the run fails.
+    """
     known = {}
-    if KNOWN_FAILURES.exists():
-        for line in KNOWN_FAILURES.read_text().splitlines():
-            line = line.strip()
-            if line and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
+    for number, line in enumerate(KNOWN_FAILURES.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        match = KNOWN_LINE.fullmatch(line)
+        if not match:
+            raise ValueError(f"{KNOWN_FAILURES.name} line {number} does not parse: {line}")
+        name = match.group(1)
+        if name in known:
+            raise ValueError(f"{KNOWN_FAILURES.name} line {number}: {name} is listed twice")
+        known[name] = set()
+        for item in match.group(2).split():
+            check, channels = item.split(":")
+            if check not in KNOWN_CHECKS:
+                raise ValueError(f"{KNOWN_FAILURES.name} line {number}: unknown check {check}")
+            known[name] |= {(check, int(channel)) for channel in channels.split(",")}
     return known
+
+
+def intent_misses(problems):
+    """The (check, channel) of every intent problem, or None if one is not understood."""
+    misses = set()
+    for problem in problems:
+        match = re.fullmatch(r"channel (\d+): (.*)", problem)
+        check = match and next((check for check, pattern in INTENT_CHECKS.items()
+                                if re.fullmatch(pattern, match.group(2))), None)
+        if not check:
+            return None
+        misses.add((check, int(match.group(1))))
+    return misses
+
+
+def excused(known, name, misses):
+    """A listed case is excused when it failed only on misses that its line names."""
+    return name in known and bool(misses) and misses <= known[name]
+
+
+def named(misses):
+    checks = sorted({check for check, _ in misses})
+    return " ".join(check + ":" + ",".join(str(channel) for other, channel in sorted(misses)
+                                          if other == check) for check in checks)
 
 
 def main():
@@ -334,6 +390,13 @@ def main():
                         help="run on the builds already in the build folder")
     args = parser.parse_args()
     start = time.monotonic()
+
+    try:
+        known = read_known_failures()
+    except (OSError, ValueError) as error:
+        print(f"known failures: {error}")
+        print("0 passed, 1 failed, 0 skipped")
+        return 1
 
     if args.case:
         paths = [CASE_DIR / (args.case + ".json")]
@@ -408,7 +471,6 @@ def main():
         print(f"{len(build_errors) - failed} passed, {failed} failed")
         return 1 if failed else 0
 
-    known = read_known_failures()
     passed = failed = known_failed = 0
     def expected_length(path):
         try:
@@ -422,18 +484,20 @@ def main():
         futures = {pool.submit(slotted(run_case), path, build_errors): path.stem for path in paths}
         for future in concurrent.futures.as_completed(futures):
             name = futures[future]
-            ok, reason, seconds, judged = future.result()
+            ok, reason, seconds, misses = future.result()
             if ok:
                 passed += 1
                 note = " (listed as a known failure)" if name in known else ""
                 print(f"PASS {name} ({seconds:.0f} s){note}", flush=True)
-            elif name in known and judged:
+            elif excused(known, name, misses):
                 failed += 1
                 known_failed += 1
-                print(f"FAIL {name} ({seconds:.0f} s): {reason} [known failure: {known[name]}]", flush=True)
+                print(f"FAIL {name} ({seconds:.0f} s): {reason} "
+                      f"[known failure: {named(known[name])}]", flush=True)
             else:
                 failed += 1
-                print(f"FAIL {name} ({seconds:.0f} s): {reason}", flush=True)
+                note = f" [listed for {named(known[name])} only]" if name in known else ""
+                print(f"FAIL {name} ({seconds:.0f} s): {reason}{note}", flush=True)
 
     # Wall time of the whole run, for the CI time in the README
     print(f"wall time {time.monotonic() - start:.0f} s: build {build_seconds:.0f} s, "
