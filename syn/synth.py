@@ -35,7 +35,7 @@ UNITS = ("vrx_ingest", "vrx_sched", "vrx_fft", "vrx_peak", "vrx_sync", "vrx_ofdm
 
 problems = []
 lines = []
-netlist_macros = {}
+stat_macros = {}
 
 
 def say(text=""):
@@ -136,22 +136,23 @@ def report_cells(libraries):
     if not cells or not area:
         fail("cell count or area not found in synth_stat.txt")
         return
+
+    # The chip area counts each macro at its liberty area
     macro_count = 0
-    macro_area = 0.0
+    liberty_area = 0.0
     for count, name in re.findall(r"^\s*(\d+)\s+\S+\s+(fake\w+)\s*$", text, re.M):
         library = next((lib for lib in libraries if pathlib.Path(lib).stem == name), None)
         match = library and re.search(r"area\s*:\s*([\d.]+)", pathlib.Path(library).read_text())
         if not match:
             fail(f"no area for macro {name}")
             continue
-        netlist_macros[name] = int(count)
+        stat_macros[name] = int(count)
         macro_count += int(count)
-        macro_area += int(count) * float(match.group(1))
+        liberty_area += int(count) * float(match.group(1))
     total = float(area.group(1))
     say("Cells and area")
-    say(f"  standard cells       {int(cells.group(1)) - macro_count:>10,}   {total - macro_area:>12,.1f} um^2")
-    say(f"  macros               {macro_count:>10,}   {macro_area:>12,.1f} um^2")
-    say(f"  total                {int(cells.group(1)):>10,}   {total:>12,.1f} um^2")
+    say(f"  standard cells       {int(cells.group(1)) - macro_count:>10,}   {total - liberty_area:>12,.1f} um^2")
+    say(f"  macros               {macro_count:>10,}")
     say()
 
 
@@ -235,7 +236,6 @@ def report_rams(mapped, logical):
     say("SRAM (RAM wrapper instances)")
     say(f"  {'instance':<44} {'depth x width':>14} {'bits':>10}   macros")
     total_logical = 0
-    total_macro = 0
     macro_use = {}
     wrappers = [name for name in mapped if base_name(name) in RAM_WRAPPERS]
     if not wrappers:
@@ -259,21 +259,63 @@ def report_rams(mapped, logical):
         say(f"  {path:<44} {f'{depth} x {width}':>14} {bits:>10,}   {placed or 'registers'}")
     say(f"  {'logical bits':<44} {'':>14} {total_logical:>10,}")
     say()
-    say("  macro                 count   bits each       bits   in netlist")
-    for macro, count in sorted(macro_use.items()):
-        depth, width = (int(value) for value in re.findall(r"(\d+)x(\d+)", macro)[0])
-        total_macro += count * depth * width
-        say(f"  {macro:<20} {count:>6} {depth * width:>11,} {count * depth * width:>10,}"
-            f"   {netlist_macros.get(macro, 0):>10}")
-    say(f"  {'macro bits':<20} {'':>6} {'':>11} {total_macro:>10,}")
-    if any(netlist_macros.get(macro, 0) != count for macro, count in macro_use.items()):
-        say("  note: synthesis removed macros whose read data reaches no output")
-    say(f"  budget 1.25 Mbit = {int(SRAM_LIMIT_BITS):,} bits: logical "
-        f"{'fits' if total_logical <= SRAM_LIMIT_BITS else 'EXCEEDS'}, macro "
-        f"{'fits' if total_macro <= SRAM_LIMIT_BITS else 'EXCEEDS'}")
-    say()
     if total_logical > SRAM_LIMIT_BITS:
-        fail(f"logical SRAM {total_logical:,} bits over 1.25 Mbit")
+        fail(f"logical SRAM {total_logical:,} bits over the budget of {SRAM_LIMIT_BITS:,} bits")
+    report_macros(total_logical, macro_use)
+
+
+def netlist_macros():
+    netlist = RESULTS / "1_2_yosys.v"
+    if not netlist.exists():
+        return {}
+    counts = {}
+    for name in re.findall(r"^\s*(fake(?:ram|regfile)\w*)\s+\S+\s*\(", netlist.read_text(), re.M):
+        counts[name] = counts.get(name, 0) + 1
+    return counts
+
+
+def lef_area(macro):
+    lef = pathlib.Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "lef" / f"{macro}.lef"
+    if not lef.exists():
+        return None
+    match = re.search(r"^\s*SIZE\s+([\d.]+)\s+BY\s+([\d.]+)\s*;", lef.read_text(), re.M)
+    return float(match.group(1)) * float(match.group(2)) if match else None
+
+
+def report_macros(total_logical, wrapper_macros):
+    counts = netlist_macros()
+    say("SRAM macros in the netlist (outline area from the platform LEF)")
+    say("  macro                 count   bits each       bits   um^2 each        um^2")
+    total_count = total_bits = 0
+    total_area = 0.0
+    for macro, count in sorted(counts.items()):
+        depth, width = (int(value) for value in re.findall(r"(\d+)x(\d+)", macro)[0])
+        area = lef_area(macro)
+        if area is None:
+            fail(f"no SIZE for {macro} in the platform LEF")
+            continue
+        total_count += count
+        total_bits += count * depth * width
+        total_area += count * area
+        say(f"  {macro:<20} {count:>6} {depth * width:>11,} {count * depth * width:>10,}"
+            f" {area:>11,.1f} {count * area:>11,.1f}")
+    say(f"  {'instantiated':<20} {total_count:>6} {'':>11} {total_bits:>10,} {'':>11}"
+        f" {total_area:>11,.1f}")
+    if not counts:
+        fail("no SRAM macros found in the synthesized netlist")
+    if counts != stat_macros:
+        fail("the macros of the netlist and of synth_stat.txt differ")
+    if counts != wrapper_macros:
+        say("  note: synthesis removed macros whose read data reaches no output")
+    say(f"  budget {SRAM_LIMIT_BITS:,} bits: instantiated {total_bits:,} bits "
+        f"({total_bits / SRAM_LIMIT_BITS:.2f} times the budget), logical {total_logical:,} bits")
+
+    # The delivered build is the macro netlist, so its bits are the ones that count
+    if total_bits > SRAM_LIMIT_BITS:
+        fail(f"SRAM budget missed: the netlist instantiates {total_bits:,} bits in "
+             f"{total_count} macros ({total_area:,.1f} um^2), over the budget of "
+             f"{SRAM_LIMIT_BITS:,} bits (logical {total_logical:,} bits)")
+    say()
 
 
 def report_roms(modules):
@@ -540,6 +582,8 @@ def main():
         timing(libraries, units)
     report_units(cells_by_unit)
     say("synth: " + ("PASS" if not problems else f"FAIL ({len(problems)} problems)"))
+    for problem in problems:
+        say(f"  {problem}")
     text = "\n".join(lines) + "\n"
     (BUILD / "report.txt").write_text(text)
     print(text, end="")

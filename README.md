@@ -9,7 +9,8 @@ offset from the chirps, decodes the header and turns the OFDM symbols into
 max-log LLRs, which leave with the packet metadata and an end status on one
 AXI4-Stream output. One FFT engine and one earliest-deadline-first scheduler
 serve all channels, the block has exactly four general multipliers, and its
-SRAM holds 1,235,776 bits.
+RAMs hold 1,235,776 bits, which the asap7 build places in 2,277,376 bits of
+SRAM macros.
 
 ```
  s_axis --> vrx_ingest --(write)--> ring RAM (8 x 6144 x 20) --(read)--+
@@ -147,7 +148,7 @@ same deadlines in ticks. The test plan names them.
 | Wrong window moves at 5 dB SNR in the model, 12 packets of 1,024 symbols, M = 64 to 256, +-20 ppm | 0.098% of symbols (the former single-reading rule 7.07%) | none set | `slip-study` |
 | OFDM payload symbol with tracking, hand-off cycles | 1,393 at M = 64, 5,274 at M = 256 | 10,800 at M = 64 (eight 500 kHz channels) | `test-ofdm` |
 | Least slack of any chain of a packet against the ring when its window is offered, eight channels at MAX_SF 12 | 1,858 samples (header), against a demand bound of 100 | not below the demand bound | `chain-bound` |
-| SRAM, logical bits | 1,235,776 | at most 1,250,000 | `synth` |
+| SRAM of the asap7 macros in the netlist, beside the logical bits of the RAM wrappers | 2,277,376 bits in 34 macros, over the target (96,427 um^2 by the platform's LEF sizes, logical 1,235,776 bits) | at most 1,250,000 bits | `synth` |
 | General multipliers | 4 | 4 | `synth` |
 | Standard cells after synthesis (plus 34 macros) | 203,512 | | `synth` |
 | Cells after synthesis, small build (NUM_CHANNELS 1, MAX_SF 8) | 114,418 (plus 12 macros) | | `gate-synth` |
@@ -163,8 +164,9 @@ plan. A figure marked `test-top-full`, `frac-full` or `evm-full` is run
 outside CI. The figures of `test-top-full`, `frac-full` and `evm-full` come
 from the previous release's RTL (see Known issues). The synthesis figures come
 from one run of the RTL before its last scheduler and sync changes were
-merged. The `gate-synth` and `gate-reset` figures come from the RTL before the
-filtered slip decision of vrx_sync.
+merged, except the SRAM figures, which come from `make synth` on this
+release's RTL. The `gate-synth` and `gate-reset` figures come from the RTL
+before the filtered slip decision of vrx_sync.
 
 ## Known issues
 
@@ -325,8 +327,11 @@ weakness found by a test, a probe or a review, with its reason.
   with the rewrite of the context store, and m32 was drawn in its place. The
   old text of m06, m09 and m21 occurs twice in its file, so their line
   numbers must be kept exact.
-- The asap7 fakeram macros hold 2,277,376 bits for the 1,235,776 logical bits,
-  mostly because the 20-bit ring words sit in 39-bit macros.
+- The asap7 build misses the SRAM budget of 1,250,000 bits, and `make synth`
+  fails on it. Its 34 fakeram macros hold 2,277,376 bits (1.82 times the
+  budget, 96,427 um^2 by the platform's LEF sizes) for 1,235,776 logical bits.
+  Most of the excess is the ring, whose 20-bit words sit in 24
+  `fakeram7_2048x39` (1,916,928 bits, 933,888 of them unused, 81,287 um^2).
 - The register port decodes addresses in the setup phase, so an APB access
   phase without a setup phase (a protocol violation) writes nothing and reads
   zero.
