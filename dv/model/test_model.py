@@ -21,6 +21,9 @@ import vrx_model as model  # noqa: E402
 import vrx_track as track  # noqa: E402
 import vrx_tx as tx  # noqa: E402
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tb"))
+import run_top  # noqa: E402
+
 CASE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
 
 results = []
@@ -1179,16 +1182,11 @@ def check_files(stim, expect):
             assert fields[0] == "E" and len(fields) == 5, line
 
 
-def known_failures():
-    """Names of the cases in the known failures of the top-level and EVM runs."""
-    path = os.path.join(CASE_DIR, "..", "known_failures.txt")
-    names = set()
-    with open(path) as handle:
-        for line in handle:
-            line = line.strip()
-            if line and not line.startswith("#"):
-                names.add(line.split()[0])
-    return names
+def known_miss(name, problems):
+    """True when every intent problem of the case is a failure that its known-failure line names."""
+    known = run_top.read_known_failures()
+    misses = run_top.intent_misses(problems)
+    return misses is not None and run_top.excused(known, name, misses)
 
 
 def short_evm_form(spec):
@@ -1214,8 +1212,8 @@ def case_check(path):
             spec = short_evm_form(spec)
         case = gen_case.Case(spec)
         problems = case.check_intent()
-        # A case listed as a known failure may miss its intent here, as it does at the top
-        if problems and case.name in known_failures():
+        # A listed case may miss here exactly the checks that its line names
+        if problems and known_miss(case.name, problems):
             print(f"  {case.name} (known failure): {'; '.join(problems)}")
         else:
             assert not problems, problems
