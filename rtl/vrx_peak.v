@@ -6,7 +6,7 @@
 // forms THR times the total rounded to 17 significant bits for the PAR test,
 // then vrx_peak_frac borrows it for the fractional estimate, and the record
 // waits in its output register until vrx_sync takes it. vrx_peak_early builds the
-// earliest-path map of down-dechirped windows from the same power stream.
+// earliest-path map of down-dechirped windows from the same stream of bins.
 `include "vrx_defs.vh"
 
 module vrx_peak #(
@@ -510,19 +510,19 @@ module vrx_peak #(
 
   // Earliest-path map
   vrx_peak_early u_early (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (early_start),
-      .down       (early_down),
-      .last       (job_last_reg),
-      .power_valid(stage_b_valid_reg),
-      .power      (power_b_reg),
-      .bin        (bin_b_reg),
-      .peak_move  (greater_reg),
-      .peak_power (peak_power_reg),
-      .peak_bin   (peak_bin_reg),
-      .done       (early_done),
-      .early      (early)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (early_start),
+      .down      (early_down),
+      .last      (job_last_reg),
+      .word_valid(stage_b_valid_reg),
+      .word      (bin_b_word_reg),
+      .previous  (last_word_reg),
+      .first     (first_word_reg),
+      .bin       (bin_b_reg),
+      .peak_move (greater_reg),
+      .done      (early_done),
+      .early     (early)
   );
 
   // PAR test

@@ -1,11 +1,8 @@
-// Earliest-path map of a down-dechirped window, built in the peak unit's one pass.
-// Each power waits 32 bins in a shift register and is tested against the running
-// peak as it leaves. Every peak that can have that bin in its map has arrived by
-// then, and a later move of the peak leaves the bin too far below it, so each bit
-// is decided once and against the final peak. A move clears the map. After the last
-// bin we push the 32 kept powers out at one per cycle, which completes the map of a
-// late peak and, for a peak below bin 32, fills in the bins below it that wrap to
-// the end of the spectrum.
+// Earliest-path map of a down-dechirped window, built from the bins as the peak
+// unit streams them. Each bin is windowed with its two neighbours once the next
+// one has arrived, and its magnitude, estimated with shifts and adds, waits 32
+// bins in a shift register before it is tested against the peak's. Bins L - 1 and
+// 0 need the wrap, so we form them after the last bin and then flush the history.
 `include "vrx_defs.vh"
 
 module vrx_peak_early (
@@ -14,58 +11,93 @@ module vrx_peak_early (
     input  wire                       start,
     input  wire                       down,
     input  wire [      `VRX_FFT_AW:0] last,
-    input  wire                       power_valid,
-    input  wire [   `VRX_POWER_W-1:0] power,
+    input  wire                       word_valid,
+    input  wire [`VRX_FFT_WORD_W-1:0] word,
+    input  wire [`VRX_FFT_WORD_W-1:0] previous,
+    input  wire [`VRX_FFT_WORD_W-1:0] first,
     input  wire [      `VRX_FFT_AW:0] bin,
     input  wire                       peak_move,
-    // The low four bits of the peak drop out of the compare
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [   `VRX_POWER_W-1:0] peak_power,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [    `VRX_FFT_AW-1:0] peak_bin,
     output wire                       done,
     output wire [`VRX_PK_EARLY_W-1:0] early
 );
 
   localparam AW = `VRX_FFT_AW;
   localparam BIN_W = `VRX_FFT_AW + 1;
-  localparam POWER_W = `VRX_POWER_W;
+  localparam WORD_W = `VRX_FFT_WORD_W;
   localparam MAP_W = `VRX_PK_EARLY_W;
+  localparam SUM_W = 17;
+  localparam WINDOWED_W = 18;
+  localparam LEVEL_W = 17;
+  localparam RATIO_LOG2 = 3;
+  localparam KEEP_W = LEVEL_W - RATIO_LOG2;
+  localparam ENTRY_W = KEEP_W + 1;
   localparam DEPTH = 32;
   localparam DEPTH_LOG2 = 5;
-  localparam RATIO_LOG2 = 4;
-  localparam KEEP_W = POWER_W - RATIO_LOG2;
-  localparam ENTRY_W = KEEP_W + 1;
   localparam HISTORY_W = DEPTH * ENTRY_W;
   localparam [AW-1:0] NEAREST = 2;
   localparam [AW-1:0] FARTHEST = DEPTH;
+  localparam [BIN_W-1:0] FILLED_AFTER = DEPTH;
   localparam [DEPTH_LOG2-1:0] FLUSH_LAST = {DEPTH_LOG2{1'b1}};
 
-  localparam [1:0] ST_DONE = 2'd0;
-  localparam [1:0] ST_STREAM = 2'd1;
-  localparam [1:0] ST_FLUSH = 2'd2;
-  localparam [1:0] ST_FINISH = 2'd3;
+  localparam [2:0] ST_DONE = 3'd0;
+  localparam [2:0] ST_STREAM = 3'd1;
+  localparam [2:0] ST_WRAP_LAST = 3'd2;
+  localparam [2:0] ST_WRAP_FIRST = 3'd3;
+  localparam [2:0] ST_FLUSH = 3'd4;
+  localparam [2:0] ST_FINISH = 3'd5;
 
   // Control state
-  reg  [           1:0] state_reg;
-  reg  [           1:0] state_next;
+  reg  [           2:0] state_reg;
+  reg  [           2:0] state_next;
   reg  [DEPTH_LOG2-1:0] flush_count_reg;
   reg  [DEPTH_LOG2-1:0] flush_count_next;
-  reg                   exit_valid_reg;
+
+  // Bins kept for the window
+  reg  [    WORD_W-1:0] before_reg;
+  reg  [    WORD_W-1:0] second_reg;
+  reg                   previous_move_reg;
+  reg                   moved_reg;
+
+  // Windowed bin, then its parts sorted, then its level
+  reg                   windowed_valid_reg;
+  reg                   windowed_move_reg;
+  reg  [     BIN_W-1:0] windowed_index_reg;
+  reg  [WINDOWED_W-1:0] windowed_i_reg;
+  reg  [WINDOWED_W-1:0] windowed_q_reg;
+  reg                   sorted_valid_reg;
+  reg                   sorted_move_reg;
+  reg  [     BIN_W-1:0] sorted_index_reg;
+  reg  [   LEVEL_W-1:0] larger_reg;
+  reg  [   LEVEL_W-2:0] smaller_half_reg;
 
   // History and map
   reg  [ HISTORY_W-1:0] history_reg;
-  reg  [   ENTRY_W-1:0] exit_power_reg;
+  reg                   exit_valid_reg;
+  reg  [   ENTRY_W-1:0] exit_level_reg;
   reg  [        AW-1:0] exit_bin_reg;
+  reg  [    KEEP_W-1:0] peak_eighth_reg;
+  reg  [        AW-1:0] peak_bin_reg;
   reg  [     MAP_W-1:0] map_reg;
   reg  [     MAP_W-1:0] map_next;
 
-  wire                  flushing;
-  wire                  shift;
-  wire                  exit_valid;
-  wire                  filled;
+  reg                   issue;
+  reg                   issue_move;
+  reg  [    WORD_W-1:0] left_word;
+  reg  [    WORD_W-1:0] centre_word;
+  reg  [    WORD_W-1:0] right_word;
+  wire [     SUM_W-1:0] sum_i;
+  wire [     SUM_W-1:0] sum_q;
+  wire [WINDOWED_W-1:0] windowed_i;
+  wire [WINDOWED_W-1:0] windowed_q;
+  wire [   LEVEL_W-1:0] magnitude_i;
+  wire [   LEVEL_W-1:0] magnitude_q;
+  wire [   LEVEL_W-1:0] blend;
+  wire [   LEVEL_W-1:0] level;
   wire [   ENTRY_W-1:0] entry;
   wire [   ENTRY_W-1:0] oldest;
+  wire                  push;
+  wire                  capture;
+  wire                  filled;
   wire [        AW-1:0] distance;
   // Only the bit index within the map is used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -74,23 +106,68 @@ module vrx_peak_early (
   wire                  in_map;
   wire                  exit_above;
 
-  assign done = (state_reg == ST_DONE);
+  assign done  = (state_reg == ST_DONE);
   assign early = map_reg;
-  assign flushing = (state_reg == ST_FLUSH);
-  assign shift = (power_valid & down) | flushing;
 
-  // A bin leaving before bin 32 was pushed in by the previous job
-  assign filled = (bin[BIN_W-1:DEPTH_LOG2] != {(BIN_W - DEPTH_LOG2) {1'b0}});
-  assign exit_valid = flushing | (power_valid & down & filled);
+  // Source bins: X[m-2], X[m-1], X[m] while streaming, then the two wrapped bins
+  always @* begin
+    issue = 1'b0;
+    issue_move = previous_move_reg;
+    left_word = before_reg;
+    centre_word = previous;
+    right_word = word;
+    case (state_reg)
+      ST_STREAM: issue = word_valid & down & (bin[BIN_W-1:1] != {(BIN_W - 1) {1'b0}});
+      ST_WRAP_LAST: begin
+        issue = 1'b1;
+        right_word = first;
+      end
+      ST_WRAP_FIRST: begin
+        issue = 1'b1;
+        issue_move = ~moved_reg;
+        left_word = previous;
+        centre_word = first;
+        right_word = second_reg;
+      end
+      ST_FLUSH: begin
+        issue = 1'b1;
+        issue_move = 1'b0;
+      end
+      default:   issue = 1'b0;
+    endcase
+  end
 
-  // 16 P > P_PEAK is P > P_PEAK >> 4, and any P from 2^28 up passes
-  assign entry = {|power[POWER_W-1:KEEP_W], power[KEEP_W-1:0]};
+  // Y = X[m] - ((X[m-1] + X[m+1]) >>> 2) for I and Q
+  assign sum_i = {left_word[15], left_word[15:0]} + {right_word[15], right_word[15:0]};
+  assign sum_q = {left_word[31], left_word[31:16]} + {right_word[31], right_word[31:16]};
+  assign windowed_i = {{2{centre_word[15]}}, centre_word[15:0]} -
+      {{3{sum_i[SUM_W-1]}}, sum_i[SUM_W-1:2]};
+  assign windowed_q = {{2{centre_word[31]}}, centre_word[31:16]} -
+      {{3{sum_q[SUM_W-1]}}, sum_q[SUM_W-1:2]};
+
+  // Each part of Y lies within 49,151 of zero, so its magnitude fits 17 bits
+  assign magnitude_i = windowed_i_reg[WINDOWED_W-1] ?
+      ~windowed_i_reg[LEVEL_W-1:0] + {{(LEVEL_W - 1) {1'b0}}, 1'b1} :
+      windowed_i_reg[LEVEL_W-1:0];
+  assign magnitude_q = windowed_q_reg[WINDOWED_W-1] ?
+      ~windowed_q_reg[LEVEL_W-1:0] + {{(LEVEL_W - 1) {1'b0}}, 1'b1} :
+      windowed_q_reg[LEVEL_W-1:0];
+
+  // max(A, A - A/8 + B/2)
+  assign blend = larger_reg - {{RATIO_LOG2{1'b0}}, larger_reg[LEVEL_W-1:RATIO_LOG2]} +
+      {1'b0, smaller_half_reg};
+  assign level = (blend > larger_reg) ? blend : larger_reg;
+
+  // 8 |Y| > |Y_PEAK| is |Y| > |Y_PEAK| >> 3, and any level from 2^14 up passes
+  assign entry = {|level[LEVEL_W-1:KEEP_W], level[KEEP_W-1:0]};
   assign oldest = history_reg[HISTORY_W-1-:ENTRY_W];
-  assign exit_above = exit_power_reg[KEEP_W] |
-      (exit_power_reg[KEEP_W-1:0] > peak_power[POWER_W-1:RATIO_LOG2]);
+  assign push = sorted_valid_reg;
+  assign capture = sorted_valid_reg & sorted_move_reg;
+  assign filled = (sorted_index_reg > FILLED_AFTER);
+  assign exit_above = exit_level_reg[KEEP_W] | (exit_level_reg[KEEP_W-1:0] > peak_eighth_reg);
 
   // Bins below the peak, modulo the transform size
-  assign distance = (peak_bin - exit_bin_reg) & last[AW-1:0];
+  assign distance = (peak_bin_reg - exit_bin_reg) & last[AW-1:0];
   assign in_map = (distance >= NEAREST) & (distance <= FARTHEST);
   assign map_index = distance - NEAREST;
 
@@ -100,17 +177,20 @@ module vrx_peak_early (
     flush_count_next = flush_count_reg;
 
     case (state_reg)
-      ST_DONE:   if (start) state_next = ST_STREAM;
+      ST_DONE: if (start) state_next = ST_STREAM;
       ST_STREAM: begin
         flush_count_next = {DEPTH_LOG2{1'b0}};
-        if (power_valid && bin == last) state_next = down ? ST_FLUSH : ST_DONE;
+        if (word_valid && bin == last) state_next = down ? ST_WRAP_LAST : ST_DONE;
       end
+      ST_WRAP_LAST: state_next = ST_WRAP_FIRST;
+      ST_WRAP_FIRST: state_next = ST_FLUSH;
       ST_FLUSH: begin
         flush_count_next = flush_count_reg + 1'b1;
         if (flush_count_reg == FLUSH_LAST) state_next = ST_FINISH;
       end
-      ST_FINISH: state_next = ST_DONE;
-      default:   state_next = ST_DONE;
+      // The last exit is tested on the way out
+      ST_FINISH: if (!windowed_valid_reg && !sorted_valid_reg) state_next = ST_DONE;
+      default: state_next = ST_DONE;
     endcase
   end
 
@@ -118,29 +198,73 @@ module vrx_peak_early (
     if (!rst_n) begin
       state_reg <= ST_DONE;
       flush_count_reg <= {DEPTH_LOG2{1'b0}};
+      windowed_valid_reg <= 1'b0;
+      sorted_valid_reg <= 1'b0;
       exit_valid_reg <= 1'b0;
     end else begin
       state_reg <= state_next;
       flush_count_reg <= flush_count_next;
-      exit_valid_reg <= exit_valid;
+      windowed_valid_reg <= issue;
+      sorted_valid_reg <= windowed_valid_reg;
+      exit_valid_reg <= push & filled;
     end
   end
 
-  // History shift
+  // Kept bins and peak moves
   always @(posedge clk) begin
-    if (shift) begin
-      history_reg <= {history_reg[HISTORY_W-ENTRY_W-1:0], entry};
-      exit_power_reg <= oldest;
-      if (flushing) exit_bin_reg <= exit_bin_reg + 1'b1;
-      else exit_bin_reg <= bin[AW-1:0] - FARTHEST;
+    if (word_valid) begin
+      before_reg <= previous;
+      previous_move_reg <= peak_move;
+      if (bin == {{(BIN_W - 1) {1'b0}}, 1'b1}) second_reg <= word;
+    end
+    if (state_reg == ST_DONE && start) moved_reg <= 1'b0;
+    else if (word_valid && peak_move && bin != {BIN_W{1'b0}}) moved_reg <= 1'b1;
+  end
+
+  // Windowing and sorting. Entries are numbered 1 to L - 1, then L for bin 0,
+  // then on through the flush.
+  always @(posedge clk) begin
+    if (state_reg == ST_DONE && start) windowed_index_reg <= {BIN_W{1'b0}};
+    else if (issue) windowed_index_reg <= windowed_index_reg + 1'b1;
+    if (issue) begin
+      windowed_move_reg <= issue_move;
+      windowed_i_reg <= windowed_i;
+      windowed_q_reg <= windowed_q;
+    end
+    if (windowed_valid_reg) begin
+      sorted_move_reg  <= windowed_move_reg;
+      sorted_index_reg <= windowed_index_reg;
+      if (magnitude_i > magnitude_q) begin
+        larger_reg <= magnitude_i;
+        smaller_half_reg <= magnitude_q[LEVEL_W-1:1];
+      end else begin
+        larger_reg <= magnitude_q;
+        smaller_half_reg <= magnitude_i[LEVEL_W-1:1];
+      end
     end
   end
 
-  // Map update, one cycle after the bin so that the peak has moved
+  // History shift and the peak's own level
+  always @(posedge clk) begin
+    if (push) begin
+      history_reg <= {history_reg[HISTORY_W-ENTRY_W-1:0], entry};
+      exit_level_reg <= oldest;
+      exit_bin_reg <= sorted_index_reg[AW-1:0] - FARTHEST;
+    end
+    if (capture) begin
+      peak_eighth_reg <= level[LEVEL_W-1:RATIO_LOG2];
+      peak_bin_reg <= sorted_index_reg[AW-1:0] & last[AW-1:0];
+    end
+  end
+
+  // A move of the peak clears the map. Each bin within 32 below a peak leaves
+  // the history after that peak's own level is taken, so every bit is decided
+  // once against the final peak. The exit tested beside a move is 33 bins below
+  // it, so the clear may win.
   always @* begin
     map_next = map_reg;
-    if (power_valid && down && peak_move) map_next = {MAP_W{1'b0}};
     if (exit_valid_reg && in_map) map_next[map_index[DEPTH_LOG2-1:0]] = exit_above;
+    if (capture) map_next = {MAP_W{1'b0}};
   end
 
   always @(posedge clk) begin
