@@ -38,9 +38,10 @@
 `define VRX_CTX_SUM_EXP 417:414
 `define VRX_CTX_SUM_PEAK 453:418
 `define VRX_CTX_SUM_TOTAL 501:454
-// EARLY of D1 reuses SUM_TOTAL, which is dead from the end of a detection or
-// capture until the next search run starts afresh. A capture rewrites it, but
-// then a new D1 comes before the next header check.
+// EARLY reuses SUM_TOTAL, which is dead from the end of a detection or capture
+// until the next search run starts afresh. E1 writes it and DF or E2 replaces
+// it unless E1 gives F_D. A capture rewrites it, but then a new E1 comes before
+// the next header check.
 `define VRX_CTX_EARLY 484:454
 `define VRX_CTX_RUN_SUM 515:502
 `define VRX_CTX_B0 527:516

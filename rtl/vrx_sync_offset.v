@@ -4,7 +4,8 @@
 // otherwise DF starts on the second down-chirp. The chosen window's peak,
 // taken nearest its expected value, is kept as F_D + f_c + c for the header
 // step that ends the solution, and the first header window is placed at
-// A_{j+2} - T_c. D1's earliest-path map is kept for the OFDM windows.
+// A_{j+2} - T_c. The earliest-path map of the window that gives F_D is kept
+// for the OFDM windows.
 `include "vrx_defs.vh"
 `include "vrx_sync_ctx.vh"
 
@@ -190,11 +191,11 @@ module vrx_sync_offset (
           work_out[`VRX_CTX_E1_PEAK] = rec_fine;
           work_out[`VRX_CTX_E1_POWER] = rec_peak;
           work_out[`VRX_CTX_E1_EXP] = rec_exp;
+          work_out[`VRX_CTX_EARLY] = rec_early;
           work_out[`VRX_CTX_COUNT] = 4'd1;
           done_flag = 1'b1;
           step_next = O_IDLE;
         end else if (count == 4'd1) begin
-          work_out[`VRX_CTX_EARLY] = rec_early;
           step_next = O_COARSE;
         end else begin
           step_next = O_SIGN;
@@ -218,11 +219,12 @@ module vrx_sync_offset (
         end
       end
 
-      // A tie counts as E1, and the stronger E window gives F_D
+      // A tie counts as E1, and the stronger E window gives F_D and the map
       O_SIGN: begin
         positive_next = ~edge_saved | e2_stronger;
         coarse_next   = (~edge_saved | e2_stronger) ? fc_wide : fc_wide - half_n;
         if (edge_saved && !e2_stronger) peak_next = e1_peak;
+        else work_out[`VRX_CTX_EARLY] = rec_early;
         step_next = O_TIME;
       end
 

@@ -974,13 +974,14 @@ task automatic run_tests();
   go();
   done("frac_two_packets_from_index_start");
 
-  // Earliest path: only D1's map counts (job 14), and only bits of i up to M/8.
-  // At M = 64 the bit of i = 6 wins over i = 3, and i = 9 and 12 lie past M/8.
+  // Earliest path: off the edges only the map of DF counts (job 15), and only
+  // bits of i up to M/8. At M = 64 the bit of i = 6 wins over i = 3, and i = 9
+  // and 12 lie past M/8.
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
   ov_early[13] = 31'h7FFF_FFFF;
-  ov_early[14] = (1 << 4) | (1 << 1) | (1 << 7) | (1 << 10);
-  ov_early[15] = 31'h7FFF_FFFF;
+  ov_early[14] = 31'h7FFF_FFFF;
+  ov_early[15] = (1 << 4) | (1 << 1) | (1 << 7) | (1 << 10);
   go();
   if (r_advance[0] != 6) fail($sformatf("e = %0d, expected 6", r_advance[0]));
   done("early_path_m64");
@@ -988,23 +989,24 @@ task automatic run_tests();
   // At M = 128 the bit of i = 16 counts and i = 17 does not, at M = 256 i = 32 counts
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 1, 2);
-  ov_early[14] = (1 << 14) | (1 << 15);
+  ov_early[15] = (1 << 14) | (1 << 15);
   go();
   if (r_advance[0] != 16) fail($sformatf("e = %0d, expected 16", r_advance[0]));
   done("early_path_m128");
 
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 2, 2);
-  ov_early[14] = (1 << 30) | (1 << 5);
+  ov_early[15] = (1 << 30) | (1 << 5);
   go();
   if (r_advance[0] != 32) fail($sformatf("e = %0d, expected 32", r_advance[0]));
   done("early_path_m256");
 
-  // A clear D1 map leaves e = 0 whatever E1 holds
+  // A clear DF map leaves e = 0 whatever E1 and D1 hold
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 2, 2);
   ov_early[13] = 31'h0000_0010;
-  ov_early[14] = 0;
+  ov_early[14] = 31'h0000_0010;
+  ov_early[15] = 0;
   go();
   if (r_advance[0] != 0) fail($sformatf("e = %0d, expected 0", r_advance[0]));
   done("early_path_clear");
@@ -1012,10 +1014,41 @@ task automatic run_tests();
   // Strongest path first: at M = 64 only bits of i = 9 and above are set, so e = 0
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
-  ov_early[14] = 31'h7FFF_FF80;
+  ov_early[15] = 31'h7FFF_FF80;
   go();
   if (r_advance[0] != 0) fail($sformatf("e = %0d, expected 0", r_advance[0]));
   done("early_path_above_m8_ignored");
+
+  // Near the edges the map follows F_D: E2's when E2 is the stronger window,
+  // here i = 3, and E1's when E1 is, here i = 4
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 32, 1, 0, 2);
+  ov_exp[13] = 3;
+  ov_peak[13] = 1000;
+  ov_exp[15] = 1;
+  ov_peak[15] = 16001;
+  ov_early[13] = 1 << 2;
+  ov_early[14] = 31'h7FFF_FFFF;
+  ov_early[15] = 1 << 1;
+  go();
+  if (!r_edge[0] || !r_positive[0]) fail("E2 did not win the sign");
+  if (r_advance[0] != 3) fail($sformatf("e = %0d, expected 3", r_advance[0]));
+  done("early_path_edge_e2");
+
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, -32, 1, 0, 2);
+  sc[0].f_frac = 512;
+  ov_exp[13] = 2;
+  ov_peak[13] = 50000;
+  ov_exp[15] = 2;
+  ov_peak[15] = 20000;
+  ov_early[13] = 1 << 2;
+  ov_early[14] = 31'h7FFF_FFFF;
+  ov_early[15] = 1 << 1;
+  go();
+  if (!r_edge[0] || r_positive[0]) fail("E1 did not win the sign");
+  if (r_advance[0] != 4) fail($sformatf("e = %0d, expected 4", r_advance[0]));
+  done("early_path_edge_e1");
 
   // Second training pair: FINE of both signs and both ends of its range at every M.
   // The job FREQ words of jobs 2 and on carry nu_c - psi 2^19 / (9M).
@@ -1108,7 +1141,7 @@ task automatic run_tests();
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 2, 2, 8);
   for (int j = 0; j < 8; j++) ov_drift[j] = -600;
-  ov_early[14] = 1 << 20;
+  ov_early[15] = 1 << 20;
   go();
   check_moves(0, 2);
   if (r_sigma[0] != -2 || r_advance[0] != 22)
@@ -1229,7 +1262,7 @@ task automatic run_tests();
     while (pmod(longint'(INDEX_START) + target, RING_LEN) != 0) target++;
     packet(0, 7, 1, target + 10 - 2638, 5, 1, 0, 2);
   end
-  ov_early[14] = 0;
+  ov_early[15] = 0;
   go();
   done("training_back_across_wrap");
 

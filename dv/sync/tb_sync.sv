@@ -707,11 +707,11 @@ module tb_sync;
         if (r_count[ch] == 0) begin
           r_e1_pow[ch] = power;
           r_e1_peak[ch] = p;
+          r_early[ch] = early;
           r_count[ch] = 1;
           expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_DOWN, s + n / 4, 0, 0, 0, 0);
         end else if (r_count[ch] == 1) begin
           r_a_j[ch] = s;
-          r_early[ch] = early;
           r_s[ch] = rmod(r_u_prime[ch] + p, real'(n));
           r_edge[ch] = rabs(r_s[ch] - real'(n) / 2.0) <= 1.0;
           r_count[ch] = 2;
@@ -736,6 +736,8 @@ module tb_sync;
             r_c[ch] = real'(r_tcr[ch]) + (r_positive[ch] ? real'(n) / 4.0 : -real'(n) / 4.0);
             if (!r_positive[ch]) fine_peak = r_e1_peak[ch];
           end
+          // The map comes from the window that gives F_D
+          if (!r_edge[ch] || r_positive[ch]) r_early[ch] = early;
           target = r_fc[ch] - (r_tc[ch] - real'(r_tcr[ch])) - r_c[ch];
           r_fd[ch] = target + rsmod(fine_peak - target, real'(n));
           r_state[ch] = ST_HEADER;
