@@ -9,6 +9,7 @@ bind vrx_peak vrx_peak_sva #(
     .res_done   (res_done),
     .rd_en      (rd_en),
     .rd_addr    (rd_addr),
+    .rd_data    (rd_data),
     .cfg_par_thr(cfg_par_thr),
     .pk_valid   (pk_valid),
     .pk_ready   (pk_ready),

@@ -1,4 +1,4 @@
-// Read-out, record, PAR and reciprocal handshake checks of vrx_peak
+// Read-out, record, PAR, earliest-path map and reciprocal handshake checks of vrx_peak
 `include "vrx_defs.vh"
 
 module vrx_peak_sva #(
@@ -11,6 +11,7 @@ module vrx_peak_sva #(
     input logic                       res_done,
     input logic                       rd_en,
     input logic [    `VRX_FFT_AW-1:0] rd_addr,
+    input logic [               31:0] rd_data,
     input logic [12*NUM_CHANNELS-1:0] cfg_par_thr,
     input logic                       pk_valid,
     input logic                       pk_ready,
@@ -121,6 +122,76 @@ module vrx_peak_sva #(
   ) |-> pk_record[`VRX_PK_PAR] == par_model(
       p_peak, total, record_thr, log2n
   ));
+
+  // Bins as read, two cycles after the address
+  logic [31:0] buffer_copy  [4096];
+  logic        read_d1;
+  logic        read_d2;
+  logic [11:0] read_addr_d1;
+  logic [11:0] read_addr_d2;
+  always_ff @(posedge clk) begin
+    read_d1 <= rd_en;
+    read_d2 <= read_d1;
+    read_addr_d1 <= rd_addr;
+    read_addr_d2 <= read_addr_d1;
+    if (read_d2) buffer_copy[read_addr_d2] <= rd_data;
+  end
+
+  // Level of the windowed bin m, max(A, A - A/8 + B/2) of its parts
+  function automatic int windowed_level(int m, int size);
+    logic [31:0] left;
+    logic [31:0] centre;
+    logic [31:0] right;
+    int y_i, y_q, larger, smaller, blend;
+    left = buffer_copy[(m+size-1)%size];
+    centre = buffer_copy[m];
+    right = buffer_copy[(m+1)%size];
+    y_i = int'($signed(centre[15:0])) -
+        ((int'($signed(left[15:0])) + int'($signed(right[15:0]))) >>> 2);
+    y_q = int'($signed(centre[31:16])) -
+        ((int'($signed(left[31:16])) + int'($signed(right[31:16]))) >>> 2);
+    if (y_i < 0) y_i = -y_i;
+    if (y_q < 0) y_q = -y_q;
+    larger  = (y_i > y_q) ? y_i : y_q;
+    smaller = (y_i > y_q) ? y_q : y_i;
+    blend   = larger - (larger >> 3) + (smaller >> 1);
+    return (blend > larger) ? blend : larger;
+  endfunction
+
+  // Bit i - 2 is set when 8 |Y[k - i]| > |Y[k]|, i = 2 to 32
+  function automatic logic [30:0] early_model(int k, int size);
+    logic [30:0] map;
+    int peak_level;
+    map = '0;
+    peak_level = windowed_level(k, size);
+    for (int i = 2; i <= 32; i++)
+    if (8 * windowed_level(((k - i) % size + size) % size, size) > peak_level) map[i-2] = 1'b1;
+    return map;
+  endfunction
+
+  // A record is new when it appears or replaces a taken one
+  logic pk_valid_last;
+  logic pk_ready_last;
+  logic record_new;
+  always_ff @(posedge clk) begin
+    pk_valid_last <= pk_valid;
+    pk_ready_last <= pk_ready;
+  end
+  assign record_new = pk_valid && (!pk_valid_last || pk_ready_last);
+
+  logic down;
+  logic [30:0] early;
+  assign down  = (pk_record[`VRX_PK_MODE] == `VRX_MODE_DOWN);
+  assign early = pk_record[`VRX_PK_EARLY];
+  a_early_up_zero :
+  assert property (pk_valid && !down |-> early == '0);
+  a_early :
+  assert property (record_new && down |-> early == early_model(bin, 1 << log2n));
+
+  c_early_set :
+  cover property (record_new && down && early != '0);
+  c_early_wrap :
+  cover property (record_new && down && bin < 12'd32 && early != '0);
 
   // FRAC in [-1/2, 1/2] bin
   logic signed [`VRX_PK_FRAC_W-1:0] frac;
