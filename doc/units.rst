@@ -104,6 +104,19 @@ P_LEFT and P_RIGHT (mantissa squares, 32 bits), the TOTAL over all bins
 ``[-512, 512]``) and the earliest-path map EARLY (31 bits, zero for up-dechirped
 windows).
 
+vrx_peak_early forms EARLY while the bins stream past, because the multiplier
+is busy with the squares. A bin is windowed with its two neighbours once the
+next bin has arrived, and its magnitude estimate, saturated to 15 bits, waits
+in a 32-entry shift register until every peak that could claim it has been
+seen. It is then tested against the peak's own estimate, and a move of the
+peak clears the map. Bins L - 1 and 0 need the wrap, so we form them after the
+last bin from the kept bins 0 and 1 and then flush the shift register, which
+tests the bins below a peak near bin 0. A down-dechirped record therefore
+waits for the map only when its fraction needs no reciprocal. In ``make
+test-peak`` such a record leaves 48 cycles after the last bin is read, and a
+record whose fraction uses the reciprocal leaves after 54 cycles, not counting
+its wait for the reciprocal.
+
 Symbol record
 -------------
 
@@ -471,7 +484,8 @@ become event pulses. The unit is split as follows.
    * - vrx_sync_detect
      - search runs, detection and the sync words
    * - vrx_sync_offset
-     - the down-chirp windows and the coarse frequency
+     - the down-chirp windows, the coarse frequency and the earliest-path map
+       of the window that gives F_D
    * - vrx_sync_solve, vrx_sync_header
      - header decode and checks, the fine offset solution and capture
    * - vrx_sync_ofdm
