@@ -215,7 +215,7 @@ def main():
                         help="count the fraction left by the timing solution in the drift "
                         "that the slip limit sees (a proposal)")
     parser.add_argument("--true-advance", action="store_true",
-                        help="take e from the taps as sent instead of from D1")
+                        help="take e from the taps as sent instead of from the path map")
     parser.add_argument("--profile", action="store_true",
                         help="print EVM and drift per block of 64 symbols")
     args = parser.parse_args()

@@ -151,7 +151,7 @@ class Session:
                                              f"{3 * shortest - 1}")]
 
     def build_stream(self):
-        # Optional packet keys: taps, delay, ppm and slip_at (one sample dropped)
+        # Optional packet keys: taps, delay, ppm, phase and slip_at (one sample dropped)
         # shape the channel; f_tolerance bounds |f - foff| of the model in bins, and
         # advance is the e that the model must find;
         # tx_sync, mod_field, m_field, reserved, padding and crc_flip make the packet
@@ -191,8 +191,11 @@ class Session:
             else:
                 wave = channel.multipath(wave, taps)
                 wave = channel.resample(wave, packet.get("delay", 0.0), packet.get("ppm", 0.0))
+            # The draw is made even when the packet gives its carrier phase (turns), so
+            # that the packets after it keep their samples.
+            phase = self.rng.uniform()
             wave = channel.frequency_offset(wave, packet["foff"], self.n_chips,
-                                            phase=self.rng.uniform())
+                                            phase=packet.get("phase", phase))
             # ofdm_foff adds a residual offset to the OFDM part alone, as a CSS estimate
             # with that error would leave it.
             if "ofdm_foff" in packet:

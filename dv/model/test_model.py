@@ -511,7 +511,7 @@ def fractional_edge():
             try:
                 case = single_packet(7, foff, lead_in, seed=seed, delay=delay)
             except model.MarginalDecision as error:
-                # A D1 bin at the EARLY threshold refuses the packet, which has nothing to
+                # A bin at the EARLY threshold refuses the packet, which has nothing to
                 # do with the offset solution, so the model takes that decision as it falls.
                 if "earliest path" not in str(error):
                     raise
@@ -1001,32 +1001,77 @@ def two_tap_packet(m, early_gain, late_delay, seed=81):
                          taps=[[0, early_gain, 0.0], [late_delay, 1.0, 0.0]])
 
 
-@check("EARLY map rule: bins 2 to 32 below the peak against 1/16, limited to M/8")
+@check("EARLY map rule: windowed bins, magnitude estimate, 8 |Y[k - i]| > |Y[k]|, M/8 limit")
 def early_rule():
-    power = np.zeros(128)
-    power[10] = 1600.0
-    power[9] = 1500.0
-    power[8] = 100.0
-    power[7] = 100.1
-    power[(10 - 32) % 128] = 200.0
-    power[(10 - 33) % 128] = 900.0
-    early, _ = track.early_map(power, 10)
-    # bin k - 1 is left out, 16 P = P[k] is not enough, bit i - 2 for i = 3 and 32
-    assert early == (1 << 1) | (1 << 30), hex(early)
-    assert track.earliest_path(early, 64) == 3
+    assert track.magnitude_estimate(np.array([100 + 100j, -60 + 20j, 0 - 80j]))[0] == 137.5
+    assert list(track.magnitude_estimate(np.array([-60 + 20j, 0 - 80j]))) == [62.5, 80.0]
+    spectrum = np.zeros(128, dtype=np.complex128)
+    # k = 10 with Y[10] = 1000 - 400/4 = 900. Y[9] = -250 is bin k - 1, left out.
+    spectrum[10] = 1000.0
+    spectrum[11] = 400.0
+    # Y[6] = 108 + 32.4j is estimated at 110.7, below 900/8 although |Y[6]| is 112.75
+    spectrum[6] = 108 + 32.4j
+    # Y[3] = 100 + 100j, estimated at 137.5, sets i = 7, and its neighbours -25 - 25j do not
+    spectrum[3] = 100 + 100j
+    # Y[120] = 112.5 exactly at the threshold (i = 18) is not set, but it is close
+    spectrum[120] = 112.5
+    # Y[106] = 120 sets i = 32
+    spectrum[106] = 120.0
+    early, close = track.early_map(spectrum, 10, 0.01)
+    assert early == (1 << 5) | (1 << 30), hex(early)
+    assert close == 1 << 16, hex(close)
+    assert track.earliest_path(early, 64) == 7
+    assert track.earliest_path(early, 48) == 0
     assert track.earliest_path(early, 256) == 32
-    assert track.earliest_path(1 << 10, 64) == 0
     assert track.earliest_path(0, 256) == 0
 
 
-@check("earliest path from D1: e = 6 for the weaker path first, 0 mirrored, M/8 limit")
+def single_path_maps(sf, foff, steps, seed):
+    """(step, delay, early, advance) of one single-path packet per fraction foff + step/64."""
+    rows = []
+    for step in steps:
+        delay = (0.0, 0.25, 0.5, 0.75)[step % 4]
+        packet = {"lead_in": 300 if sf == 7 else 1500, "mod": "BPSK", "m": 64, "nsym": 1,
+                  "foff": foff + step / 64, "delay": delay, "ppm": -20 if step % 2 else 20}
+        case = packet_case(sf, [packet], seed + step, exact_channel=True)
+        records = [p for p in case.receiver.packets if p["good"]]
+        assert len(records) == 1, (sf, step)
+        rows.append((step, delay, records[0]["early"], records[0]["advance"]))
+    return rows
+
+
+@check("single path, every 1/64 of a bin at SF7 and SF10: the fine down map stays clear")
+def single_path_sweep():
+    for sf, foff in ((7, 5), (10, -13)):
+        for step, delay, early, advance in single_path_maps(sf, foff, range(64), 90):
+            assert early == 0 and advance == 0, (sf, step, delay, hex(early))
+
+
+@check("a path of 0.24 five samples early gives e = 5, a late echo of 0.37 gives e = 0")
+def weak_early_path():
+    for foff, delay, ppm in ((-26.5, 0.5, -20), (5.0, 0.0, 20), (5.0, 0.25, 20),
+                             (5.25, 0.0, 20), (5.5, 0.5, 20), (-19.563, 0.25, -20)):
+        for taps, expected in (([[0, 0.24, 0.0], [5, 1.0, 0.0]], 5),
+                               ([[0, 0.92, 0.0], [5.5, 0.37 * math.cos(1.0),
+                                                  0.37 * math.sin(1.0)]], 0)):
+            packet = {"lead_in": 300, "mod": "QPSK", "m": 64, "nsym": 2, "foff": foff,
+                      "delay": delay, "ppm": ppm, "taps": taps}
+            case = packet_case(7, [packet], 85, exact_channel=True)
+            record = [p for p in case.receiver.packets if p["good"]][0]
+            assert record["advance"] == expected, (foff, delay, taps, hex(record["early"]))
+
+
+@check("earliest path: the map of the fine down window, e = 7 for 0.7 six samples early")
 def earliest_path_cases():
-    # The specification's example, 0.7 at delay 0 and 1.0 at delay 6
+    # The windowed main lobe of a path stronger than half the peak sets bit i + 1 as well
     case = two_tap_packet(64, 0.7, 6)
     record = [p for p in case.receiver.packets if p["good"]][0]
-    assert record["advance"] == 6 and record["early"] >> 4 & 1, hex(record["early"])
+    assert record["advance"] == 7 and record["early"] >> 4 & 1, hex(record["early"])
     windows = record["training_windows"]
-    assert windows[0] == record["ofdm_base"] + 8 * 128 + 8 - 1 - 6, windows
+    assert windows[0] == record["ofdm_base"] + 8 * 128 + 8 - 1 - 7, windows
+    # DF starts about N after D1, which starts 2N before the header
+    d1 = record["header_start"] + int(math.floor(record["t_prime"] + 0.5)) - 2 * 128
+    assert 64 <= record["early_window"] - d1 <= 192, (record["early_window"], d1)
     mirror = single_packet(7, 5, 300, mod="QPSK", m=64, nsym=2, seed=81,
                            taps=[[0, 1.0, 0.0], [6, 0.7, 0.0]])
     assert [p for p in mirror.receiver.packets if p["good"]][0]["advance"] == 0
@@ -1034,7 +1079,7 @@ def earliest_path_cases():
     far = [two_tap_packet(m, 0.7, 12, seed=83) for m in (64, 128)]
     records = [[p for p in c.receiver.packets if p["good"]][0] for c in far]
     assert records[0]["early"] == records[1]["early"] and records[0]["early"] >> 10 & 1
-    assert records[0]["advance"] < 12 and records[1]["advance"] == 12, \
+    assert records[0]["advance"] < 12 and records[1]["advance"] in (12, 13), \
         [r["advance"] for r in records]
 
 
@@ -1044,7 +1089,7 @@ def early_case_needs_advance():
         spec = json.load(handle)
     case = gen_case.Case(spec)
     placed = [p for p in case.plans[0].sessions[0].receiver.packets if p["good"]][0]
-    assert placed["advance"] == 6
+    assert placed["advance"] == 7
     assert [p for p in case.plans[1].sessions[0].receiver.packets if p["good"]][0]["advance"] == 0
     saved = model.Receiver.earliest_path
     try:

@@ -727,6 +727,7 @@ class Receiver:
         if context["edge"]:
             c = rounded + n_chips // 4 if context["positive"] else rounded - n_chips // 4
         self.check_fine_peak(window, "fine down peak")
+        context["fine_window"] = window
         header_window = first.start + 2 * n_chips - rounded
         context.update({"f_coarse": f_coarse, "t_coarse": t_coarse, "t_rounded": rounded,
                         "c": c, "fine_down": self.fine_peak(window),
@@ -910,18 +911,27 @@ class Receiver:
                 - context["advance"] + context["slip"])
 
     def earliest_path(self, context):
-        """e from the EARLY map of D1 once M is known."""
+        """e from the EARLY map of the fine down window once M is known.
+
+        A neighbour within 1% of the peak power may be the hardware's k, so its map
+        must give the same e, as must the maps with every bit near the threshold flipped.
+        """
         if not self.complete_ofdm:
             return 0
-        window = context["d1"]
-        early, close = track.early_map(window.power, window.peak, MARGIN)
-        advance = track.earliest_path(early, context["m"])
-        if self.strict and track.earliest_path(early | close, context["m"]) != \
-                track.earliest_path(early & ~close, context["m"]):
-            raise MarginalDecision(f"earliest path: a bin within 1% of 1/16 of the D1 peak "
-                                   f"at {window.start}")
+        window = context["fine_window"]
+        m = context["m"]
+        early, close = track.early_map(window.spectrum, window.peak, MARGIN)
+        advance = track.earliest_path(early, m)
+        if self.strict:
+            peaks = np.nonzero(window.power >= (1 - MARGIN) * window.peak_power)[0]
+            for peak in peaks:
+                other, near = track.early_map(window.spectrum, int(peak), MARGIN)
+                if {track.earliest_path(other | near, m),
+                        track.earliest_path(other & ~near, m)} != {advance}:
+                    raise MarginalDecision(f"earliest path: a bin within 1% of the threshold "
+                                           f"of the fine down window at {window.start}")
         record = self.packets_by_sequence(context)
-        record.update({"early": early, "advance": advance})
+        record.update({"early": early, "advance": advance, "early_window": window.start})
         return advance
 
     def ofdm_window(self, ring, context, position):

@@ -14,7 +14,8 @@ SLIP_LIMIT = 5 / 8
 SLIP_BAND = 3
 # Slopes this close to the wrap of 8 alpha may come out on either side in the hardware
 SLOPE_WRAP_MARGIN = 0.05
-EARLIEST_PATH_RATIO = 1.0 / 16
+# A bin counts as a path when eight times its magnitude estimate passes the peak's
+EARLIEST_PATH_FACTOR = 8
 EARLY_FIRST = 2
 EARLY_LAST = 32
 # FINE matches within two LSB of arg Z
@@ -209,18 +210,33 @@ def corrected_word(nu, psi, m):
     return (nu - divide_by_nine(scaled)) % PHASE_MOD
 
 
-def early_map(power, peak, margin=0.0):
-    """EARLY of a down window: bit i - 2 is set when 16 P[k - i] > P[k], i = 2 to 32.
+def windowed_bins(spectrum):
+    """Y[m] = X[m] - (X[m-1] + X[m+1]) / 4, the transform of the window 1 - cos(2 pi n/L) / 2."""
+    return spectrum - (np.roll(spectrum, 1) + np.roll(spectrum, -1)) / 4
 
-    With margin, also the bits that a relative error of that size in the powers could
+
+def magnitude_estimate(values):
+    """max(A, A - A/8 + B/2) with A and B the larger and smaller of |Re| and |Im|."""
+    parts = np.stack([np.abs(values.real), np.abs(values.imag)])
+    larger = parts.max(axis=0)
+    smaller = parts.min(axis=0)
+    return np.maximum(larger, larger - larger / 8 + smaller / 2)
+
+
+def early_map(spectrum, peak, margin=0.0):
+    """EARLY of a down window: bit i - 2 is set when 8 |Y[k - i]| > |Y[k]|, i = 2 to 32,
+    on the windowed bins and their magnitude estimate, k the peak of the plain power.
+
+    With margin, also the bits that a relative error of that size in the magnitudes could
     flip, as a second map.
     """
-    length = len(power)
-    limit = EARLIEST_PATH_RATIO * power[peak]
+    length = len(spectrum)
+    magnitude = magnitude_estimate(windowed_bins(np.asarray(spectrum, dtype=np.complex128)))
+    limit = magnitude[peak]
     bits = 0
     close = 0
     for back in range(EARLY_FIRST, EARLY_LAST + 1):
-        value = power[(peak - back) % length]
+        value = EARLIEST_PATH_FACTOR * magnitude[(peak - back) % length]
         if value > limit:
             bits |= 1 << (back - EARLY_FIRST)
         if abs(value - limit) <= margin * limit:
