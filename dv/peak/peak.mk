@@ -2,6 +2,7 @@
 PEAK_BUILD ?= $(BUILD_ROOT)/peak
 PEAK_RTL := rtl/vrx_mult.v rtl/vrx_peak_frac.v rtl/vrx_peak_early.v rtl/vrx_peak.v
 PEAK_DV := dv/sva/vrx_peak_sva.sv dv/sva/vrx_peak_bind.sv dv/sva/vrx_cover_peak.sv dv/peak/tb_peak.sv
+PEAK_WINDOWS := $(PEAK_BUILD)/early_windows.txt
 
 $(PEAK_BUILD)/Vtb_peak: $(PEAK_RTL) $(PEAK_DV) rtl/vrx_defs.vh $(COVERAGE_DEPS)
 	@mkdir -p $(PEAK_BUILD)
@@ -10,9 +11,15 @@ $(PEAK_BUILD)/Vtb_peak: $(PEAK_RTL) $(PEAK_DV) rtl/vrx_defs.vh $(COVERAGE_DEPS)
 	  --Mdir $(PEAK_BUILD) -o Vtb_peak $(VRX_COVERAGE_FLAGS) $(PEAK_RTL) $(PEAK_DV) > $(PEAK_BUILD)/build.log 2>&1 \
 	  || { tail -n 30 $(PEAK_BUILD)/build.log; exit 1; }
 
+# Fine down windows of single and two-path packets from the model
+$(PEAK_WINDOWS): dv/peak/gen_peak.py $(wildcard dv/model/*.py)
+	@mkdir -p $(PEAK_BUILD)
+	@python3 dv/peak/gen_peak.py $@.part && mv $@.part $@
+
 .PHONY: test-peak
-test-peak: $(PEAK_BUILD)/Vtb_peak
-	@$(PEAK_BUILD)/Vtb_peak +verilator+rand+reset+2 +verilator+seed+11 > $(PEAK_BUILD)/sim.log 2>&1; \
+test-peak: $(PEAK_BUILD)/Vtb_peak $(PEAK_WINDOWS)
+	@$(PEAK_BUILD)/Vtb_peak +verilator+rand+reset+2 +verilator+seed+11 +early_windows=$(PEAK_WINDOWS) \
+	  > $(PEAK_BUILD)/sim.log 2>&1; \
 	  status=$$?; grep -E '^peak:|ERROR|Assertion|fatal' $(PEAK_BUILD)/sim.log | head -20; \
 	  if [ $$status -eq 0 ] && grep -q ' 0 errors' $(PEAK_BUILD)/sim.log; then echo "1 passed, 0 failed"; \
 	  else echo "0 passed, 1 failed"; exit 1; fi

@@ -39,6 +39,9 @@ module tb_peak;
   bit  bias_on = 0;
   int  bias_count = 0;
   int latency_min = 1 << 30, latency_max = 0, latency_zero_min = 1 << 30, latency_zero_max = 0;
+  int early_checked = 0, early_set = 0, early_zero_up = 0, early_windows = 0;
+  // Operand mode of the next job, random when negative
+  int job_mode = -1;
 
   vrx_peak #(.NUM_CHANNELS(NC)) dut (.*);
 
@@ -191,6 +194,46 @@ module tb_peak;
     end
   endtask
 
+  // EARLY from the windowed bins Y[m] = X[m] - ((X[m-1] + X[m+1]) >>> 2) and the
+  // estimate max(A, A - A/8 + B/2): bit i - 2 is set when 8 |Y[k - i]| > |Y[k]|
+  function automatic longint windowed_magnitude(int l, int m);
+    int L;
+    longint x_re, x_im, y_re, y_im, a, b, estimate;
+    logic [31:0] left, centre, right;
+    L = 1 << l;
+    left = mem[(m + L - 1) % L];
+    centre = mem[m];
+    right = mem[(m + 1) % L];
+    x_re = longint'($signed(left[15:0])) + longint'($signed(right[15:0]));
+    x_im = longint'($signed(left[31:16])) + longint'($signed(right[31:16]));
+    y_re = longint'($signed(centre[15:0])) - (x_re >>> 2);
+    y_im = longint'($signed(centre[31:16])) - (x_im >>> 2);
+    y_re = y_re < 0 ? -y_re : y_re;
+    y_im = y_im < 0 ? -y_im : y_im;
+    a = y_re > y_im ? y_re : y_im;
+    b = y_re > y_im ? y_im : y_re;
+    estimate = a - (a >> 3) + (b >> 1);
+    return estimate > a ? estimate : a;
+  endfunction
+
+  function automatic logic [30:0] early_reference(int l, int k);
+    int L;
+    longint peak;
+    logic [30:0] map;
+    L = 1 << l;
+    peak = windowed_magnitude(l, k);
+    map = '0;
+    for (int i = 2; i <= 32; i++) map[i-2] = 8 * windowed_magnitude(l, (k - i + 2 * L) % L) > peak;
+    return map;
+  endfunction
+
+  function automatic int earliest(logic [30:0] map, int limit);
+    int e;
+    e = 0;
+    for (int i = 2; i <= limit; i++) if (map[i-2]) e = i;
+    return e;
+  endfunction
+
   // Tone at bin k0 + delta: the exact DFT of exp(j 2 pi (k0 + delta) n / L + j phase)
   task automatic fill_tone(int l, int k0, real delta, real peak_amp, real phase);
     int L;
@@ -276,7 +319,7 @@ module tb_peak;
     res_desc[`VRX_JOB_CH] = 3'(ch);
     res_desc[`VRX_JOB_GEN] = 1'($urandom);
     res_desc[`VRX_JOB_TYPE] = 3'($urandom_range(0, 2));
-    res_desc[`VRX_JOB_MODE] = 2'($urandom_range(0, 2));
+    res_desc[`VRX_JOB_MODE] = job_mode < 0 ? 2'($urandom_range(0, 2)) : 2'(job_mode);
     res_desc[`VRX_JOB_LOG2N] = 4'(l);
     res_exp = 4'($urandom);
     @(posedge clk);
@@ -304,6 +347,26 @@ module tb_peak;
     if (expect_bin >= 0 && kb != expect_bin) begin
       errors++;
       $display("ERROR %s: reference peak at bin %0d, expected %0d", what, kb, expect_bin);
+    end
+
+    // EARLY of down windows against the reference, and zero for up windows
+    if (res_desc[`VRX_JOB_MODE] == `VRX_MODE_DOWN) begin
+      logic [30:0] map;
+      map = early_reference(l, kb);
+      early_checked++;
+      if (map != 0) early_set++;
+      if (pk_record[`VRX_PK_EARLY] != map) begin
+        errors++;
+        $display("ERROR %s job %0d L=%0d: EARLY %08x, reference %08x (peak bin %0d)", what, jobs,
+                 L, pk_record[`VRX_PK_EARLY], map, kb);
+      end
+    end else if (res_desc[`VRX_JOB_MODE] == `VRX_MODE_UP) begin
+      early_zero_up++;
+      if (pk_record[`VRX_PK_EARLY] != '0) begin
+        errors++;
+        $display("ERROR %s job %0d: EARLY %08x in an up window", what, jobs,
+                 pk_record[`VRX_PK_EARLY]);
+      end
     end
 
     got_frac = int'($signed(pk_record[`VRX_PK_FRAC]));
@@ -510,7 +573,48 @@ module tb_peak;
                bias_count);
     end
 
+    // Fine down windows from the model: a single path must leave EARLY clear, and two
+    // paths must give the e of the file at M = 64
+    begin
+      string path, kind, name;
+      int fd, l, expected_e;
+      logic [31:0] word;
+      if (!$value$plusargs("early_windows=%s", path)) $fatal(1, "no +early_windows file");
+      fd = $fopen(path, "r");
+      if (fd == 0) $fatal(1, "cannot open %s", path);
+      job_mode = `VRX_MODE_DOWN;
+      forever begin
+        if ($fscanf(fd, " %s", kind) != 1) $fatal(1, "%s ends without END", path);
+        if (kind == "END") break;
+        if (kind != "W" || $fscanf(fd, " %d %s %d %s", l, kind, expected_e, name) != 4)
+          $fatal(1, "%s: unreadable window header", path);
+        for (int n = 0; n < (1 << l); n++) begin
+          if ($fscanf(fd, " %h", word) != 1) $fatal(1, "%s: window %s is short", path, name);
+          mem[n] = word;
+        end
+        run_job($urandom_range(0, NC - 1), l, 0, 0.0, -1, name);
+        early_windows++;
+        if (kind == "S" && pk_record[`VRX_PK_EARLY] != '0) begin
+          errors++;
+          $display("ERROR %s: EARLY %08x on a single path", name, pk_record[`VRX_PK_EARLY]);
+        end
+        if (kind == "E" && earliest(pk_record[`VRX_PK_EARLY], 8) != expected_e) begin
+          errors++;
+          $display("ERROR %s: EARLY %08x gives e = %0d at M = 64, expected %0d", name,
+                   pk_record[`VRX_PK_EARLY], earliest(pk_record[`VRX_PK_EARLY], 8), expected_e);
+        end
+      end
+      $fclose(fd);
+      job_mode = -1;
+      if (early_windows == 0) begin
+        errors++;
+        $display("ERROR no fine down windows in %s", path);
+      end
+    end
+
     $display("peak: %0d jobs, %0d with PAR set, %0d reciprocal requests", jobs, par_set, requests);
+    $display("peak: EARLY checked on %0d down windows (%0d with a bit set, %0d from the model), zero on %0d up windows",
+             early_checked, early_set, early_windows, early_zero_up);
     $display("peak: FRAC checked %0d, %0d with |d|^2 = 0, %0d clamped, %0d with |r| > 2",
              frac_checked, frac_zero_divisor, frac_clamped, frac_beyond_two);
     $display("peak: %0d FRAC values not the nearest to the formula", frac_inexact);
