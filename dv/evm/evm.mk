@@ -38,7 +38,7 @@ slip-study:
 evm-cases:
 	python3 dv/evm/gen_evm_cases.py
 
-# False paths of the model's earliest-path map over one bin of a single path, outside CI
-# while the map still sets them
+# False paths of the model's earliest-path map over one bin of a single path, outside CI,
+# where test-peak and test-evm sweep the fraction
 path-sweep:
 	python3 dv/evm/path_sweep.py

@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import math
 import os
 import pathlib
 import sys
@@ -11,6 +12,8 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 import gen_case  # noqa: E402
+import vrx_model as model  # noqa: E402
+import vrx_track as track  # noqa: E402
 
 # Fractions f + i/64 for i = 0 to 64, both ends of the bin included
 STEPS = 64
@@ -51,15 +54,25 @@ def farthest(path_map, m):
     return max([back for back in paths(path_map) if back <= m // 8] + [0])
 
 
+def strongest_lobe(case, start):
+    """The largest magnitude estimate of the windowed bins 2 to 32 below the peak of the
+    down window at start, in dB against the peak's."""
+    window = model.Window(case.ring, start, case.n_chips, model.SIGMA_DOWN)
+    magnitude = track.magnitude_estimate(track.windowed_bins(window.spectrum))
+    lobes = [magnitude[(window.peak - back) % case.n_chips]
+             for back in range(EARLY_FIRST, EARLY_LAST + 1)]
+    return 20 * math.log10(max(lobes) / magnitude[window.peak])
+
+
 def sweep_point(arguments):
-    """(sf, step, timing, {map name: map}) of the packet's record, or an error text."""
+    """(sf, step, timing, {map name: map}, lobe) of the packet's record, or an error text."""
     sf, step, timing = arguments
     case = gen_case.Case(packet_spec(sf, step, timing))
     records = [p for p in case.receiver.packets if p.get("good")]
     if len(records) != 1 or "early" not in records[0]:
-        return sf, step, timing, f"{len(records)} packets received"
+        return sf, step, timing, f"{len(records)} packets received", None
     maps = {name: records[0][name] for name in ("early", "late") if name in records[0]}
-    return sf, step, timing, maps
+    return sf, step, timing, maps, strongest_lobe(case, records[0]["early_window"])
 
 
 def main():
@@ -73,13 +86,15 @@ def main():
               for step in range(STEPS + 1)]
     results = {}
     failures = []
+    worst = -math.inf
     with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for sf, step, timing, outcome in pool.map(sweep_point, points):
+        for sf, step, timing, outcome, lobe in pool.map(sweep_point, points):
             if isinstance(outcome, str):
                 failures.append(f"SF{sf} f {SF_SETTINGS[sf]['foff']} + {step}/{STEPS}, "
                                 f"timing fraction {timing}: {outcome}")
                 continue
             results[(sf, step, timing)] = outcome
+            worst = max(worst, lobe)
 
     # Every map that the model keeps for the OFDM windows must be empty on a single path.
     false_points = 0
@@ -100,6 +115,9 @@ def main():
                 print(f"  f + {step}/{STEPS}: {found}")
     for failure in failures:
         print(f"FAIL {failure}")
+    threshold = 20 * math.log10(1 / track.EARLIEST_PATH_FACTOR)
+    print(f"strongest windowed bin 2 to 32 below the peak: {worst:.1f} dB against the "
+          f"threshold of {threshold:.1f} dB")
     print(f"{false_points} of {len(points)} single-path packets with a false path, "
           f"{len(failures)} not received")
     passed = not failures and not false_points
