@@ -1004,7 +1004,8 @@ def two_tap_packet(m, early_gain, late_delay, seed=81):
                          taps=[[0, early_gain, 0.0], [late_delay, 1.0, 0.0]])
 
 
-@check("EARLY map rule: windowed bins, magnitude estimate, 8 |Y[k - i]| > |Y[k]|, M/8 limit")
+@check("EARLY map rule: windowed bins, magnitude estimate, 8 |Y[k - i]| > |Y[k]| at a local "
+       "maximum, e up to M/8 - M/64 - 1")
 def early_rule():
     assert track.magnitude_estimate(np.array([100 + 100j, -60 + 20j, 0 - 80j]))[0] == 137.5
     assert list(track.magnitude_estimate(np.array([-60 + 20j, 0 - 80j]))) == [62.5, 80.0]
@@ -1020,13 +1021,22 @@ def early_rule():
     spectrum[120] = 112.5
     # Y[106] = 120 sets i = 32
     spectrum[106] = 120.0
+    # Y[113] = Y[112] = 225: the tie goes to the farther bin, i = 26, and i = 25 stays clear
+    spectrum[113] = 300.0
+    spectrum[112] = 300.0
     early, close = track.early_map(spectrum, 10, 0.01)
-    assert early == (1 << 5) | (1 << 30), hex(early)
-    assert close == 1 << 16, hex(close)
-    assert track.earliest_path(early, 64) == 7
-    assert track.earliest_path(early, 48) == 0
-    assert track.earliest_path(early, 256) == 32
+    assert early == (1 << 5) | (1 << 24) | (1 << 30), hex(early)
+    assert close == (1 << 16) | (1 << 23) | (1 << 24), hex(close)
+    assert track.earliest_path(early, 64) == 0
+    assert track.earliest_path(early, 128) == 7
+    assert track.earliest_path(early, 256) == 26
     assert track.earliest_path(0, 256) == 0
+    # A main lobe beside a path is no path of its own
+    spectrum = np.zeros(128, dtype=np.complex128)
+    spectrum[10] = 1000.0
+    spectrum[4] = 700.0
+    early, _ = track.early_map(spectrum, 10)
+    assert early == 1 << 4, hex(early)
 
 
 def single_path_maps(sf, foff, steps, seed):

@@ -224,8 +224,10 @@ def magnitude_estimate(values):
 
 
 def early_map(spectrum, peak, margin=0.0):
-    """EARLY of a down window: bit i - 2 is set when 8 |Y[k - i]| > |Y[k]|, i = 2 to 32,
-    on the windowed bins and their magnitude estimate, k the peak of the plain power.
+    """EARLY of a down window on the windowed bins and their magnitude estimate, k the peak
+    of the plain power: bit i - 2 (i = 2 to 32) is set when 8 |Y[k - i]| > |Y[k]| and
+    |Y[k - i]| is a local maximum, not below its nearer neighbour |Y[k - i + 1]| and above
+    its farther one |Y[k - i - 1]|.
 
     With margin, also the bits that a relative error of that size in the magnitudes could
     flip, as a second map.
@@ -233,20 +235,33 @@ def early_map(spectrum, peak, margin=0.0):
     length = len(spectrum)
     magnitude = magnitude_estimate(windowed_bins(np.asarray(spectrum, dtype=np.complex128)))
     limit = magnitude[peak]
+
+    def decided(back, slack):
+        value = magnitude[(peak - back) % length]
+        nearer = magnitude[(peak - back + 1) % length]
+        farther = magnitude[(peak - back - 1) % length]
+        return (EARLIEST_PATH_FACTOR * value > limit * (1 - slack)
+                and value >= nearer * (1 - slack) and value > farther * (1 - slack))
+
     bits = 0
     close = 0
     for back in range(EARLY_FIRST, EARLY_LAST + 1):
-        value = EARLIEST_PATH_FACTOR * magnitude[(peak - back) % length]
-        if value > limit:
-            bits |= 1 << (back - EARLY_FIRST)
-        if abs(value - limit) <= margin * limit:
-            close |= 1 << (back - EARLY_FIRST)
+        bit = 1 << (back - EARLY_FIRST)
+        if decided(back, 0.0):
+            bits |= bit
+        if decided(back, margin) != decided(back, -margin):
+            close |= bit
     return bits, close
 
 
+def earliest_limit(m):
+    """Largest e: the spread that the window placement serves, M/8 - M/64 - 1."""
+    return m // 8 - m // 64 - 1
+
+
 def earliest_path(early, m):
-    """e: the largest i up to M/8 whose bit of the EARLY map is set, or 0."""
-    for back in range(min(m // 8, EARLY_LAST), EARLY_FIRST - 1, -1):
+    """e: the largest i up to M/8 - M/64 - 1 whose bit of the EARLY map is set, or 0."""
+    for back in range(min(earliest_limit(m), EARLY_LAST), EARLY_FIRST - 1, -1):
         if early >> (back - EARLY_FIRST) & 1:
             return back
     return 0
