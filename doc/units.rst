@@ -622,7 +622,9 @@ axis, or a rotation by a whole number of quarter turns, skips the iterations
 and is exact when no shift was needed.
 
 An iteration shifts by up to 23 places, with five select bits, and adds 32
-bits. The loaded operands (the shifted input, turned by the half or quarter
+bits. The add is written as a carry select at bit 16, so both upper sums are
+formed while the lower carry ripples, and a subtraction adds the inverted step
+with a carry in. The loaded operands (the shifted input, turned by the half or quarter
 turn) are registered a cycle before the first iteration, which keeps the load
 select out of the iteration add. The gain removal takes three stages, so that
 every stage keeps a single two-input add, and the last add with the rounding

@@ -29,6 +29,8 @@ module vrx_cordic #(
   localparam SHIFT_W = 4;
   localparam Z_W = 28;
   localparam COUNT_W = 5;
+  localparam LOW_W = 16;
+  localparam HIGH_W = CORE_W - LOW_W;
   localparam [COUNT_W-1:0] COUNT_LAST = 5'd23;
   localparam [Z_W-1:0] HALF_TURN = 28'h8000000;
   localparam [Z_W-1:0] ROUND_ANGLE = 28'd8;
@@ -116,6 +118,8 @@ module vrx_cordic #(
   wire signed [        CORE_W-1:0] y_signed;
   wire        [        CORE_W-1:0] x_step;
   wire        [        CORE_W-1:0] y_step;
+  wire        [        CORE_W-1:0] x_next;
+  wire        [        CORE_W-1:0] y_next;
   wire        [        CORE_W-1:0] total_x;
   wire        [        CORE_W-1:0] total_y;
   // The rounded values are below 2^26 in magnitude, and the guard bits are dropped
@@ -253,12 +257,36 @@ module vrx_cordic #(
     endcase
   end
 
+  // a + b + carry with a carry select at bit LOW_W. Both upper sums are formed while the low
+  // carry ripples, because a full 32-bit carry chain behind the shift missed setup.
+  function [CORE_W-1:0] add_select;
+    input [CORE_W-1:0] a;
+    input [CORE_W-1:0] b;
+    input carry;
+    // Bit 0 of each padded sum only brings a carry in
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [ LOW_W+1:0] low;
+    reg [  HIGH_W:0] high_one;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg [HIGH_W-1:0] high_zero;
+    begin
+      low = {1'b0, a[LOW_W-1:0], 1'b1} + {1'b0, b[LOW_W-1:0], carry};
+      high_zero = a[CORE_W-1:LOW_W] + b[CORE_W-1:LOW_W];
+      high_one = {a[CORE_W-1:LOW_W], 1'b1} + {b[CORE_W-1:LOW_W], 1'b1};
+      add_select = {low[LOW_W+1] ? high_one[HIGH_W:1] : high_zero, low[LOW_W:1]};
+    end
+  endfunction
+
   // Vectoring drives y to zero, rotation drives z to zero
   assign clockwise = core_vector_reg ? ~y_reg[CORE_W-1] : z_reg[Z_W-1];
   assign x_signed = x_reg;
   assign y_signed = y_reg;
   assign x_step = x_signed >>> count_reg;
   assign y_step = y_signed >>> count_reg;
+
+  // Subtraction as the inverted step plus one
+  assign x_next = add_select(x_reg, clockwise ? y_step : ~y_step, ~clockwise);
+  assign y_next = add_select(y_reg, clockwise ? ~x_step : x_step, clockwise);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -286,15 +314,10 @@ module vrx_cordic #(
       core_bypass_reg <= load_bypass_reg;
       core_shift_reg  <= load_shift_reg;
     end else if (core_busy_reg & ~core_bypass_reg) begin
-      if (clockwise) begin
-        x_reg <= x_reg + y_step;
-        y_reg <= y_reg - x_step;
-        z_reg <= z_reg + arctangent;
-      end else begin
-        x_reg <= x_reg - y_step;
-        y_reg <= y_reg + x_step;
-        z_reg <= z_reg - arctangent;
-      end
+      x_reg <= x_next;
+      y_reg <= y_next;
+      if (clockwise) z_reg <= z_reg + arctangent;
+      else z_reg <= z_reg - arctangent;
     end
   end
 
