@@ -34,6 +34,8 @@ module vrx_peak_frac #(
   localparam D_W = 18;
   localparam PART_W = 16;
   localparam POWER_W = 32;
+  localparam LOW_W = 16;
+  localparam HIGH_W = POWER_W - LOW_W;
   localparam SCALE_W = 16;
   localparam WIDE_W = PRODUCT_W + SCALE_W;
   localparam ROUND_W = SCALE_W - 10;
@@ -122,6 +124,13 @@ module vrx_peak_frac #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [   TERM_W-1:0] ratio_wide;
   wire        [          4:0] correction_shift;
+  wire        [      LOW_W:0] power_low;
+  wire        [   HIGH_W-1:0] power_high_zero;
+  wire        [  POWER_W-1:0] power_sum;
+  // Bit 0 only carries the extra one into the upper sum
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        [     HIGH_W:0] power_high_one;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                        scaled_fits;
   wire                        d_zero;
 
@@ -252,11 +261,20 @@ module vrx_peak_frac #(
     end
   end
 
+  // The power sum takes a carry select at bit LOW_W, because a full 32-bit carry chain missed
+  // setup. Both upper sums are formed while the low carry ripples.
+  assign power_low = {1'b0, power_reg[LOW_W-1:0]} + {1'b0, product[LOW_W-1:0]};
+  assign power_high_zero = power_reg[POWER_W-1:LOW_W] + product[POWER_W-1:LOW_W];
+  assign power_high_one = {power_reg[POWER_W-1:LOW_W], 1'b1} + {product[POWER_W-1:LOW_W], 1'b1};
+  assign power_sum = {
+    power_low[LOW_W] ? power_high_one[HIGH_W:1] : power_high_zero, power_low[LOW_W-1:0]
+  };
+
   // |d|^2 and Re{n conj(d)}
   always @(posedge clk) begin
     if (state_reg == ST_PRODUCT) begin
       if (step_reg == STEP_POWER_I + MULT_LATENCY) power_reg <= product[POWER_W-1:0];
-      if (step_reg == STEP_POWER_Q + MULT_LATENCY) power_reg <= power_reg + product[POWER_W-1:0];
+      if (step_reg == STEP_POWER_Q + MULT_LATENCY) power_reg <= power_sum;
       if (step_reg == STEP_CROSS_I + MULT_LATENCY) numerator_reg <= product;
       if (step_reg == STEP_CROSS_Q + MULT_LATENCY) numerator_reg <= numerator_reg + product;
     end
