@@ -96,6 +96,7 @@ module vrx_ofdm_llr (
   reg                      axis_last_reg;
   reg  [              2:0] pending_reg;
   reg  [              1:0] index_reg;
+  reg                      axis_imag_reg;
   reg                      metric_valid_reg;
   reg  [              1:0] metric_kind_reg;
   reg                      metric_last_reg;
@@ -142,6 +143,8 @@ module vrx_ofdm_llr (
   reg  [     CREDIT_W-1:0] outstanding_reg;
 
   reg  [              2:0] bytes_for_mod;
+  reg  [              1:0] mod_next;
+  reg  [              1:0] index_next;
   reg  [       TERM_W-1:0] term_pos          [           0:5];
   reg  [       TERM_W-1:0] term_neg          [           0:3];
   reg  [       TERM_W-1:0] axis_select;
@@ -334,14 +337,25 @@ module vrx_ofdm_llr (
   assign entry_valid = (pending_reg != 3'd0);
   assign entry_last  = axis_last_reg & (pending_reg == 3'd1);
 
+  // The Im choice is registered from the next mode and index. Decoding it from mod_reg in front
+  // of the 50-bit metric adds missed setup.
   always @* begin
-    if (mod_reg == `VRX_MOD_QAM16) begin
-      axis_select = index_reg[1] ? axis_im_reg : axis_re_reg;
-      kind_select = index_reg[0] ? KIND_INNER : KIND_OUTER;
-    end else begin
-      axis_select = index_reg[0] ? axis_im_reg : axis_re_reg;
-      kind_select = KIND_LINEAR;
-    end
+    mod_next = job_start ? job_mod : mod_reg;
+    if (axis_load) index_next = 2'd0;
+    else if (entry_valid) index_next = index_reg + 1'b1;
+    else index_next = index_reg;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) axis_imag_reg <= 1'b0;
+    else if (mod_next == `VRX_MOD_QAM16) axis_imag_reg <= index_next[1];
+    else axis_imag_reg <= index_next[0];
+  end
+
+  always @* begin
+    axis_select = axis_imag_reg ? axis_im_reg : axis_re_reg;
+    if (mod_reg == `VRX_MOD_QAM16) kind_select = index_reg[0] ? KIND_INNER : KIND_OUTER;
+    else kind_select = KIND_LINEAR;
   end
 
   // Metric candidates, with x the scaled axis value and G = 2g on its scale
