@@ -630,8 +630,8 @@ Earliest path
 
 Q_0 follows the strongest path, which is wrong for a channel whose earliest
 path is weaker. With taps 0.7 at delay 0 and 1.0 at delay 6 at M = 64, a
-window placed from the strong path takes 4 samples of the next symbol, which
-leaves about -14 dB of intersymbol interference. A path i samples earlier than
+window placed from the strong path takes 5 to 6 samples of the weak path's
+next symbol, which leaves about -13 dB of intersymbol interference. A path i samples earlier than
 the strongest sits i bins lower in the down-chirp spectrum, because a larger
 timing t lowers the peak ``f - t``. The peak record of every down-dechirped
 window therefore carries EARLY, a 31-bit map of the bins below the peak.
@@ -643,20 +643,30 @@ modulo L), the peak unit forms
 
 ``Y[m] = X[m] - ((X[m-1] + X[m+1]) >>> 2)``
 
-for I and Q apart, with the sum taken at full width and shifted arithmetically.
-This is the transform of the window ``1 - cos(2 pi n / L) / 2``, whose leakage
+for I and Q apart, with the 17-bit sum shifted arithmetically, so Y has 18
+bits and each part lies within 49,151 of zero. This is the transform of the window ``1 - cos(2 pi n / L) / 2``, whose leakage
 two bins or more from a tone stays about 22 dB below the tone at every
 fraction. The magnitude is estimated with shifts, from ``A = max(|Y_I|, |Y_Q|)``
 and ``B = min(|Y_I|, |Y_Q|)``, as
 
 ``|Y| = max(A, A - (A >> 3) + (B >> 1))``,
 
-which is within 3% of the true magnitude. Bit ``i - 2`` of EARLY is set when
-``8 |Y[(k - i) mod L]| > |Y[k]|``, for i = 2 to 32, with k the peak bin of the
-record. Bin k - 1 is left out because it belongs to the main lobe of a
-fractional peak. A path is therefore taken as significant down to about 18 dB
-below the strongest, so a path of 0.24 (12.4 dB down) is found with room for
-the scalloping of a path between samples.
+which is within 3% of the true magnitude and fits 17 bits. Bit ``i - 2`` of
+EARLY is set, for i = 2 to 32 and with k the peak bin of the record and
+``V_i = |Y[(k - i) mod L]|``, when
+
+- ``8 V_i > |Y[k]|``,
+- ``V_i >= V_(i-1)``, so the nearer neighbour is not larger, and
+- ``V_i > V_(i+1)``, so the farther neighbour is smaller.
+
+A path is therefore taken as significant down to about 18 dB below the
+strongest, so a path of 0.24 (12.4 dB down) is found with room for the
+scalloping of a path between samples. The last two conditions keep a bit to
+the top of a path's own lobe. The window puts a quarter of every path into
+the bins beside it, which for a path above half the peak would otherwise set
+the next bit as well. A path half-way between two bins sets the farther one.
+Bin k - 1 is left out because it belongs to the main lobe of a fractional
+peak.
 
 vrx_sync keeps the map of the fine down window in the channel context (31
 bits). That is the window whose fractional peak gives F_D: DF away from the
@@ -664,17 +674,19 @@ edges, and the stronger of E1 and E2 near them. These windows start within
 about a sample of a down-chirp boundary, so no phase step falls inside them.
 D1 holds a chirp boundary at t', and the step there spreads even a single
 path past the threshold, so its map is not used. Once the header gives M, e is
-the largest i up to M/8 whose bit is set, or 0, and every OFDM window of the
-packet and the search grid after it move e samples earlier. In the example the
-bit of i = 6 is set (0.7 against 1/8 of 1.0), so e = 6. In the mirrored channel
-(1.0 at delay 0, 0.7 at delay 6) the weaker path lies above the peak, and e = 0.
+the largest i up to ``M/8 - M/64 - 1`` (6, 13 and 27 at M = 64, 128 and 256,
+the spread that the window placement serves) whose bit is set, or 0, and every
+OFDM window of the packet and the search grid after it move e samples earlier.
+In the example the bit of i = 6 is set (0.7 against 1/8 of 1.0), so e = 6. In
+the mirrored channel (1.0 at delay 0, 0.7 at delay 6) the weaker path lies
+above the peak, and e = 0. A path between samples is mapped to the nearer bin,
+so e can be half a sample short of the earliest path, which the window
+placement's budget above does not count.
 
-In a double-precision study of a single noise-free path, with the fraction
-swept in 1/64-bin steps and the window starting up to two samples from the
-chirp boundary, no bit was set, and a path of 0.24 five or five and a half
-samples before the strongest was found in every trial. Noise lowers that
-margin. At low SNR a noise bin can pass 1/8 of the peak, which moves the
-windows earlier but stays inside the prefix for a single path.
+For a single noise-free path, with the fraction swept in 1/64-bin steps, no
+bit is set (``test-model``, ``test-peak``). At low SNR a noise bin can pass 1/8
+of the peak and give a false e, which the limit on e keeps within the spread
+that the placement serves.
 
 Training and channel estimate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1074,14 +1074,15 @@ def weak_early_path():
             assert record["advance"] == expected, (foff, delay, taps, hex(record["early"]))
 
 
-@check("earliest path: the map of the fine down window, e = 7 for 0.7 six samples early")
+@check("earliest path: the map of the fine down window, e = 6 for 0.7 six samples early")
 def earliest_path_cases():
-    # The windowed main lobe of a path stronger than half the peak sets bit i + 1 as well
+    # Only the top of the path's windowed lobe is mapped, not the bin beside it
     case = two_tap_packet(64, 0.7, 6)
     record = [p for p in case.receiver.packets if p["good"]][0]
-    assert record["advance"] == 7 and record["early"] >> 4 & 1, hex(record["early"])
+    assert record["advance"] == 6 and record["early"] >> 4 & 1, hex(record["early"])
+    assert not record["early"] >> 5 & 1, hex(record["early"])
     windows = record["training_windows"]
-    assert windows[0] == record["ofdm_base"] + 8 * 128 + 8 - 1 - 7, windows
+    assert windows[0] == record["ofdm_base"] + 8 * 128 + 8 - 1 - 6, windows
     # DF starts about N after D1, which starts 2N before the header
     d1 = record["header_start"] + int(math.floor(record["t_prime"] + 0.5)) - 2 * 128
     assert 64 <= record["early_window"] - d1 <= 192, (record["early_window"], d1)
@@ -1102,7 +1103,7 @@ def early_case_needs_advance():
         spec = json.load(handle)
     case = gen_case.Case(spec)
     placed = [p for p in case.plans[0].sessions[0].receiver.packets if p["good"]][0]
-    assert placed["advance"] == 7
+    assert placed["advance"] == 6
     assert [p for p in case.plans[1].sessions[0].receiver.packets if p["good"]][0]["advance"] == 0
     saved = model.Receiver.earliest_path
     try:
