@@ -70,6 +70,19 @@ Unit tests
        repeat, capture mode, a fresh level after a new packet and after a
        re-enable, and a DRIFT held at its limit for 700 symbols each way,
        which stops the slip count at 127 and -128 while the windows move on
+   * - ``test-peak``
+     - vrx_peak
+     - peak bin, powers, TOTAL, PAR and FRAC of random buffers and tones
+       against the testbench's own formulas, and EARLY of every down window
+       against an integer rendering of the specification's rule (windowed bins,
+       magnitude estimate, factor 8), zero for up windows. The down windows
+       include the fine down windows of single-path packets at f + i/64, i = 0
+       to 63, at SF7 and SF10 with the start up to two samples off, where every
+       map must be clear, and of the two-path channels of ``evm_weak_first_m64``,
+       ``evm_weak_early_m64`` and ``evm_echo_m64``, which must give e = 5 and
+       e = 0 at M = 64. ``dv/peak/gen_peak.py`` takes these windows from the
+       model's transmitter, channel and receiver and stores them as 16-bit
+       mantissas with the block exponent of the transform
    * - ``test-ofdm``
      - vrx_ofdm, vrx_recip
      - channel estimate and LLRs for every modulation and M against the
@@ -91,7 +104,12 @@ Unit tests
        below 4.5 acts as 4.5 (a packet whose own header windows reach 3.1
        times the reference is received at CAP_THR 0, 2.5 and 4.4 and dropped
        when the register value is taken as it stands), that the model
-       receives every case's transmitted packets, and that the generated EVM
+       receives every case's transmitted packets, the earliest-path map on a
+       made-up spectrum (bin k - 1 left out, the magnitude estimate rather than
+       the magnitude, a bin exactly at the threshold not set), a clear map on a
+       single path at every 1/64 bin at SF7 and SF10, e = 5 for a path of 0.24
+       five samples before the strongest and e = 0 for a late echo of 0.37 at
+       six fractions, and that the generated EVM
        cases match the served spreads of the specification
        (``gen_evm_cases.py --check``). Cases marked ``"test_model": "short"``
        are checked in their short EVM form, because the exact channel of a
@@ -259,8 +277,10 @@ ring overwrites D1 before the FFT can start it. The SF12 packet cases use 64.
        match the model, and the channel receives its next packet once enabled
        again
    * - ``early_path_m64``
-     - 16-QAM at M = 64 over taps 0.7 at delay 0 and 1.0 at delay 6 (e = 6)
-       and over the mirror (e = 0), LLRs against the model. The model with e
+     - 16-QAM at M = 64 over taps 0.7 at delay 0 and 1.0 at delay 6 and over
+       the mirror (e = 0), LLRs against the model. The windowed main lobe of a
+       path above half the strongest also sets the bin below its own, so the
+       model gives e = 7 here. The model with e
        forced to 0 puts more than 100 LLRs of the first channel outside the
        tolerance (``test-model``)
    * - ``timestamp_loaded`` (full)
@@ -418,6 +438,29 @@ sample apart are checked for EVM only. The runner prints how many there were.
        and (0.5, 0.5). The model must find e = 5, and e = 0 in the mirror.
        The hardware's e and l are not visible at the ports and are judged by
        the EVM, which a window placed from the strong path alone misses
+   * - ``evm_echo_m64``
+     - SF7, M = 64, QPSK, 24 symbols, one sample every 64 cycles, taps 0.92 at
+       delay 0 and 0.37 e^(j 1.0) at delay 5.5, f = -19.563, start 300.25
+       samples after the enable, carrier phase 0.2 turn, -20 ppm. Channel 0
+       sends equalized values and channel 1 the LLRs of the same packet,
+       both checked against the model, which must find e = 0. A false path
+       moves the windows into the echo (-21.2 dB with the map of D1 that this
+       release replaced)
+   * - ``evm_weak_first_m64``
+     - the same settings with 12 symbols over taps 0.24 at delay 0 and 1.0 at
+       delay 5, three packets in a row at f = -26.5 with a start half-way
+       between samples, f = -25.625 with the same start, and f = -26.0 on a
+       whole sample. Channel 0 sends them in capture mode (QPSK) and channel
+       1 as 16-QAM LLRs, and the model must find e = 5 in each
+   * - ``evm_echo_sweep_m64``
+     - SF7, M = 64, QPSK, 4 symbols, taps 1.0 at delay 0 and 0.37 at delay 6,
+       at f = 5 + i/64 for i = 0 to 63, sixteen packets on each of four
+       channels with timing fractions 0, 0.25, 0.5 and 0.75, +20 ppm on
+       channels 0 and 2 and -20 ppm on 1 and 3. The model must find e = 0, and
+       the equalized values must match it. A false path on a single path moves
+       the window inside the prefix, where the port cannot see it, so the echo
+       at the widest spread served makes any e of 2 or more cost intersymbol
+       interference. The 12 million cycles take about three minutes of CPU
    * - ``slip_in_pilot``, ``repeat_in_pilot``
      - -20 and +20 ppm at M = 256 over 124 symbols, so the filtered drift
        passes 5/8 sample inside a payload symbol (after symbol 114 and 115 in
@@ -456,8 +499,12 @@ on a single path for each fraction f + i/64, i = 0 to 64, at SF7 and SF10
 with timing fractions 0, 0.25 and 0.5 (390 packets), and reads the path maps
 that the model keeps for the OFDM windows from its packet record. Every bit
 set is a false path, and the run fails on any. It lists each packet with a
-bit set and how many give e (or l) above 0 at each M. It is not part of
-``make test`` while the map of this release still sets false bits.
+bit set and how many give e (or l) above 0 at each M, and prints the
+strongest windowed bin 2 to 32 below the peak over all packets against the
+threshold. No packet sets a bit, and the strongest such bin is 22.2 dB below
+the peak, against a threshold of 18.1 dB (``make path-sweep``). It is not
+part of ``make test``, because ``test-peak`` and ``evm_echo_sweep_m64``
+sweep the fraction on the RTL.
 
 Pilot tracking
 ~~~~~~~~~~~~~~
