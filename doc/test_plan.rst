@@ -460,7 +460,8 @@ sample apart are checked for EVM only. The runner prints how many there were.
        the equalized values must match it. A false path on a single path moves
        the window inside the prefix, where the port cannot see it, so the echo
        at the widest spread served makes any e of 2 or more cost intersymbol
-       interference. The 12 million cycles take about three minutes of CPU
+       interference. It simulates 10.7 million cycles, 195 s of CPU (``make
+       test-evm``)
    * - ``slip_in_pilot``, ``repeat_in_pilot``
      - -20 and +20 ppm at M = 256 over 124 symbols, so the filtered drift
        passes 5/8 sample inside a payload symbol (after symbol 114 and 115 in
