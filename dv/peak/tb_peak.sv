@@ -1,4 +1,4 @@
-// Peak unit testbench: random buffers and tone spectra against the peak record and FRAC
+// Peak unit testbench: random buffers, tones and model windows against the peak record
 `timescale 1ns / 1ps
 `include "vrx_defs.vh"
 module tb_peak;
