@@ -286,9 +286,7 @@ ring overwrites D1 before the FFT can start it. The SF12 packet cases use 64.
        again
    * - ``early_path_m64``
      - 16-QAM at M = 64 over taps 0.7 at delay 0 and 1.0 at delay 6 and over
-       the mirror (e = 0), LLRs against the model. The windowed main lobe of a
-       path above half the strongest also sets the bin below its own, so the
-       model gives e = 7 here. The model with e
+       the mirror (e = 0), LLRs against the model, with e = 6. The model with e
        forced to 0 puts more than 100 LLRs of the first channel outside the
        tolerance (``test-model``)
    * - ``timestamp_loaded`` (full)
