@@ -152,6 +152,12 @@ vrx_ingest:
      - in
      - NC
      - effective channel enable; a rising bit clears W, the slot and the NCO phase
+   * - ch_live
+     - in
+     - NC
+     - active with ENABLE set and no disable under way. A sample is written only
+       if its channel is live at acceptance and stays active up to the write
+       decision, and is dropped and counted otherwise.
    * - cfg_nco_freq, cfg_gain
      - in
      - 32 NC, 16 NC
@@ -372,10 +378,11 @@ vrx_sync:
      - in
      - 3 NC, 12 NC
      - capture rule, read at every header record
-   * - ch_active, ch_pending, ch_state
+   * - ch_active, ch_live, ch_pending, ch_state
      - out
-     - NC, NC, 3 NC
-     - effective enable, enable held pending, state
+     - NC, NC, NC, 3 NC
+     - effective enable, live (low from the cycle after the disabling write),
+       enable held pending, state
    * - job_valid, job_ready, job_desc, job_pair, job_second, ch_cancel
      - out, in, out, out, out, out
      - 1, 1, JOB_W, 1, JOB_W, NC
@@ -460,7 +467,7 @@ become event pulses. The unit is split as follows.
        window advance, burst request, job and write-back
    * - vrx_sync_store
      - context words and channel flags (with a held abort and its cause),
-       enable and disable held pending
+       enable and disable held pending, and the live flags of the ingest
    * - vrx_sync_select
      - settings and capture timestamp of the selected channel, the fresh context
        of a channel being enabled

@@ -1,10 +1,12 @@
 `include "vrx_defs.vh"
 
-// Sample ingest. Every accepted sample is derotated by its channel's NCO, scaled
-// by the channel gain, rounded and clamped to 10-bit I and Q, and written to the
-// channel's ring. A sample walks a fixed 12-step pipeline that uses one shared
-// multiplier for its six products, so the input takes one sample every 8 cycles.
-// The ring port is shared with the FFT's read requests, and a write always wins.
+// Sample ingest. A sample accepted while its channel is live (active, enabled and
+// with no disable under way) is derotated by the channel's NCO, scaled by the
+// channel gain, rounded and clamped to 10-bit I and Q, and written to the
+// channel's ring. Any other sample is dropped and counted. A sample walks a fixed
+// 12-step pipeline that uses one shared multiplier for its six products, so the
+// input takes one sample every 8 cycles. The ring port is shared with the FFT's
+// read requests, and a write always wins.
 module vrx_ingest #(
     parameter        NUM_CHANNELS = 8,
     parameter        MAX_SF       = 12,
@@ -19,6 +21,7 @@ module vrx_ingest #(
     input  wire [ 2:0] s_axis_tuser,
 
     input wire [   NUM_CHANNELS-1:0] ch_active,
+    input wire [   NUM_CHANNELS-1:0] ch_live,
     input wire [32*NUM_CHANNELS-1:0] cfg_nco_freq,
     input wire [16*NUM_CHANNELS-1:0] cfg_gain,
     input wire [               63:0] timestamp,
@@ -118,6 +121,7 @@ module vrx_ingest #(
 
   // Channel activity, padded to every channel number
   wire [CH_SLOTS-1:0] active_all;
+  wire [CH_SLOTS-1:0] live_all;
   reg [NUM_CHANNELS-1:0] active_prev_reg;
   wire [NUM_CHANNELS-1:0] rise = ch_active & ~active_prev_reg;
 
@@ -126,8 +130,10 @@ module vrx_ingest #(
     for (pad = 0; pad < CH_SLOTS; pad = pad + 1) begin : g_active
       if (pad < NUM_CHANNELS) begin : g_present
         assign active_all[pad] = ch_active[pad];
+        assign live_all[pad]   = ch_live[pad];
       end else begin : g_absent
         assign active_all[pad] = 1'b0;
+        assign live_all[pad]   = 1'b0;
       end
     end
   endgenerate
@@ -146,11 +152,11 @@ module vrx_ingest #(
   reg write_next;
   reg dropped_next;
 
-  // A sample is written only if its channel stays active from acceptance to the
-  // write decision. A disable and re-enable while it is in flight would otherwise
-  // put it at the new start index.
+  // A sample is written only if its channel is live at acceptance and stays
+  // active up to the write decision. A disable and re-enable while it is in
+  // flight would otherwise put it at the new start index.
   always @* begin
-    if (accept) keep_early_next = present_in && active_all[ch_in];
+    if (accept) keep_early_next = present_in && live_all[ch_in];
     else keep_early_next = keep_early_reg && active_all[ch_reg];
 
     if (step_reg[STEP_HANDOVER]) keep_late_next = keep_early_reg && active_all[ch_reg];

@@ -24,6 +24,7 @@ module vrx_sync #(
     input  wire [12*NUM_CHANNELS-1:0] cfg_s2,
     input  wire [ 5*NUM_CHANNELS-1:0] cfg_llr_shift,
     output wire [   NUM_CHANNELS-1:0] ch_active,
+    output wire [   NUM_CHANNELS-1:0] ch_live,
     output wire [   NUM_CHANNELS-1:0] ch_pending,
     output wire [ 3*NUM_CHANNELS-1:0] ch_state,
     output wire                       job_valid,
@@ -169,6 +170,7 @@ module vrx_sync #(
       .on_pending       (on_pending),
       .ch_active        (ch_active),
       .ch_cancel        (ch_cancel),
+      .ch_live          (ch_live),
       .ch_state         (ch_state),
       .ch_pending       (ch_pending)
   );

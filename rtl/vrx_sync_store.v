@@ -36,6 +36,7 @@ module vrx_sync_store #(
     output wire [  NUM_CHANNELS-1:0] on_pending,
     output wire [  NUM_CHANNELS-1:0] ch_active,
     output wire [  NUM_CHANNELS-1:0] ch_cancel,
+    output wire [  NUM_CHANNELS-1:0] ch_live,
     output wire [3*NUM_CHANNELS-1:0] ch_state,
     output wire [  NUM_CHANNELS-1:0] ch_pending
 );
@@ -183,6 +184,9 @@ module vrx_sync_store #(
   assign on_pending = cfg_enable & ~active_reg & ~cancel_reg;
   assign ch_active = active_reg;
   assign ch_cancel = cancel_reg;
+  // ch_live falls with the disabling write, while ch_active stays high until
+  // the last job of the channel has retired
+  assign ch_live = active_reg & cfg_enable & ~cancel_reg & ~off_request_reg;
   assign ch_state = state_all;
   assign ch_pending = cfg_enable & (cancel_reg | off_request_reg);
 

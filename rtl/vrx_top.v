@@ -69,6 +69,7 @@ module vrx_top #(
 
   // Channel state
   wire [                 NC-1:0] ch_active;
+  wire [                 NC-1:0] ch_live;
   wire [                 NC-1:0] ch_pending;
   wire [               3*NC-1:0] ch_state;
   wire [                 NC-1:0] ch_cancel;
@@ -189,6 +190,7 @@ module vrx_top #(
       .s_axis_tdata      (s_axis_tdata),
       .s_axis_tuser      (s_axis_tuser),
       .ch_active         (ch_active),
+      .ch_live           (ch_live),
       .cfg_nco_freq      (cfg_nco_freq),
       .cfg_gain          (cfg_gain),
       .timestamp         (timestamp),
@@ -345,6 +347,7 @@ module vrx_top #(
       .cfg_s2              (cfg_s2),
       .cfg_llr_shift       (cfg_llr_shift),
       .ch_active           (ch_active),
+      .ch_live             (ch_live),
       .ch_pending          (ch_pending),
       .ch_state            (ch_state),
       .job_valid           (job_valid),

@@ -49,6 +49,7 @@ def ingest_word(x_i, x_q, phase, gain):
 class Channel:
     def __init__(self, index_start):
         self.active = False
+        self.live = False
         self.freq = 0
         self.gain = 256
         self.phase = 0
@@ -101,6 +102,7 @@ class Stim:
 
     # Configuration
     def active(self, mask):
+        """Activity and live flags together, as in a channel without a disable under way."""
         for ch, state in enumerate(self.channels):
             now = bool((mask >> ch) & 1)
             if not now:
@@ -110,7 +112,17 @@ class Stim:
                 state.phase = 0
                 state.count = self.index_start
             state.active = now
+            state.live = now
         self.emit(f"A {mask:02x}")
+
+    def live(self, mask):
+        """Live flags alone, as from the disabling write to the deactivation. Samples
+        in flight are still written while their channel stays active."""
+        for ch, state in enumerate(self.channels):
+            state.live = bool((mask >> ch) & 1)
+            if state.live and not state.active:
+                raise ValueError(f"channel {ch} live but not active")
+        self.emit(f"L {mask:02x}")
 
     def kill(self, flight, dropped):
         state = self.channels[flight["ch"]]
@@ -160,7 +172,7 @@ class Stim:
         self.advance(accept - self.now)
         if ch >= self.nc:
             self.absent += 1
-        elif not self.channels[ch].active:
+        elif not self.channels[ch].live:
             self.channels[ch].dropped += 1
         else:
             state = self.channels[ch]
@@ -344,6 +356,62 @@ def test_reenable(stim):
     stim.check_all()
 
 
+def test_disable(stim):
+    stim.freq(3, 0x0300_0000)
+    stim.freq(6, -0x0050_0000)
+    stim.active(0x48)
+    for _ in range(200):
+        stim.random_sample(3, bits=20)
+        stim.random_sample(6, bits=20)
+    stim.check_all()
+
+    # Disabling write right after a sample: the channel stays active until its last
+    # job has retired, so that sample is written, and the later ones are dropped
+    stim.settle()
+    stim.random_sample(3, bits=20)
+    stim.live(0x40)
+    for _ in range(40):
+        stim.random_sample(3, bits=20)
+        stim.random_sample(6, bits=20)
+    stim.check_all()
+
+    # Deactivation, with samples that are still dropped
+    stim.settle()
+    stim.active(0x40)
+    for _ in range(10):
+        stim.random_sample(3, bits=20)
+    stim.settle()
+    stim.check_counts()
+
+    # Enable with a sample in the first active cycle, which is written at INDEX_START
+    stim.active(0x48)
+    for _ in range(300):
+        stim.random_sample(3, bits=20)
+    stim.check_all()
+
+    # Disabling write and deactivation right after a sample, which is dropped
+    stim.settle()
+    stim.random_sample(3, bits=20)
+    stim.live(0x40)
+    stim.active(0x40)
+    stim.settle()
+    stim.check_counts()
+    stim.active(0x48)
+    for _ in range(50):
+        stim.random_sample(3, bits=20)
+    stim.check_all()
+
+    # Disabling write with no sample in flight, then the deactivation
+    stim.settle()
+    stim.live(0x40)
+    for _ in range(20):
+        stim.random_sample(3, bits=20)
+        stim.random_sample(6, bits=20)
+    stim.settle()
+    stim.active(0x40)
+    stim.check_all()
+
+
 def test_capture(stim):
     stim.timestamp(0xFFFF_FFFF_FFFF_E000)
     stim.active(0x81)
@@ -363,6 +431,7 @@ TESTS = {
     "nco_gain": ("default", test_nco_gain),
     "interleave": ("default", test_interleave),
     "reenable": ("default", test_reenable),
+    "disable": ("default", test_disable),
     "capture": ("default", test_capture),
     "wrap": ("wrap", test_wrap),
     "absent": ("small", test_absent),

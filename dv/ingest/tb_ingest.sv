@@ -20,6 +20,7 @@ module tb_ingest;
   logic [47:0] s_axis_tdata = '0;
   logic [2:0] s_axis_tuser = '0;
   logic [NUM_CHANNELS-1:0] ch_active = '0;
+  logic [NUM_CHANNELS-1:0] ch_live = '0;
   logic [32*NUM_CHANNELS-1:0] cfg_nco_freq = '0;
   logic [16*NUM_CHANNELS-1:0] cfg_gain = '0;
   logic [63:0] timestamp = '0;
@@ -48,6 +49,7 @@ module tb_ingest;
       .s_axis_tdata(s_axis_tdata),
       .s_axis_tuser(s_axis_tuser),
       .ch_active(ch_active),
+      .ch_live(ch_live),
       .cfg_nco_freq(cfg_nco_freq),
       .cfg_gain(cfg_gain),
       .timestamp(timestamp),
@@ -243,6 +245,12 @@ module tb_ingest;
           code = $sscanf(line, "%s %h", op, h0);
           if (code != 2) fail($sformatf("bad line %0d", line_number));
           ch_active = h0[NUM_CHANNELS-1:0];
+          ch_live   = h0[NUM_CHANNELS-1:0];
+        end
+        "L": begin
+          code = $sscanf(line, "%s %h", op, h0);
+          if (code != 2) fail($sformatf("bad line %0d", line_number));
+          ch_live = h0[NUM_CHANNELS-1:0];
         end
         "N": begin
           code = $sscanf(line, "%s %d %h", op, a0, h0);

@@ -11,6 +11,7 @@ bind vrx_ingest vrx_ingest_sva #(
     .s_axis_tdata(s_axis_tdata),
     .s_axis_tuser(s_axis_tuser),
     .ch_active(ch_active),
+    .ch_live(ch_live),
     .timestamp(timestamp),
     .ring_rd_valid(ring_rd_valid),
     .ring_rd_ready(ring_rd_ready),

@@ -14,6 +14,7 @@ module vrx_ingest_sva #(
     input logic [            47:0] s_axis_tdata,
     input logic [             2:0] s_axis_tuser,
     input logic [NUM_CHANNELS-1:0] ch_active,
+    input logic [NUM_CHANNELS-1:0] ch_live,
     input logic [            63:0] timestamp,
 
     input logic        ring_rd_valid,
@@ -118,6 +119,11 @@ module vrx_ingest_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) write_reg |-> !ring_rd_ready)
   else $error("ring write in a cycle with ring_rd_ready high");
 
+  // A channel is live only within an activation
+  a_live_active :
+  assert property (@(posedge clk) disable iff (!rst_n) (ch_live & ~ch_active) == '0)
+  else $error("ch_live %b outside ch_active %b", ch_live, ch_active);
+
   // Shadow of the ring by channel and slot, to check read data. The lookup is made
   // in the cycle the RAM is read, after any write of the cycle before.
   logic [19:0] shadow[int];
@@ -148,7 +154,9 @@ module vrx_ingest_sva #(
     end
   end
 
-  // Expected writes and events, modelled from acceptance and channel activity
+  // Expected writes and events, modelled from acceptance and channel activity. A
+  // sample is written only if its channel is live at acceptance and stays active
+  // up to the decision step.
   typedef struct packed {
     logic        valid;
     logic        present;
@@ -174,6 +182,10 @@ module vrx_ingest_sva #(
     return int'(ch) < NUM_CHANNELS && ch_active[ch];
   endfunction
 
+  function automatic logic live_of(logic [2:0] ch);
+    return int'(ch) < NUM_CHANNELS && ch_live[ch];
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (step = 0; step <= WriteStep; step++) flight[step] <= '0;
@@ -186,7 +198,7 @@ module vrx_ingest_sva #(
     end else begin
       arriving.valid = s_axis_tvalid && s_axis_tready;
       arriving.present = int'(s_axis_tuser) < NUM_CHANNELS;
-      arriving.alive = arriving.valid && active_of(s_axis_tuser);
+      arriving.alive = arriving.valid && live_of(s_axis_tuser);
       arriving.ch = s_axis_tuser;
       arriving.stamp = timestamp;
       flight[1] <= arriving;

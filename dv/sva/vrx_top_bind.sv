@@ -9,6 +9,7 @@ bind vrx_top vrx_top_sva #(
     .s_axis_tready  (s_axis_tready),
     .s_axis_tuser   (s_axis_tuser),
     .ch_active      (ch_active),
+    .ch_live        (ch_live),
     .ch_cancel      (ch_cancel),
     .write_count    (write_count),
     .job_valid      (job_valid),

@@ -1,6 +1,6 @@
 // Block invariants across units: ring reads stay inside the ring, ready jobs
 // start within the start bound, chains meet their bounds, and every accepted
-// sample is written once
+// sample of a live channel is written once
 `include "vrx_defs.vh"
 
 module vrx_top_sva #(
@@ -13,6 +13,7 @@ module vrx_top_sva #(
     input logic                                 s_axis_tready,
     input logic [                          2:0] s_axis_tuser,
     input logic [             NUM_CHANNELS-1:0] ch_active,
+    input logic [             NUM_CHANNELS-1:0] ch_live,
     input logic [             NUM_CHANNELS-1:0] ch_cancel,
     input logic [`VRX_INDEX_W*NUM_CHANNELS-1:0] write_count,
     input logic                                 job_valid,
@@ -404,10 +405,11 @@ module vrx_top_sva #(
   a_ofdm_handoff :
   assert property (handoff |-> handoff_cycles <= handoff_bound);
 
-  // (c) Every accepted sample of an active channel is written once ------------
-  // Each channel keeps the acceptance cycles of its samples in flight. A +1 step
-  // of W retires the oldest one, and the count jumps to INDEX_START when the
-  // channel turns active, so we start over on any other change.
+  // (c) Every accepted sample of a live channel is written once --------------
+  // Each channel keeps the acceptance cycles of its live samples in flight until
+  // it turns inactive. A +1 step of W retires the oldest one, and the count jumps
+  // to INDEX_START when the channel turns active, so we start over on any other
+  // change.
   longint cycle;
   always_ff @(posedge clk) begin
     if (!rst_n) cycle <= 0;
@@ -425,7 +427,7 @@ module vrx_top_sva #(
       logic          late_write;
       longint        oldest_age;
 
-      assign accepted = s_axis_tvalid && s_axis_tready && s_axis_tuser == gc && ch_active[gc];
+      assign accepted = s_axis_tvalid && s_axis_tready && s_axis_tuser == gc && ch_live[gc];
       assign stepped = count_of(gc) != last_count;
       assign plus_one = index_distance(count_of(gc), last_count) == 1;
       assign oldest_age = (accepted_at.size() == 0) ? 0 : cycle - accepted_at[0];

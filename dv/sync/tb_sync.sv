@@ -38,6 +38,7 @@ module tb_sync;
   logic [12*NC-1:0] cfg_s2;
   logic [5*NC-1:0] cfg_llr_shift;
   logic [NC-1:0] ch_active;
+  logic [NC-1:0] ch_live;
   logic [NC-1:0] ch_pending;
   logic [3*NC-1:0] ch_state;
   logic job_valid;
@@ -105,6 +106,7 @@ module tb_sync;
       .cfg_s2              (cfg_s2),
       .cfg_llr_shift       (cfg_llr_shift),
       .ch_active           (ch_active),
+      .ch_live             (ch_live),
       .ch_pending          (ch_pending),
       .ch_state            (ch_state),
       .job_valid           (job_valid),
@@ -1403,7 +1405,10 @@ module tb_sync;
   // Disable a channel whose job is held, then retire that job as the scheduler would
   task automatic disable_flow(input int ch, input int kind);
     int waited;
+    if (!ch_live[ch]) fail($sformatf("ch%0d not live before its disable", ch));
     disable_channel(ch);
+    @(posedge clk);
+    if (ch_live[ch]) fail($sformatf("ch%0d still live after the disabling write", ch));
     waited = 0;
     while (!ch_cancel[ch] && waited < 200) begin
       @(posedge clk);
@@ -1428,6 +1433,7 @@ module tb_sync;
       if (!ch_pending[ch]) fail($sformatf("ch%0d enable during the disable is not pending", ch));
       if (!ch_active[ch] || !ch_cancel[ch])
         fail($sformatf("ch%0d pending enable took effect before the job retired", ch));
+      if (ch_live[ch]) fail($sformatf("ch%0d live while its enable is pending", ch));
     end
     retire(ch, (kind == TRIG_DISABLE_RECORD || kind == TRIG_DOUBLE_REENABLE) ? -1 :
            `VRX_ABORT_CANCEL);
@@ -1440,6 +1446,8 @@ module tb_sync;
     if (ch_cancel[ch] || ch_pending[ch]) fail($sformatf("ch%0d disable did not complete", ch));
     if (ch_active[ch] != (kind == TRIG_REENABLE_CANCEL || kind == TRIG_DOUBLE_REENABLE))
       fail($sformatf("ch%0d ch_active %0d after the disable", ch, ch_active[ch]));
+    if (ch_live[ch] != ch_active[ch])
+      fail($sformatf("ch%0d ch_live %0d after the disable", ch, ch_live[ch]));
   endtask
 
   // Pulse the enable low for two cycles while the channel's own record is being
