@@ -407,9 +407,10 @@ module vrx_top_sva #(
 
   // (c) Every accepted sample of a live channel is written once --------------
   // Each channel keeps the acceptance cycles of its live samples in flight until
-  // it turns inactive. A +1 step of W retires the oldest one, and the count jumps
-  // to INDEX_START when the channel turns active, so we start over on any other
-  // change.
+  // it turns inactive. A +1 step of W retires the oldest one, and any other
+  // change of W is an extra write, except the jump to INDEX_START in the cycle
+  // after the channel turns active. That jump retires nothing, because a sample
+  // taken in the first active cycle is written later, at INDEX_START.
   longint cycle;
   always_ff @(posedge clk) begin
     if (!rst_n) cycle <= 0;
@@ -423,6 +424,8 @@ module vrx_top_sva #(
       logic          accepted;
       logic          stepped;
       logic          plus_one;
+      logic          was_active;
+      logic          restarted;
       logic          extra_write;
       logic          late_write;
       longint        oldest_age;
@@ -433,14 +436,24 @@ module vrx_top_sva #(
       assign oldest_age = (accepted_at.size() == 0) ? 0 : cycle - accepted_at[0];
 
       always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          was_active <= 1'b0;
+          restarted  <= 1'b0;
+        end else begin
+          was_active <= ch_active[gc];
+          restarted  <= ch_active[gc] && !was_active;
+        end
+      end
+
+      always_ff @(posedge clk) begin
         last_count  <= count_of(gc);
         extra_write <= 1'b0;
         late_write  <= 1'b0;
-        if (!rst_n || !ch_active[gc] || (stepped && !plus_one)) begin
+        if (!rst_n || !ch_active[gc]) begin
           accepted_at.delete();
         end else begin
-          if (stepped) begin
-            if (accepted_at.size() == 0) extra_write <= 1'b1;
+          if (stepped && !restarted) begin
+            if (!plus_one || accepted_at.size() == 0) extra_write <= 1'b1;
             else void'(accepted_at.pop_front());
           end
           if (accepted) accepted_at.push_back(cycle);
