@@ -1103,3 +1103,27 @@ task automatic test_pair_record_owed();
   expect_count("fft_abort", n_fft_abort, 3);
   expect_count("ev_overflow ch 6", ev_ovf_count[6], 1);
 endtask
+
+// Reset at one clock edge while a job holds the FFT. The block starts afresh as
+// after a longer reset, and the next job runs.
+task automatic test_reset_one_cycle();
+  fft_xform_delay = 300;
+  set_w(2, 32'd1000);
+  write_ready(2, T_PAYLOAD, 6, 0, 100, 20);
+  wait_run_phase(2, PH_XFORM, 200);
+  cycles(50);
+  if (!fft_owned) fail("FFT not owned before the reset");
+  rst_n <= 1'b0;
+  @(posedge clk);
+  rst_n <= 1'b1;
+  @(posedge clk);
+  if (fft_owned) fail("FFT still owned after the reset");
+
+  fft_xform_delay = 60;
+  log_disp.delete();
+  set_w(2, 32'd2000);
+  write_ready(2, T_SEARCH, 6, 0, 100, 0);
+  wait_drained(2000);
+  expect_disp('{2});
+  expect_count("model credits", m_credits, 256);
+endtask

@@ -902,6 +902,7 @@ module tb_sched;
       18: test_pair_overwrite();
       19: test_pair_preempt();
       20: test_pair_record_owed();
+      21: test_reset_one_cycle();
       default: fail("no such test");
     endcase
     wait_drained(200000);
@@ -938,6 +939,7 @@ module tb_sched;
     run_test("pair_overwrite", 18);
     run_test("pair_preempt", 19);
     run_test("pair_record_owed", 20);
+    run_test("reset_one_cycle", 21);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "vrx_sched unit tests failed");
     $finish;

@@ -18,7 +18,7 @@ module vrx_cover_fft (
   cover_fft_sample_fifo_full :
   cover property (reserved == SAMPLE_DEPTH);
   cover_fft_sample_fifo_empty :
-  cover property (sample_count == 4'd0 && $past(sample_count) != 4'd0);
+  cover property (sample_count == 4'd0 && $past(sample_count) != 4'd0 && $past(rst_n));
 
 endmodule
 

@@ -20,7 +20,7 @@ module vrx_cover_ofdm (
   cover_ofdm_llr_fifo_full :
   cover property (llr_level == LLR_DEPTH);
   cover_ofdm_llr_fifo_empty :
-  cover property (llr_level == 3'd0 && $past(llr_level) != 3'd0);
+  cover property (llr_level == 3'd0 && $past(llr_level) != 3'd0 && $past(rst_n));
 
 endmodule
 

@@ -30,7 +30,7 @@ module vrx_cover_regs #(
   cover_ctl_fifo_full :
   cover property (ctl_words == CTL_DEPTH);
   cover_ctl_fifo_empty :
-  cover property (ctl_drained && $past(ctl_valid));
+  cover property (ctl_drained && $past(ctl_valid) && $past(rst_n));
   cover_llr_fifo_full :
   cover property (llr_words == LLR_DEPTH);
   cover_llr_fifo_empty :

@@ -78,7 +78,7 @@ module vrx_sched_sva #(
   a_disp_channel :
   assert property ($rose(disp_valid) |-> int'(disp_ch) < NUM_CHANNELS);
   a_owned_end :
-  assert property ($fell(fft_owned) |-> $past(fft_done) || fft_abort);
+  assert property ($fell(fft_owned) && $past(rst_n) |-> $past(fft_done) || fft_abort);
   a_abort_pulse :
   assert property (fft_abort |=> !fft_abort);
   a_abort_not_pending :
