@@ -26,9 +26,10 @@ Unit tests
    * - ``test-ingest``
      - vrx_ingest, RAM wrappers
      - ring words against the ingest formulas (NCO, gain, rounding,
-       saturation), disabled and absent channels, interleaving, read and write
-       collisions, the index wrap, timestamp captures, reset in traffic, and
-       the RAM wrappers on the macro models
+       saturation), disabled and absent channels, samples dropped from the
+       disabling write while the channel is still active (``disable``),
+       interleaving, read and write collisions, the index wrap, timestamp
+       captures, reset in traffic, and the RAM wrappers on the macro models
    * - ``test-sched``
      - vrx_sched
      - EDF order and ties, readiness, the index wrap, overwrite aborts,
@@ -45,7 +46,8 @@ Unit tests
        ``pair_record_owed`` setting it by a cancel past the first load, by an
        overwrite of the second after the first has left, by a cancel in the
        second's load and by an overwrite in the second's load, and clearing it on the jobs of two re-enables and on a
-       first aborted in its load, and two random runs with pairs
+       first aborted in its load, two random runs with pairs, and a reset at a
+       single clock edge while a job holds the FFT (``reset_one_cycle``)
    * - ``test-sync``
      - vrx_sync
      - detection runs, averaging across bin 0, alignment, sync word, offset
@@ -801,18 +803,19 @@ rest belongs to the channel model and is far inside the 0.02 bin target.
 Block invariants
 ----------------
 
-The checker bound to ``vrx_top`` asserts that no FFT ring read returns a
-sample that has been overwritten, that every ready and eligible job starts
-within the start bound of the specification (the second window of a pair from
-its own readiness), and that every accepted sample of an active channel is
-written to its ring exactly once. At the nominal tick and with a sink that has
-never held the output, it asserts one chain bound per chain of a packet
-(search, sync, header, training, payload): every window is offered at least R
-samples before its deadline. It also asserts the OFDM hand-off bound of 32M
-cycles and the record latency P of 2,048 cycles that the chain bounds assume,
-counted for a held pair abort from the record of the first window, and that a
-held pair abort ends within P of its abort record. Each unit's checker
-covers its own handshakes, FIFOs and records.
+The checker bound to ``vrx_top`` asserts that no FFT ring read returns a sample
+that has been overwritten, that every ready and eligible job starts within the
+start bound of the specification (the second window of a pair from its own
+readiness), and that every sample accepted while its channel is live (active,
+ENABLE set and no disable under way) is written to its ring exactly once, unless
+the channel turns inactive first, and that no other sample is. At the nominal
+tick and with a sink that has never held the output, it asserts one chain bound
+per chain of a packet (search, sync, header, training, payload): every window is
+offered at least R samples before its deadline. It also asserts the OFDM
+hand-off bound of 32M cycles and the record latency P of 2,048 cycles that the
+chain bounds assume, counted for a held pair abort from the record of the first
+window, and that a held pair abort ends within P of its abort record. Each
+unit's checker covers its own handshakes, FIFOs and records.
 
 Formal proofs
 -------------
