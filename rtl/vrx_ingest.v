@@ -2,11 +2,11 @@
 
 // Sample ingest. A sample accepted while its channel is live (active, enabled and
 // with no disable under way) is derotated by the channel's NCO, scaled by the
-// channel gain, rounded and clamped to 10-bit I and Q, and written to the
-// channel's ring. Any other sample is dropped and counted. A sample walks a fixed
-// 12-step pipeline that uses one shared multiplier for its six products, so the
-// input takes one sample every 8 cycles. The ring port is shared with the FFT's
-// read requests, and a write always wins.
+// channel gain, rounded, clamped to 10-bit I and Q, and written to the ring unless
+// the channel is deactivated first. Any other sample is dropped and counted. A
+// sample walks a fixed 12-step pipeline with one shared multiplier for its six
+// products, so the input takes one sample every 8 cycles. The ring port is shared
+// with the FFT's read requests, and a write always wins.
 module vrx_ingest #(
     parameter        NUM_CHANNELS = 8,
     parameter        MAX_SF       = 12,
