@@ -46,6 +46,7 @@ BUILDS = {
 HELPER_MODES = {
     "enable_reset": ("other", "before", "after"),
     "irq": ("packet", "header_error", "overflow"),
+    "enable_sample": ("before", "after"),
 }
 
 SIM_TIMEOUT_S = 3600
@@ -165,9 +166,9 @@ def load_case(path):
 def case_plan(case):
     """Return the test mode, the case JSON to generate from, the watchdog and the ready percentage."""
     mode = case.get("tb_test", "case")
-    if mode in ("regs", "enable_each"):
+    if mode in ("regs", "enable_each", "disable_dropped"):
         return mode, None, int(case["max_cycles"]), int(case["sink_ready_pct"])
-    if mode == "reset":
+    if mode in ("reset", "reset_short"):
         source = CASE_DIR / (case["stimulus_case"] + ".json")
         stimulus = load_case(source)
         # The packet runs twice, once cut short by the reset and once in full.

@@ -22,6 +22,7 @@ module vrx_tb;
 
   localparam logic [31:0] IdValue = 32'h5652_5801;
   localparam logic [11:0] AddrId = 12'h000;
+  localparam logic [11:0] AddrTickCycles = 12'h008;
   localparam logic [11:0] AddrIrqRaw = 12'h010;
   localparam logic [11:0] AddrIrqEnable = 12'h014;
   localparam logic [11:0] AddrIrqStatus = 12'h018;
@@ -39,6 +40,7 @@ module vrx_tb;
   localparam logic [11:0] ChDropped = 12'h60;
   localparam logic [2:0] StateIdle = 3'd0;
   localparam logic [2:0] StateSearch = 3'd1;
+  localparam logic [2:0] StateHeader = 3'd5;
   localparam int StatusOverflowBit = 4;
   localparam int StatusPendingBit = 3;
 
@@ -689,6 +691,13 @@ module vrx_tb;
     return 1;
   endfunction
 
+  function automatic int sample_gap(string line);
+    string command;
+    int gap;
+    if ($sscanf(line, "%s %d", command, gap) != 2 || command != "S") return -1;
+    return gap;
+  endfunction
+
   // Only the channel of the sample is wanted here.
   function automatic int sample_channel(string line);
     int channel;
@@ -996,6 +1005,344 @@ module vrx_tb;
     if (u_scoreboard.received_total != 0)
       fail($sformatf("%s%0d bursts from channels that saw no packet", context_text(),
                      u_scoreboard.received_total));
+  endtask
+
+  // Samples of value zero on one channel, each one's accepting edge kept
+  int zeros_channel;
+  int zeros_gap;
+  int zeros_limit;
+  int zeros_sent;
+  bit zeros_stop;
+  longint unsigned zeros_accepted[$];
+
+  task automatic send_zeros();
+    while (!zeros_stop && zeros_sent < zeros_limit) begin
+      u_source.send(zeros_gap, 3'(zeros_channel), 24'h0, 24'h0);
+      zeros_accepted.push_back(u_source.last_accept_cycle);
+      zeros_sent++;
+    end
+  endtask
+
+  task automatic start_zeros(int channel, int gap, int limit);
+    zeros_channel = channel;
+    zeros_gap = gap;
+    zeros_limit = limit;
+    zeros_sent = 0;
+    zeros_stop = 0;
+    zeros_accepted.delete();
+  endtask
+
+  // SF8 at 500 kHz, 40 cycles per sample
+  localparam logic [31:0] ConfigSf8 = 32'h0002_2081;
+  localparam int DroppedGap = 40;
+  localparam int DroppedChannel = 0;
+
+  // Disable while the third search job runs and samples keep coming. Every sample
+  // accepted from the disabling write's access phase on must be counted in
+  // CH_DROPPED, and one accepted before it may be counted too because it can still
+  // be in the ingest pipeline.
+  task automatic run_disable_dropped_test();
+    logic [11:0] base = channel_base(DroppedChannel);
+    logic [31:0] dropped;
+    longint unsigned seen_cycle;
+    longint unsigned write_cycle;
+    int idle_count;
+    int after_write = 0;
+    int before_idle = 0;
+
+    apb_write(AddrTickCycles, 32'(DroppedGap), 1'b0);
+    apb_write(base + ChConfig, ConfigSf8, 1'b0);
+    poll_state(DroppedChannel, StateSearch, 400, "to SEARCH after the enable", seen_cycle);
+
+    // Third window's job past its load
+    start_zeros(DroppedChannel, DroppedGap, 1 << 30);
+    fork
+      send_zeros();
+    join_none
+    wait (zeros_sent == 3 * 256);
+    wait_cycles(4 * 256 + 4 * 256 / 7 + 200);
+    apb_read_expect(base + ChStatus, 32'(StateSearch), 32'h7, "CH_STATUS before the disable");
+    apb_read_expect(base + ChDropped, 32'h0, '1, "CH_DROPPED before the disable");
+
+    // Disable, and samples until IDLE and 64 after
+    apb_write(base + ChConfig, {ConfigSf8[31:1], 1'b0}, 1'b0);
+    write_cycle = u_apb.done_cycle;
+    poll_state(DroppedChannel, StateIdle, 400000, "to IDLE after the disable", seen_cycle);
+    idle_count = zeros_sent;
+    wait (zeros_sent >= idle_count + 64);
+    zeros_stop = 1;
+    wait fork;
+    wait_cycles(32);
+
+    foreach (zeros_accepted[i]) begin
+      if (zeros_accepted[i] >= write_cycle) begin
+        after_write++;
+        if (i < idle_count) before_idle++;
+      end
+    end
+    u_apb.read(base + ChDropped, 1'b0, dropped);
+    $display("disable at cycle %0d: %0d samples from the write on, %0d before IDLE, CH_DROPPED %0d",
+             write_cycle, after_write, before_idle, dropped);
+    if (dropped != 32'(after_write) && dropped != 32'(after_write + 1))
+      fail($sformatf(
+           "%sCH_DROPPED %0d after %0d samples from the disabling write on, expected %0d or %0d",
+           context_text(),
+           dropped,
+           after_write,
+           after_write,
+           after_write + 1
+           ));
+    if (u_scoreboard.received_total != 0)
+      fail($sformatf(
+           "%s%0d bursts from samples of value zero", context_text(), u_scoreboard.received_total));
+  endtask
+
+  // Reset held for exactly one rising edge while the FFT holds a search job, then the
+  // packet of the stimulus case in full
+  task automatic run_reset_short_test();
+    lines_t lines;
+    int first;
+    int last;
+    int channel;
+    int gap;
+    int enable_index;
+    logic [31:0] config_data;
+    logic [31:0] busy_first;
+    logic [31:0] busy_second;
+    logic [31:0] id_value;
+    longint unsigned first_cycle;
+    bit at_end;
+
+    read_lines({case_dir, "/stim.txt"}, lines);
+    first = first_command(lines, "S");
+    last  = last_command(lines, "S");
+    if (first < 0 || last <= first) fail("short reset test: stim.txt has too few samples");
+    channel = sample_channel(lines[first]);
+    gap = sample_gap(lines[first+1]);
+    enable_index = enable_line(lines, channel, config_data);
+    if (enable_index < 0 || enable_index > first)
+      fail("short reset test: no enabling write before the samples");
+
+    // Two search windows in, then 600 cycles into the second one's job
+    run_lines(lines, 0, first - 1, at_end);
+    stim_line = 0;
+    start_zeros(channel, gap, 2 * (1 << config_data[7:4]) + 600 / gap);
+    send_zeros();
+
+    // FFT_BUSY counts every cycle between two reads while the job runs
+    u_apb.read(AddrFftBusy, 1'b0, busy_first);
+    first_cycle = u_apb.done_cycle;
+    u_apb.read(AddrFftBusy, 1'b0, busy_second);
+    if (longint'(busy_second - busy_first) != u_apb.done_cycle - first_cycle)
+      fail($sformatf(
+           "%sFFT_BUSY rose by %0d in %0d cycles before the reset, the FFT holds no job",
+           context_text(),
+           busy_second - busy_first,
+           u_apb.done_cycle - first_cycle
+           ));
+
+    // rst_n low at the next rising edge only, with an APB read set up right after it
+    $display("one-cycle reset at cycle %0d, FFT_BUSY %0d", cycle + 1, busy_second);
+    rst_n <= 1'b0;
+    fork
+      begin
+        @(posedge clk);
+        rst_n <= 1'b1;
+      end
+      u_apb.read(AddrId, 1'b0, id_value);
+    join
+    if (id_value !== IdValue)
+      fail($sformatf(
+           "%sID read right after reset expected 0x%08h observed 0x%08h",
+           context_text(),
+           IdValue,
+           id_value
+           ));
+    if (u_apb.done_cycle - u_apb.setup_cycle != 2)
+      fail($sformatf(
+           "%sID read right after reset took %0d cycles",
+           context_text(),
+           u_apb.done_cycle - u_apb.setup_cycle
+           ));
+    apb_read_expect(AddrFftBusy, 32'h0, '1, "FFT_BUSY after the reset");
+    apb_read_expect(channel_base(channel) + ChStatus, 32'h0, '1, "CH_STATUS after the reset");
+
+    // The whole packet from the reset block
+    void'(u_scoreboard.load({case_dir, "/expect.txt"}));
+    run_lines(lines, 0, lines.size() - 1, at_end);
+    if (!at_end) fail("stim.txt ended without END");
+    stim_line = 0;
+    finish_case();
+  endtask
+
+  // Probe the delay from an enabling write to the first sample written to the ring,
+  // one sample per enable on the idle channel
+  localparam int ActivationLimit = 256 + 4;
+
+  task automatic probe_activation(int channel, logic [31:0] config_data, int delay,
+                                  output bit written);
+    logic [31:0] dropped_first;
+    logic [31:0] dropped_then;
+    longint unsigned write_cycle;
+    longint unsigned seen_cycle;
+
+    u_apb.read(channel_base(channel) + ChDropped, 1'b0, dropped_first);
+    apb_write(channel_base(channel) + ChConfig, config_data, 1'b0);
+    write_cycle = u_apb.done_cycle;
+    wait_cycles(longint'(delay - 1));
+    u_source.send(0, 3'(channel), 24'h0, 24'h0);
+    if (u_source.last_accept_cycle != write_cycle + longint'(delay))
+      fail($sformatf(
+           "%sprobe sample accepted %0d cycles after the enabling write, not %0d",
+           context_text(),
+           u_source.last_accept_cycle - write_cycle,
+           delay
+           ));
+    wait_cycles(16);
+    u_apb.read(channel_base(channel) + ChDropped, 1'b0, dropped_then);
+    if (dropped_then != dropped_first && dropped_then != dropped_first + 1)
+      fail($sformatf(
+           "%sCH_DROPPED rose from %0d to %0d for one probe sample",
+           context_text(),
+           dropped_first,
+           dropped_then
+           ));
+    written = dropped_then == dropped_first;
+    apb_write(channel_base(channel) + ChConfig, {config_data[31:1], 1'b0}, 1'b0);
+    poll_state(channel, StateIdle, 400000, "to IDLE after a probe", seen_cycle);
+
+    // An activation without samples after a written probe leaves the write count at
+    // INDEX_START, so the next probe's activation starts from there. Only the enable after
+    // the cut packet then meets a write count that jumps back to INDEX_START.
+    if (written) begin
+      apb_write(channel_base(channel) + ChConfig, config_data, 1'b0);
+      poll_state(channel, StateSearch, 400, "to SEARCH without samples", seen_cycle);
+      apb_write(channel_base(channel) + ChConfig, {config_data[31:1], 1'b0}, 1'b0);
+      poll_state(channel, StateIdle, 400000, "to IDLE without samples", seen_cycle);
+    end
+  endtask
+
+  task automatic find_activation_delay(int channel, logic [31:0] config_data, output int delay);
+    int low = 0;
+    int high = ActivationLimit;
+    bit written;
+
+    probe_activation(channel, config_data, high, written);
+    if (!written)
+      fail($sformatf(
+           "%sch %0d: sample %0d cycles after the enabling write dropped",
+           context_text(),
+           channel,
+           high
+           ));
+    while (high - low > 1) begin
+      int middle = (low + high) / 2;
+      probe_activation(channel, config_data, middle, written);
+      if (written) high = middle;
+      else low = middle;
+    end
+    delay = high;
+  endtask
+
+  // Disable in header window 6 with samples still arriving, then an enable timed so that
+  // the channel turns active in the cycle in which the next packet's first sample is
+  // accepted. That sample must be the new activation's first, so no sample is dropped
+  // from the enabling write on.
+  task automatic run_enable_sample_test();
+    lines_t cut_packet;
+    lines_t later_packet;
+    int channel;
+    int gap;
+    int cut_start;
+    int cut_end;
+    int later_start;
+    int later_end;
+    int later_flush;
+    int later_channel;
+    int enable_index;
+    int delay;
+    logic [31:0] enable_data;
+    logic [31:0] dropped;
+    logic [23:0] sample_i;
+    logic [23:0] sample_q;
+    longint unsigned seen_cycle;
+    longint unsigned write_cycle;
+    bit at_end;
+
+    void'(u_scoreboard.load({case_dir, "/expect.txt"}));
+    read_lines({case_dir, "/before/stim.txt"}, cut_packet);
+    read_lines({case_dir, "/after/stim.txt"}, later_packet);
+    cut_start = first_command(cut_packet, "S");
+    cut_end = last_command(cut_packet, "S");
+    later_start = first_command(later_packet, "S");
+    later_end = last_command(later_packet, "S");
+    if (cut_start < 0 || cut_end <= cut_start || later_start < 0)
+      fail("enable sample test: a helper stim.txt has too few samples");
+    channel = sample_channel(cut_packet[cut_start]);
+    gap = sample_gap(cut_packet[cut_start+1]);
+    if (!parse_sample(
+            later_packet[later_start], later_channel, sample_i, sample_q
+        ) || later_channel != channel)
+      fail("enable sample test: helper channels do not fit");
+    enable_index = enable_line(later_packet, channel, enable_data);
+    if (enable_index < 0 || enable_index > later_start)
+      fail("enable sample test: no enabling write before the samples of the second packet");
+    later_flush = -1;
+    for (int i = later_end + 1; i < later_packet.size() && later_flush < 0; i++)
+      if (command_of(later_packet[i]) == "F") later_flush = i;
+    if (later_flush < 0) fail("enable sample test: no F line after the second packet");
+
+    // Activation delay on the idle channel
+    run_lines(later_packet, 0, enable_index - 1, at_end);
+    stim_line = 0;
+    find_activation_delay(channel, enable_data, delay);
+    $display("ch %0d: first sample written %0d cycles after the enabling write", channel, delay);
+    apb_write(channel_base(channel) + ChDropped, 32'h0, 1'b0);
+
+    // First packet up to header window 6
+    run_lines(cut_packet, 0, cut_end, at_end);
+    stim_line = 0;
+    apb_read_expect(channel_base(channel) + ChStatus, 32'(StateHeader), 32'h7,
+                    "CH_STATUS before the disable");
+    apb_write(channel_base(channel) + ChConfig, {enable_data[31:1], 1'b0}, 1'b0);
+
+    // Samples until IDLE and eight after
+    start_zeros(channel, gap, 1 << 30);
+    fork
+      send_zeros();
+    join_none
+    poll_state(channel, StateIdle, 400000, "to IDLE after the disable", seen_cycle);
+    zeros_limit = zeros_sent + 8;
+    wait fork;
+    wait_cycles(16);
+
+    // Enable, and the second packet's first sample in the cycle of the activation
+    run_lines(later_packet, 0, enable_index - 1, at_end);
+    stim_line = 0;
+    u_apb.read(channel_base(channel) + ChDropped, 1'b0, dropped);
+    apb_write(channel_base(channel) + ChConfig, enable_data, 1'b0);
+    write_cycle = u_apb.done_cycle;
+    $display("ch %0d enabled at cycle %0d with %0d dropped, first sample due at cycle %0d",
+             channel, write_cycle, dropped, write_cycle + longint'(delay));
+    wait_cycles(longint'(delay - 1));
+    u_source.send(0, channel[2:0], sample_i, sample_q);
+    if (u_source.last_accept_cycle != write_cycle + longint'(delay))
+      fail($sformatf(
+           "%sfirst sample accepted %0d cycles after the enabling write, not %0d",
+           context_text(),
+           u_source.last_accept_cycle - write_cycle,
+           delay
+           ));
+
+    // The second packet against the model
+    run_lines(later_packet, later_start + 1, later_end, at_end);
+    run_lines(later_packet, later_flush, later_flush, at_end);
+    stim_line = 0;
+    finish_case();
+    apb_read_expect(channel_base(channel) + ChDropped, dropped, '1,
+                    "CH_DROPPED after the second packet");
+    apb_read_expect(channel_base(channel) + ChStatus, 32'h0000_0001, 32'h0000_FF1F,
+                    "CH_STATUS after the second packet");
   endtask
 
   // Interrupt causes
@@ -1361,6 +1708,15 @@ module vrx_tb;
         run_enable_reset_test();
       end
       "enable_each": run_enable_each_test();
+      "disable_dropped": run_disable_dropped_test();
+      "reset_short": begin
+        if (case_dir.len() == 0) fail("no +case_dir given");
+        run_reset_short_test();
+      end
+      "enable_sample": begin
+        if (case_dir.len() == 0) fail("no +case_dir given");
+        run_enable_sample_test();
+      end
       "irq": begin
         if (case_dir.len() == 0) fail("no +case_dir given");
         run_irq_test();
