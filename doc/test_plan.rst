@@ -314,6 +314,28 @@ ring overwrites D1 before the FFT can start it. The SF12 packet cases use 64.
        channel is active again. SEARCH must follow within 260 cycles of the
        write, some samples are dropped and the eight after SEARCH is read are
        taken, and no burst leaves
+   * - ``tb_disable_dropped``
+     - one SF8 channel at 40 cycles per sample with samples of value zero,
+       disabled once its third search job is past its load while the samples
+       keep coming until STATE reads IDLE and for 64 more. CH_DROPPED must rise
+       by the number of samples accepted from the access phase of the
+       disabling write on, or by one more for a sample still in the ingest
+       pipeline at the write, and no burst leaves
+   * - ``tb_reset_short``
+     - rst_n low at exactly one rising edge of clk about 600 cycles into the
+       second search job of an SF7 channel at 40 cycles per sample (FFT_BUSY
+       must count every cycle between two reads just before), an APB read set
+       up in the first cycle after it, FFT_BUSY and CH_STATUS read as zero,
+       then the packet of ``pkt_sf7`` in full
+   * - ``tb_enable_sample``
+     - an SF7 channel at 20 cycles per sample disabled in header window 6 of
+       a packet (f 5.3 bins, start 116.5 samples) while its samples keep
+       coming, then enabled so that it turns active in the cycle in which the
+       first sample of the next packet is accepted. The delay from an enabling
+       write to the first sample written to the ring is found beforehand with
+       single samples on the idle channel. The sample must be written as the
+       first of the new activation, so CH_DROPPED does not move from the
+       enabling write on, and the packet is checked against the model
    * - ``tb_regs``, ``tb_regs_small``, ``tb_irq``
      - every register's reset value and access type on both builds, and each
        interrupt cause raised, masked and cleared
