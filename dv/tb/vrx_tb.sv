@@ -284,8 +284,11 @@ module vrx_tb;
   endtask
 
   // Watchdog and checker errors
+  int reset_edges = 0;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (!rst_n) reset_edges++;
     if (cycle >= max_cycles)
       fail({context_text(), $sformatf("watchdog expired after %0d cycles", cycle)});
     if (u_apb.error_count != 0) fail({context_text(), u_apb.first_error});
@@ -1111,6 +1114,7 @@ module vrx_tb;
     logic [31:0] busy_second;
     logic [31:0] id_value;
     longint unsigned first_cycle;
+    int edges_before;
     bit at_end;
 
     read_lines({case_dir, "/stim.txt"}, lines);
@@ -1143,6 +1147,7 @@ module vrx_tb;
 
     // rst_n low at the next rising edge only, with an APB read set up right after it
     $display("one-cycle reset at cycle %0d, FFT_BUSY %0d", cycle + 1, busy_second);
+    edges_before = reset_edges;
     rst_n <= 1'b0;
     fork
       begin
@@ -1151,6 +1156,8 @@ module vrx_tb;
       end
       u_apb.read(AddrId, 1'b0, id_value);
     join
+    if (reset_edges != edges_before + 1)
+      fail($sformatf("%srst_n low at %0d edges", context_text(), reset_edges - edges_before));
     if (id_value !== IdValue)
       fail($sformatf(
            "%sID read right after reset expected 0x%08h observed 0x%08h",
