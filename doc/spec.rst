@@ -213,7 +213,11 @@ Every channel counts its accepted samples in a write count W, modulo
 the channel becomes active, so the first sample after an enable has that index,
 and the channel's write slot is set to ``INDEX_START mod RING_LEN``. A sample
 still in the ingest pipeline when its channel is deactivated is dropped, and it
-never updates the phase accumulator or W of a later activation. Sample i is stored in ring slot
+never updates the phase accumulator or W of a later activation. A sample
+accepted after the write that clears ENABLE is dropped and counted, although
+the channel stays active until its last job has retired, so W stops at that
+write. A sample accepted before the write is still written if the channel is
+still active when the ingest decides its write. Sample i is stored in ring slot
 ``i mod RING_LEN`` of its channel, where
 
 ``RING_LEN = 1.5 x 2^R``, ``R = max(MAX_SF, 9)``
@@ -1357,7 +1361,8 @@ bit, and any that carry an old generation are dropped.
 Reset
 -----
 
-``rst_n`` is a synchronous active-low reset. While it is asserted,
+``rst_n`` is a synchronous active-low reset, and rst_n low at one rising edge
+of clk is a full reset. While it is asserted,
 ``s_axis_tready``, ``m_axis_tvalid``, ``s_apb_pready`` and ``irq`` are low, and
 every context, queue, FIFO and counter returns to its reset value. RAM contents
 are not cleared, and nothing reads a RAM word before it has been written. Each
