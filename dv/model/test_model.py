@@ -471,6 +471,39 @@ def sync_step_bias():
         assert abs(packets[0]["t"] - (1 - delay)) < 0.02, packets[0]["t"]
 
 
+@check("sync-word windows pass within three bins of s + r and fail at four")
+def sync_slack_edges():
+    # An integer f and timing put every peak exactly on its bin
+    for sf, sync_word in ((7, [16, 32]), (9, [300, 77])):
+        n_chips = 1 << sf
+        for word in (0, 1):
+            for offset in (3, -3, 4, -4):
+                sent = list(sync_word)
+                sent[word] = (sent[word] + offset) % n_chips
+                packet = {"lead_in": n_chips + 37, "mod": "BPSK", "m": 64, "nsym": 1,
+                          "foff": 5, "tx_sync": sent}
+                case = packet_case(sf, [packet], seed=sf + offset, sync_word=sync_word)
+                counters = case.receiver.counters
+                good = [p for p in case.receiver.packets if p["good"]]
+                if abs(offset) <= 3:
+                    assert len(good) == 1 and counters["sync_fail"] == 0, (sf, word, offset)
+                    assert not case.check_intent(), case.check_intent()
+                else:
+                    assert not good and counters["sync_fail"] >= 1, (sf, word, offset)
+
+
+@check("shifts within four bins of 0 are refused as a sync word")
+def sync_word_range():
+    for shift in (0, 1, 4, 124, 127):
+        for word in ([shift, 32], [16, shift]):
+            try:
+                model.Receiver(7, s1=word[0], s2=word[1])
+            except ValueError:
+                continue
+            raise AssertionError(word)
+    model.Receiver(7, s1=5, s2=123)
+
+
 @check("f = +N/4 and -N/4 resolve with the edge rule")
 def offset_edge():
     for sf in (7, 9):

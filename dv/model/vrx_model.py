@@ -15,6 +15,9 @@ MARGIN = 0.01
 CAPTURE_MARGIN = 0.1
 # CAP_THR values below 4.5 (Q8.4) act as 4.5
 CAP_THR_FLOOR = 72
+# A sync-word window may peak this many bins from s + r, because a second path can move
+# the peak of a shifted chirp and of the last preamble window apart by up to three bins.
+SYNC_SLACK = 3
 
 # Fractional peaks in 2^-10 bin, offsets in 2^-11 internally and 2^-8 in the report
 FRAC_BITS = 10
@@ -347,6 +350,10 @@ class Receiver:
         self.exact = precision == PRECISION_DOUBLE
         self.strict = strict
         self.par_thr = par_thr
+        for shift in (s1, s2):
+            if self.within(shift, 0, SYNC_SLACK + 1):
+                raise ValueError(f"sync word {s1}, {s2}: each shift must lie more than "
+                                 f"{SYNC_SLACK + 1} bins from 0 modulo N")
         self.s1 = s1
         self.s2 = s2
         self.llr_shift = llr_shift
@@ -363,7 +370,10 @@ class Receiver:
         self.pilot_tracking = pilot_tracking
 
     def within_one(self, a, b):
-        return abs(signed_mod(a - b, self.n_chips)) <= 1
+        return self.within(a, b, 1)
+
+    def within(self, a, b, bins):
+        return abs(signed_mod(a - b, self.n_chips)) <= bins
 
     def fine_peak(self, window):
         """Peak bin plus FRAC, exact in 2^-10 bin in the hardware flavour."""
@@ -644,7 +654,7 @@ class Receiver:
             def label(k):
                 if preamble_open and self.within_one(k, reference):
                     return "preamble"
-                if self.within_one(k, self.s1 + reference):
+                if self.within(k, self.s1 + reference, SYNC_SLACK):
                     return "s1"
                 return "other"
             self.check_peak(window, label, "sync peak")
@@ -659,7 +669,7 @@ class Receiver:
                 return "wait"
             return "fail"
 
-        label = lambda k: self.within_one(k, self.s2 + reference)
+        label = lambda k: self.within(k, self.s2 + reference, SYNC_SLACK)
         self.check_peak(window, label, "sync peak")
         if label(window.peak):
             return "down"
