@@ -151,8 +151,10 @@ class Session:
                                              f"{3 * shortest - 1}")]
 
     def build_stream(self):
-        # Optional packet keys: taps, delay, ppm and slip_at (one sample dropped)
-        # shape the channel; f_tolerance bounds |f - foff| of the model in bins, and
+        # Optional packet keys: taps, delay, ppm, carrier_phase and slip_at (one sample
+        # dropped) shape the channel; f_tolerance bounds |f - foff| of the model in bins,
+        # offset_tolerance replaces the intent check's bound on f and the header start
+        # where an echo pulls both, and
         # advance is the e that the model must find;
         # tx_sync, mod_field, m_field, reserved, padding and crc_flip make the packet
         # fail on purpose, and expect then names the failure. A packet
@@ -191,8 +193,11 @@ class Session:
             else:
                 wave = channel.multipath(wave, taps)
                 wave = channel.resample(wave, packet.get("delay", 0.0), packet.get("ppm", 0.0))
+            # carrier_phase in turns replaces the drawn one, which is still drawn to keep
+            # the rest of the stream unchanged
+            phase = self.rng.uniform()
             wave = channel.frequency_offset(wave, packet["foff"], self.n_chips,
-                                            phase=self.rng.uniform())
+                                            phase=packet.get("carrier_phase", phase))
             # ofdm_foff adds a residual offset to the OFDM part alone, as a CSS estimate
             # with that error would leave it.
             if "ofdm_foff" in packet:
@@ -212,6 +217,7 @@ class Session:
                               "strongest": max(taps, key=lambda tap: abs(tap[1]))[0]
                               if taps else 0,
                               "f_tolerance": packet.get("f_tolerance"),
+                              "offset_tolerance": packet.get("offset_tolerance"),
                               "advance": packet.get("advance"),
                               "noise_free": plan.snr_db is None})
             position += nominal
@@ -250,7 +256,7 @@ class Session:
                                            plan.nco_freq, plan.gain)
         self.saturated = int(saturated.sum())
         self.ring = y_i.astype(np.float64) + 1j * y_q.astype(np.float64)
-        self.receiver = model.Receiver(self.sf, DET_LOG2K, plan.par_thr, plan.s1, plan.s2,
+        self.receiver = model.Receiver(self.sf, plan.det_log2k, plan.par_thr, plan.s1, plan.s2,
                                        plan.llr_shift, plan.index_start, plan.bw, plan.number,
                                        plan.cap_k, plan.cap_thr, plan.eq_capture,
                                        complete_ofdm=plan.complete_ofdm,
@@ -310,6 +316,8 @@ class Session:
                                 f"sent {sent['header']:x}")
                 continue
             allowed = intent_tolerance(sent, n_chips)
+            if sent["offset_tolerance"] is not None:
+                allowed = sent["offset_tolerance"]
             # A packet may hold f to a tighter limit than the intent check's own
             f_allowed = allowed if sent["f_tolerance"] is None else min(allowed,
                                                                          sent["f_tolerance"])
@@ -360,6 +368,7 @@ class ChannelPlan:
         self.phase = spec.get("phase", position * case.gap // count)
         self.index_start = case.index_start
         self.s1, self.s2 = spec.get("sync_word", [16, 32])
+        self.det_log2k = spec.get("det_log2k", DET_LOG2K)
         self.par_thr = spec.get("par_thr", 160)
         self.gain = spec["gain"]
         self.llr_shift = spec["llr_shift"]
@@ -393,7 +402,7 @@ class ChannelPlan:
 
     def config(self, sf=None):
         sf = self.session_sfs[0] if sf is None else sf
-        return ((sf << 4) | (self.bw << 8) | (int(self.eq_capture) << 10) | (DET_LOG2K << 12)
+        return ((sf << 4) | (self.bw << 8) | (int(self.eq_capture) << 10) | (self.det_log2k << 12)
                 | (self.cap_k << 16))
 
     def address(self, offset):
