@@ -1,0 +1,162 @@
+#!/usr/bin/env python3
+"""Outcomes of noise-free packets over two-path channels in the model, by flavour and sync slack."""
+
+import argparse
+import collections
+import concurrent.futures
+import pathlib
+import sys
+
+import numpy as np
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+import gen_case  # noqa: E402
+import vrx_model as model  # noqa: E402
+
+SYNC_WORDS = {7: [16, 32], 9: [300, 77], 12: [1000, 3000]}
+TIMING_FRACTIONS = (0.0, 0.25, 0.5, 0.75)
+OUTCOMES = ("received", "received, zero LLRs", "bit errors", "sync word", "header", "other")
+
+
+def report_channel():
+    """The channel of the report, one packet"""
+    return [{"sf": 7, "det_log2k": 1, "gap": 40, "lead_in": 341, "delay": 0.513, "foff": 5.176,
+             "carrier_phase": 0.3, "nsym": 2, "taps": [[0, 0.91, 0.0], [1.292, -0.39, 0.0]]}]
+
+
+def near_paths(count, seed, quarter):
+    """1.0 and 0.9 to 1.0 two samples apart, either order, at SF 7, the later path a quarter
+    turn ahead as in the report or at any phase"""
+    rng = np.random.default_rng([seed, int(quarter)])
+    trials = []
+    for number in range(count):
+        turn = 0.25 if quarter else rng.uniform()
+        second = rng.uniform(0.9, 1.0) * np.exp(2j * np.pi * turn)
+        first = 1.0
+        if number % 2:
+            first, second = second, first
+        trials.append({"sf": 7, "det_log2k": 1 + number // 2 % 2, "gap": 48,
+                       "lead_in": int(rng.integers(100, 400)),
+                       "delay": TIMING_FRACTIONS[number // 4 % 4], "foff": rng.uniform(-20, 20),
+                       "nsym": 2, "taps": [[0, complex(first).real, complex(first).imag],
+                                           [2, complex(second).real, complex(second).imag]]})
+    return trials
+
+
+def single_echoes(sf, count, seed):
+    """1.0 and an echo of 0.3 to 0.5 at 0.5 to 3 samples, any phase"""
+    rng = np.random.default_rng([seed, sf])
+    n_chips = 1 << sf
+    trials = []
+    for number in range(count):
+        echo = rng.uniform(0.3, 0.5) * np.exp(2j * np.pi * rng.uniform())
+        trials.append({"sf": sf, "det_log2k": 1 + number % 2, "gap": 48,
+                       "lead_in": int(rng.integers(n_chips // 2, 3 * n_chips)),
+                       "delay": rng.uniform(), "foff": rng.uniform(-0.2, 0.2) * n_chips,
+                       "nsym": 2, "taps": [[0, 1.0, 0.0],
+                                           [rng.uniform(0.5, 3.0), echo.real, echo.imag]]})
+    return trials
+
+
+def spec_of(trial, seed):
+    sf = trial["sf"]
+    packet = {key: trial[key] for key in ("lead_in", "delay", "foff", "nsym", "taps")}
+    packet.update({"mod": "QPSK", "m": 64})
+    if "carrier_phase" in trial:
+        packet["carrier_phase"] = trial["carrier_phase"]
+    return {"name": "sync_echo_study", "build": "default", "max_cycles": 1 << 40,
+            "sink_ready_pct": 100, "seed": seed, "sf": sf, "gap": trial["gap"],
+            "det_log2k": trial["det_log2k"], "sync_word": SYNC_WORDS[sf], "par_thr": 160,
+            "gain": 256, "llr_shift": 15, "amplitude": 1700000, "tail": 4 * (1 << sf),
+            "exact_channel": True, "model_strict": False, "packets": [packet]}
+
+
+def outcome(receiver, bits):
+    """A zero LLR at a notch of the channel is an erasure, only a wrong sign is an error"""
+    good = [p for p in receiver.packets if p["good"]]
+    if good:
+        llrs = good[0].get("llrs", [])
+        if len(llrs) != len(bits):
+            return "other"
+        values = np.concatenate(llrs)
+        sent = bits.reshape(-1)
+        if np.any((values != 0) & ((values < 0) != (sent == 1))):
+            return "bit errors"
+        return "received, zero LLRs" if np.any(values == 0) else "received"
+    counters = receiver.counters
+    if counters["header_error"]:
+        return "header"
+    if counters["sync_fail"]:
+        return "sync word"
+    return "other"
+
+
+def run_trial(arguments):
+    """Outcomes of one packet for each flavour and slack, and whether strict refuses it"""
+    trial, seed = arguments
+    case = gen_case.Case(spec_of(trial, seed))
+    session = case.sessions()[0]
+    bits = session.sent[0]["bits"]
+    results = {}
+    for slack in (1, model.SYNC_SLACK):
+        for precision in (model.PRECISION_HARDWARE, model.PRECISION_DOUBLE):
+            model_slack = model.SYNC_SLACK
+            model.SYNC_SLACK = slack
+            try:
+                receiver = model.Receiver(trial["sf"], trial["det_log2k"], 160,
+                                          *SYNC_WORDS[trial["sf"]], 15, precision=precision,
+                                          strict=False)
+                receiver.run(session.ring)
+            finally:
+                model.SYNC_SLACK = model_slack
+            results[(precision, slack)] = outcome(receiver, bits)
+    try:
+        strict = model.Receiver(trial["sf"], trial["det_log2k"], 160, *SYNC_WORDS[trial["sf"]],
+                                15)
+        strict.run(session.ring)
+        results["strict"] = outcome(strict, bits)
+    except model.MarginalDecision:
+        results["strict"] = "refused"
+    return trial, results
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--near", type=int, default=64, help="packets over near-equal paths")
+    parser.add_argument("--echoes", type=int, nargs=3, default=[64, 32, 8],
+                        metavar=("SF7", "SF9", "SF12"), help="packets with a single echo")
+    parser.add_argument("--seed", type=int, default=2700)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--show", action="store_true", help="print every packet's outcomes")
+    args = parser.parse_args()
+
+    groups = [("report channel", report_channel()),
+              ("near paths SF7, quarter turn", near_paths(args.near, args.seed, True)),
+              ("near paths SF7, any phase", near_paths(args.near, args.seed, False))]
+    for sf, count in zip((7, 9, 12), args.echoes):
+        groups.append((f"single echo SF{sf}", single_echoes(sf, count, args.seed)))
+    failed = False
+    with concurrent.futures.ProcessPoolExecutor(args.jobs) as pool:
+        for name, trials in groups:
+            jobs = [(trial, args.seed + number) for number, trial in enumerate(trials)]
+            tallies = collections.defaultdict(collections.Counter)
+            for trial, results in pool.map(run_trial, jobs):
+                for key, value in results.items():
+                    tallies[key][value] += 1
+                if args.show:
+                    print(f"  {name}: {trial} {results}")
+            print(f"{name}, {len(trials)} packets")
+            for key in sorted(tallies, key=str):
+                label = key if isinstance(key, str) else f"{key[0]}, slack {key[1]}"
+                counts = ", ".join(f"{tallies[key][value]} {value}"
+                                   for value in OUTCOMES + ("refused",) if tallies[key][value])
+                print(f"  {label}: {counts}")
+            failed |= sum(tallies[(model.PRECISION_HARDWARE, model.SYNC_SLACK)].values()) \
+                != len(trials)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
