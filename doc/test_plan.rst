@@ -51,7 +51,9 @@ Unit tests
      - detection runs, averaging across bin 0, alignment, sync word, offset
        solution at and near plus and minus B/4, header checks, metadata fields,
        OFDM window positions, aborts, credits, disable and pending re-enable,
-       capture, clamping of mode fields, and paired jobs: E1 with D1 and both
+       capture, clamping of mode fields, sync-word peaks three bins either
+       side of s1 + r and s2 + r (passed) and four (a sync failure), and
+       paired jobs: E1 with D1 and both
        training pairs in one transfer with the second window checked against
        the reference, cancels between the windows, aborts of either window,
        and an abort record with FIRST_DONE ahead of the first record, held
@@ -285,6 +287,20 @@ ring overwrites D1 before the FFT can start it. The SF12 packet cases use 64.
        path. Capture mode is used because the null that the two paths leave
        in the band takes some LLRs to zero, which the intent check would
        count as bit errors
+   * - ``sync_echo_report``
+     - one SF7 packet at K = 2 over 0.91 at delay 0 and -0.39 at 1.292
+       samples, 341.513 samples after the enable, with f = 5.176, a carrier
+       phase of 0.3 turn and 40 cycles per sample. The second sync-word window
+       peaks two bins below s2 + r, and the packet must be received with its
+       LLRs
+   * - ``sync_echo_sf7``, ``sync_echo_sf9``, ``sync_echo_sf12``
+     - single echoes of 0.3 to 0.5 at 0.5 to 3 samples and any phase, one
+       packet per channel (three at SF7, four at SF9, one at SF12), each with
+       a sync-word window two or three bins from its target. Every packet must
+       be received with its LLRs. An echo pulls f and the header start by up
+       to 0.2 bin or sample, so these cases bound both to 0.3
+       (``offset_tolerance``) instead of 0.05. The SF12 case runs in
+       ``test-top-full``
    * - ``snr5_long_m64``
      - two channels at SF7, M = 64, QPSK, 1,024 symbols at 5 dB SNR, at +20
        and -20 ppm. Every LLR must match the model, except the symbols

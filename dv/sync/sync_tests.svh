@@ -41,6 +41,7 @@ task automatic expect_at_least(input string what, input int got, input int least
 endtask
 
 localparam longint N7 = 128;
+localparam int SYNC_SLACK_EDGES[2] = '{3, -3};
 
 // Slip count in channel 0's context. Its field is not rewritten until the next
 // E1, so it still holds the packet's count while the search runs after it.
@@ -1352,4 +1353,32 @@ task automatic run_tests();
   go();
   if (late_taken[0] != 1) fail("the late first record was not sent");
   done("pair_late_training2_record_disable");
+
+  // Edges of the sync-word slack: windows 11 (s1) and 12 (s2) moved by 3 bins
+  // either way still pass, by 4 bins they fail. They run last, so that the
+  // random draws of the tests above stay as they were.
+  for (int job = 11; job <= 12; job++) begin
+    foreach (SYNC_SLACK_EDGES[i]) begin
+      int slack;
+      string side;
+      slack = SYNC_SLACK_EDGES[i];
+      side = (slack > 0) ? "plus" : "minus";
+
+      begin_test();
+      packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+      ov_delta[job] = slack;
+      go();
+      if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
+      done($sformatf("sync_s%0d_%s3_accepted", job - 10, side));
+
+      begin_test();
+      packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+      ov_delta[job] = (slack > 0) ? slack + 1 : slack - 1;
+      want_packets[0] = 0;
+      want_ends[0] = 0;
+      go();
+      expect_at_least("sync failures", got_ev_sync_fail[0], 1);
+      done($sformatf("sync_s%0d_%s4_refused", job - 10, side));
+    end
+  end
 endtask
