@@ -472,6 +472,12 @@ about 39 million cycles and 22 minutes of CPU to ``test-evm``, and
 SF12 short form would add another 55 minutes of CPU, which is why
 ``test-evm`` takes three of them.
 
+The two-path cases ``sync_echo_report``, ``sync_echo_sf7`` and
+``sync_echo_sf9`` need about 0.34, 0.92 and 3.2 million cycles, and took 9, 19
+and 128 s on a machine loaded with other runs, well under 3 CPU-minutes
+together on an idle one. ``sync_echo_sf12`` needs about 9.1 million cycles
+and runs in ``test-top-full``.
+
 Earliest-path map on a single path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

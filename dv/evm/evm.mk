@@ -3,7 +3,7 @@
 EVM_JOBS ?=
 EVM_FLAGS := $(if $(EVM_JOBS),--jobs $(EVM_JOBS))
 
-.PHONY: test-evm evm-full evm-model test-track test-channel evm-study slip-study evm-cases path-sweep
+.PHONY: test-evm evm-full evm-model test-track test-channel evm-study slip-study evm-cases path-sweep sync-echo-study
 
 test-evm:
 	python3 dv/evm/run_evm.py $(EVM_FLAGS)
@@ -42,3 +42,8 @@ evm-cases:
 # while the map still sets them
 path-sweep:
 	python3 dv/evm/path_sweep.py
+
+# Packets over the reported two-path channel, near-equal paths and single echoes
+sync-echo-study:
+	mkdir -p $(BUILD_ROOT)
+	set -o pipefail; python3 dv/evm/sync_echo_study.py | tee $(BUILD_ROOT)/sync_echo_study.log

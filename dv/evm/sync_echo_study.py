@@ -124,8 +124,8 @@ def run_trial(arguments):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--near", type=int, default=64, help="packets over near-equal paths")
-    parser.add_argument("--echoes", type=int, nargs=3, default=[64, 32, 8],
+    parser.add_argument("--near", type=int, default=200, help="packets over near-equal paths")
+    parser.add_argument("--echoes", type=int, nargs=3, default=[200, 100, 40],
                         metavar=("SF7", "SF9", "SF12"), help="packets with a single echo")
     parser.add_argument("--seed", type=int, default=2700)
     parser.add_argument("--jobs", type=int, default=2)

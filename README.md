@@ -211,13 +211,21 @@ weakness found by a test, a probe or a review, with its reason.
   drift readings by up to 0.26 sample, and the filtered slip decision follows
   the readings, so a window may sit 0.90 sample from its training position,
   beyond the 0.7 sample that the window placement budgets (`make slip-study`).
-- Three top-level cases fail on their intent and are listed in
-  `dv/tests/known_failures.txt`, and the hardware agrees with the model on
-  each. In `evm_weak_early_m64` the EARLY threshold of 1/16 misses a path of
-  0.24 five samples before 1.0 on two of its four channels (e = 0, -15.9 and
-  -18.2 dB over 32 symbols). In `near_paths_sf7` and `near_paths_sf7_mirror`
-  the model fails the sync word at f + 0.25 bin and timing fraction 0.25, and
-  the mirror puts f 0.048 bin off at f + 0.5 bin.
+- Two top-level cases fail on their intent and are listed in
+  `dv/tests/known_failures.txt`. In `evm_weak_early_m64` the EARLY threshold
+  of 1/16 misses a path of 0.24 five samples before 1.0 on two of its four
+  channels (e = 0, -15.9 and -18.2 dB over 32 symbols), and the hardware
+  agrees with the model. In `near_paths_sf7_mirror` the model receives every
+  packet but puts f 0.038 and 0.048 bin off at f + 0.25 and f + 0.5 bin.
+- `near_paths_sf7` and `near_paths_sf7_mirror` fail in `make test-top` on
+  equalized values that differ from the model's by more than their tolerance
+  (channel 3, symbol 1, subcarrier 41: 1318 against 1270 within 25.9, and
+  channel 1, symbol 0, subcarrier 27: -2975 against -3022 within 39.6).
+- With the three-bin sync-word slack the model still loses about a quarter
+  of the packets over two near-equal paths two samples apart at SF7 at the
+  sync word, nearly all on an aligned preamble window two or three bins from
+  r, about one in six at the header CRC, and about one in seven comes out
+  with LLRs of the wrong sign (`make sync-echo-study`).
 - The SF, M and spread matrix of EVM cases has not been run whole
   (`evm-full`). `test-evm` runs the SF7 and SF10 cases and one SF12 case per
   M on 32-symbol packets. Whole SF12 packets are expected to miss -35 dB
