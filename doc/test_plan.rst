@@ -474,8 +474,8 @@ SF12 short form would add another 55 minutes of CPU, which is why
 
 The two-path cases ``sync_echo_report``, ``sync_echo_sf7`` and
 ``sync_echo_sf9`` need about 0.34, 0.92 and 3.2 million cycles, and took 9, 19
-and 128 s on a machine loaded with other runs, well under 3 CPU-minutes
-together on an idle one. ``sync_echo_sf12`` needs about 9.1 million cycles
+and 128 s on a machine loaded with other runs. At the rate of the cases
+above (about 31,000 cycles a second) that comes to about 2.4 CPU-minutes. ``sync_echo_sf12`` needs about 9.1 million cycles
 and runs in ``test-top-full``.
 
 Earliest-path map on a single path
