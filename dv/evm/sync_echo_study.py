@@ -23,7 +23,7 @@ OUTCOMES = ("received", "received, zero LLRs", "bit errors", "sync word", "heade
 def report_channel():
     """The channel of the report, one packet"""
     return [{"sf": 7, "det_log2k": 1, "gap": 40, "lead_in": 341, "delay": 0.513, "foff": 5.176,
-             "carrier_phase": 0.3, "nsym": 2, "taps": [[0, 0.91, 0.0], [1.292, -0.39, 0.0]]}]
+             "phase": 0.3, "nsym": 2, "taps": [[0, 0.91, 0.0], [1.292, -0.39, 0.0]]}]
 
 
 def near_paths(count, seed, quarter):
@@ -64,8 +64,8 @@ def spec_of(trial, seed):
     sf = trial["sf"]
     packet = {key: trial[key] for key in ("lead_in", "delay", "foff", "nsym", "taps")}
     packet.update({"mod": "QPSK", "m": 64})
-    if "carrier_phase" in trial:
-        packet["carrier_phase"] = trial["carrier_phase"]
+    if "phase" in trial:
+        packet["phase"] = trial["phase"]
     return {"name": "sync_echo_study", "build": "default", "max_cycles": 1 << 40,
             "sink_ready_pct": 100, "seed": seed, "sf": sf, "gap": trial["gap"],
             "det_log2k": trial["det_log2k"], "sync_word": SYNC_WORDS[sf], "par_thr": 160,

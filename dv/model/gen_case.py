@@ -151,8 +151,8 @@ class Session:
                                              f"{3 * shortest - 1}")]
 
     def build_stream(self):
-        # Optional packet keys: taps, delay, ppm, carrier_phase and slip_at (one sample
-        # dropped) shape the channel; f_tolerance bounds |f - foff| of the model in bins,
+        # Optional packet keys: taps, delay, ppm, phase and slip_at (one sample dropped)
+        # shape the channel; f_tolerance bounds |f - foff| of the model in bins,
         # offset_tolerance replaces the intent check's bound on f and the header start
         # where an echo pulls both, and
         # advance is the e that the model must find;
@@ -193,11 +193,11 @@ class Session:
             else:
                 wave = channel.multipath(wave, taps)
                 wave = channel.resample(wave, packet.get("delay", 0.0), packet.get("ppm", 0.0))
-            # carrier_phase in turns replaces the drawn one, which is still drawn to keep
-            # the rest of the stream unchanged
+            # The draw is made even when the packet gives its carrier phase (turns), so
+            # that the packets after it keep their samples.
             phase = self.rng.uniform()
             wave = channel.frequency_offset(wave, packet["foff"], self.n_chips,
-                                            phase=packet.get("carrier_phase", phase))
+                                            phase=packet.get("phase", phase))
             # ofdm_foff adds a residual offset to the OFDM part alone, as a CSS estimate
             # with that error would leave it.
             if "ofdm_foff" in packet:
