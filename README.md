@@ -216,7 +216,8 @@ weakness found by a test, a probe or a review, with its reason.
   of 1/16 misses a path of 0.24 five samples before 1.0 on two of its four
   channels (e = 0, -15.9 and -18.2 dB over 32 symbols), and the hardware
   agrees with the model. In `near_paths_sf7_mirror` the model receives every
-  packet but puts f 0.038 and 0.048 bin off at f + 0.25 and f + 0.5 bin.
+  packet but puts f 0.038 and 0.048 bin off at f + 0.25 and f + 0.5 bin, and
+  one equalized symbol of the packet at f + 0.25 bin off its sent point.
 - `near_paths_sf7` and `near_paths_sf7_mirror` fail in `make test-top` on
   equalized values that differ from the model's by more than their tolerance
   (channel 3, symbol 1, subcarrier 41: 1318 against 1270 within 25.9, and
