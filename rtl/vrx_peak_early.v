@@ -1,8 +1,9 @@
 // Earliest-path map of a down-dechirped window, built from the bins as the peak
 // unit streams them. Each bin is windowed with its two neighbours once the next
 // one has arrived, and its magnitude, estimated with shifts and adds, waits 32
-// bins in a shift register before it is tested against the peak's. Bins L - 1 and
-// 0 need the wrap, so we form them after the last bin and then flush the history.
+// bins in a shift register before it is tested against the peak's and against its
+// two neighbours. Bins L - 1 and 0 need the wrap, so we form them after the last
+// bin and then flush the history.
 `include "vrx_defs.vh"
 
 module vrx_peak_early (
@@ -29,13 +30,13 @@ module vrx_peak_early (
   localparam WINDOWED_W = 18;
   localparam LEVEL_W = 17;
   localparam RATIO_LOG2 = 3;
-  localparam KEEP_W = LEVEL_W - RATIO_LOG2;
-  localparam ENTRY_W = KEEP_W + 1;
+  localparam EIGHTH_W = LEVEL_W - RATIO_LOG2;
   localparam DEPTH = 32;
   localparam DEPTH_LOG2 = 5;
-  localparam HISTORY_W = DEPTH * ENTRY_W;
+  localparam HISTORY_W = DEPTH * LEVEL_W;
   localparam [AW-1:0] NEAREST = 2;
   localparam [AW-1:0] FARTHEST = DEPTH;
+  localparam [BIN_W-1:0] FIRST_ENTRY = 1;
   localparam [BIN_W-1:0] FILLED_AFTER = DEPTH;
   localparam [DEPTH_LOG2-1:0] FLUSH_LAST = {DEPTH_LOG2{1'b1}};
 
@@ -72,10 +73,14 @@ module vrx_peak_early (
 
   // History and map
   reg  [ HISTORY_W-1:0] history_reg;
+  reg  [   LEVEL_W-1:0] first_level_reg;
   reg                   exit_valid_reg;
-  reg  [   ENTRY_W-1:0] exit_level_reg;
+  reg  [   LEVEL_W-1:0] exit_level_reg;
   reg  [        AW-1:0] exit_bin_reg;
-  reg  [    KEEP_W-1:0] peak_eighth_reg;
+  reg                   not_below_nearer_reg;
+  reg                   above_farther_reg;
+  reg                   one_above_reg;
+  reg  [  EIGHTH_W-1:0] peak_eighth_reg;
   reg  [        AW-1:0] peak_bin_reg;
   reg  [     MAP_W-1:0] map_reg;
   reg  [     MAP_W-1:0] map_next;
@@ -93,8 +98,8 @@ module vrx_peak_early (
   wire [   LEVEL_W-1:0] magnitude_q;
   wire [   LEVEL_W-1:0] blend;
   wire [   LEVEL_W-1:0] level;
-  wire [   ENTRY_W-1:0] entry;
-  wire [   ENTRY_W-1:0] oldest;
+  wire [   LEVEL_W-1:0] oldest;
+  wire [   LEVEL_W-1:0] second_oldest;
   wire                  push;
   wire                  capture;
   wire                  filled;
@@ -104,7 +109,17 @@ module vrx_peak_early (
   wire [        AW-1:0] map_index;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                  in_map;
+  wire                  exit_zero;
+  wire                  exit_one;
   wire                  exit_above;
+  wire                  exit_nearer;
+  wire                  exit_farther;
+  wire [        AW-1:0] one_distance;
+  // Only the bit index within the map is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [        AW-1:0] one_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                  one_in_map;
 
   assign done  = (state_reg == ST_DONE);
   assign early = map_reg;
@@ -158,18 +173,30 @@ module vrx_peak_early (
       {1'b0, smaller_half_reg};
   assign level = (blend > larger_reg) ? blend : larger_reg;
 
-  // 8 |Y| > |Y_PEAK| is |Y| > |Y_PEAK| >> 3, and any level from 2^14 up passes
-  assign entry = {|level[LEVEL_W-1:KEEP_W], level[KEEP_W-1:0]};
-  assign oldest = history_reg[HISTORY_W-1-:ENTRY_W];
+  assign oldest = history_reg[HISTORY_W-1-:LEVEL_W];
+  assign second_oldest = history_reg[HISTORY_W-LEVEL_W-1-:LEVEL_W];
   assign push = sorted_valid_reg;
   assign capture = sorted_valid_reg & sorted_move_reg;
   assign filled = (sorted_index_reg > FILLED_AFTER);
-  assign exit_above = exit_level_reg[KEEP_W] | (exit_level_reg[KEEP_W-1:0] > peak_eighth_reg);
 
   // Bins below the peak, modulo the transform size
   assign distance = (peak_bin_reg - exit_bin_reg) & last[AW-1:0];
   assign in_map = (distance >= NEAREST) & (distance <= FARTHEST);
   assign map_index = distance - NEAREST;
+  assign exit_zero = ((exit_bin_reg & last[AW-1:0]) == {AW{1'b0}});
+  assign exit_one = ((exit_bin_reg & last[AW-1:0]) == {{(AW - 1) {1'b0}}, 1'b1});
+
+  // Local maximum above an eighth of the peak, at the full 17-bit level. A tie
+  // with a neighbour goes to the farther bin.
+  assign exit_above = (exit_level_reg > {{RATIO_LOG2{1'b0}}, peak_eighth_reg});
+  assign exit_nearer = exit_zero ? ~one_above_reg : not_below_nearer_reg;
+  assign exit_farther = exit_one | above_farther_reg;
+
+  // Bin 0 leaves last, so bin 1 is tested without its farther neighbour and
+  // loses its bit at the exit of bin 0 when bin 0 is not lower
+  assign one_distance = (distance - 1'b1) & last[AW-1:0];
+  assign one_in_map = (one_distance >= NEAREST) & (one_distance <= FARTHEST);
+  assign one_index = one_distance - NEAREST;
 
   // Control
   always @* begin
@@ -244,13 +271,18 @@ module vrx_peak_early (
     end
   end
 
-  // History shift and the peak's own level
+  // History shift, neighbour tests and the peak's own level. The exit that
+  // leaves is compared with the next one in and the last one out.
   always @(posedge clk) begin
     if (push) begin
-      history_reg <= {history_reg[HISTORY_W-ENTRY_W-1:0], entry};
+      history_reg <= {history_reg[HISTORY_W-LEVEL_W-1:0], level};
       exit_level_reg <= oldest;
       exit_bin_reg <= sorted_index_reg[AW-1:0] - FARTHEST;
+      not_below_nearer_reg <= (oldest >= second_oldest);
+      above_farther_reg <= (oldest > exit_level_reg);
+      one_above_reg <= (first_level_reg > oldest);
     end
+    if (push && sorted_index_reg == FIRST_ENTRY) first_level_reg <= level;
     if (capture) begin
       peak_eighth_reg <= level[LEVEL_W-1:RATIO_LOG2];
       peak_bin_reg <= sorted_index_reg[AW-1:0] & last[AW-1:0];
@@ -263,7 +295,10 @@ module vrx_peak_early (
   // it, so the clear may win.
   always @* begin
     map_next = map_reg;
-    if (exit_valid_reg && in_map) map_next[map_index[DEPTH_LOG2-1:0]] = exit_above;
+    if (exit_valid_reg && in_map)
+      map_next[map_index[DEPTH_LOG2-1:0]] = exit_above & exit_nearer & exit_farther;
+    if (exit_valid_reg && exit_zero && one_in_map && !one_above_reg)
+      map_next[one_index[DEPTH_LOG2-1:0]] = 1'b0;
     if (capture) map_next = {MAP_W{1'b0}};
   end
 

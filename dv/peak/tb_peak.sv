@@ -195,7 +195,8 @@ module tb_peak;
   endtask
 
   // EARLY from the windowed bins Y[m] = X[m] - ((X[m-1] + X[m+1]) >>> 2) and the
-  // estimate max(A, A - A/8 + B/2): bit i - 2 is set when 8 |Y[k - i]| > |Y[k]|
+  // estimate max(A, A - A/8 + B/2): bit i - 2 is set when 8 |Y[k - i]| > |Y[k]|,
+  // |Y[k - i]| >= |Y[k - i + 1]| and |Y[k - i]| > |Y[k - i - 1]|
   function automatic longint windowed_magnitude(int l, int m);
     int L;
     longint x_re, x_im, y_re, y_im, a, b, estimate;
@@ -223,14 +224,21 @@ module tb_peak;
     L = 1 << l;
     peak = windowed_magnitude(l, k);
     map = '0;
-    for (int i = 2; i <= 32; i++) map[i-2] = 8 * windowed_magnitude(l, (k - i + 2 * L) % L) > peak;
+    for (int i = 2; i <= 32; i++) begin
+      longint level, nearer, farther;
+      level = windowed_magnitude(l, (k - i + 2 * L) % L);
+      nearer = windowed_magnitude(l, (k - i + 1 + 2 * L) % L);
+      farther = windowed_magnitude(l, (k - i - 1 + 2 * L) % L);
+      map[i-2] = 8 * level > peak && level >= nearer && level > farther;
+    end
     return map;
   endfunction
 
-  function automatic int earliest(logic [30:0] map, int limit);
+  // e, the largest i up to M/8 - M/64 - 1 whose bit is set, or 0
+  function automatic int earliest(logic [30:0] map, int m);
     int e;
     e = 0;
-    for (int i = 2; i <= limit; i++) if (map[i-2]) e = i;
+    for (int i = 2; i <= m / 8 - m / 64 - 1; i++) if (map[i-2]) e = i;
     return e;
   endfunction
 
@@ -598,10 +606,10 @@ module tb_peak;
           errors++;
           $display("ERROR %s: EARLY %08x on a single path", name, pk_record[`VRX_PK_EARLY]);
         end
-        if (kind == "E" && earliest(pk_record[`VRX_PK_EARLY], 8) != expected_e) begin
+        if (kind == "E" && earliest(pk_record[`VRX_PK_EARLY], 64) != expected_e) begin
           errors++;
           $display("ERROR %s: EARLY %08x gives e = %0d at M = 64, expected %0d", name,
-                   pk_record[`VRX_PK_EARLY], earliest(pk_record[`VRX_PK_EARLY], 8), expected_e);
+                   pk_record[`VRX_PK_EARLY], earliest(pk_record[`VRX_PK_EARLY], 64), expected_e);
         end
       end
       $fclose(fd);

@@ -158,14 +158,19 @@ module vrx_peak_sva #(
     return (blend > larger) ? blend : larger;
   endfunction
 
-  // Bit i - 2 is set when 8 |Y[k - i]| > |Y[k]|, i = 2 to 32
+  // Bit i - 2 is set when 8 |Y[k - i]| > |Y[k]| at a local maximum, i = 2 to 32.
+  // The nearer neighbour may equal it, the farther one must be lower.
   function automatic logic [30:0] early_model(int k, int size);
     logic [30:0] map;
-    int peak_level;
+    int peak_level, level, nearer, farther;
     map = '0;
     peak_level = windowed_level(k, size);
-    for (int i = 2; i <= 32; i++)
-    if (8 * windowed_level(((k - i) % size + size) % size, size) > peak_level) map[i-2] = 1'b1;
+    for (int i = 2; i <= 32; i++) begin
+      level   = windowed_level(((k - i) % size + size) % size, size);
+      nearer  = windowed_level(((k - i + 1) % size + size) % size, size);
+      farther = windowed_level(((k - i - 1) % size + size) % size, size);
+      if (8 * level > peak_level && level >= nearer && level > farther) map[i-2] = 1'b1;
+    end
     return map;
   endfunction
 
