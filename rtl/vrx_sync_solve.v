@@ -152,13 +152,13 @@ module vrx_sync_solve (
   wire [DIST_W-1:0] n_dist = {{(DIST_W - 13) {1'b0}}, n_value};
   wire [BIN_W-1:0] bin_masked = rec_bin & n_mask;
   wire [5:0] prefix = 6'd8 << hdr[3:2];
-  // Earliest-path advance e, the largest i up to M/8 whose bit i - 2 is set, or 0
+  // Earliest-path advance e, the largest i up to M/8 - M/64 - 1 whose bit i - 2 is set, or 0
   reg [`VRX_PK_EARLY_W-1:0] early_mask;
   always @(*) begin
     case (hdr[3:2])
-      2'd0: early_mask = 31'h0000_007F;
-      2'd1: early_mask = 31'h0000_7FFF;
-      default: early_mask = 31'h7FFF_FFFF;
+      2'd0: early_mask = 31'h0000_001F;
+      2'd1: early_mask = 31'h0000_0FFF;
+      default: early_mask = 31'h03FF_FFFF;
     endcase
   end
   wire [`VRX_PK_EARLY_W-1:0] early_used = early & early_mask;

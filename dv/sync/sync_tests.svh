@@ -977,30 +977,31 @@ task automatic run_tests();
   done("frac_two_packets_from_index_start");
 
   // Earliest path: off the edges only the map of DF counts (job 15), and only
-  // bits of i up to M/8. At M = 64 the bit of i = 6 wins over i = 3, and i = 9
-  // and 12 lie past M/8.
+  // bits of i up to M/8 - M/64 - 1. At M = 64 the bit of i = 6 wins over i = 3,
+  // and i = 7, 9 and 12 lie past that limit.
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
   ov_early[13] = 31'h7FFF_FFFF;
   ov_early[14] = 31'h7FFF_FFFF;
-  ov_early[15] = (1 << 4) | (1 << 1) | (1 << 7) | (1 << 10);
+  ov_early[15] = (1 << 4) | (1 << 1) | (1 << 5) | (1 << 7) | (1 << 10);
   go();
   if (r_advance[0] != 6) fail($sformatf("e = %0d, expected 6", r_advance[0]));
   done("early_path_m64");
 
-  // At M = 128 the bit of i = 16 counts and i = 17 does not, at M = 256 i = 32 counts
+  // At M = 128 the bit of i = 13 counts and i = 14 does not, at M = 256 i = 27
+  // counts and i = 28 and 32 do not
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 1, 2);
-  ov_early[15] = (1 << 14) | (1 << 15);
+  ov_early[15] = (1 << 11) | (1 << 12);
   go();
-  if (r_advance[0] != 16) fail($sformatf("e = %0d, expected 16", r_advance[0]));
+  if (r_advance[0] != 13) fail($sformatf("e = %0d, expected 13", r_advance[0]));
   done("early_path_m128");
 
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 2, 2);
-  ov_early[15] = (1 << 30) | (1 << 5);
+  ov_early[15] = (1 << 30) | (1 << 26) | (1 << 25) | (1 << 5);
   go();
-  if (r_advance[0] != 32) fail($sformatf("e = %0d, expected 32", r_advance[0]));
+  if (r_advance[0] != 27) fail($sformatf("e = %0d, expected 27", r_advance[0]));
   done("early_path_m256");
 
   // A clear DF map leaves e = 0 whatever E1 and D1 hold

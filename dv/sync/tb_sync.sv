@@ -807,9 +807,10 @@ module tb_sync;
                      freq_word(round_half_up(r_fc[ch] * 256.0), r_sf(ch)), 0, 0, 0);
         end else if (header_passes(r_hdr[ch], r_sf(ch))) begin
           burst_t b;
-          // Earliest-path advance, the largest i up to M/8 whose bit i - 2 is set
+          // Earliest-path advance, the largest i up to M/8 - M/64 - 1 whose bit i - 2 is set
           r_advance[ch] = 0;
-          for (int i = 2; i <= r_m(ch) / 8; i++) if (r_early[ch][i-2]) r_advance[ch] = i;
+          for (int i = 2; i <= r_m(ch) / 8 - r_m(ch) / 64 - 1; i++)
+          if (r_early[ch][i-2]) r_advance[ch] = i;
           b.kind = `VRX_BURST_META;
           b.word[0] = r_cap_ts[ch];
           b.word[1] = {32'(r_seq[ch]), 32'(r_offset[ch])};
