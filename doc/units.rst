@@ -106,16 +106,21 @@ windows).
 
 vrx_peak_early forms EARLY while the bins stream past, because the multiplier
 is busy with the squares. A bin is windowed with its two neighbours once the
-next bin has arrived, and its magnitude estimate, saturated to 15 bits, waits
-in a 32-entry shift register until every peak that could claim it has been
-seen. It is then tested against the peak's own estimate, and a move of the
-peak clears the map. Bins L - 1 and 0 need the wrap, so we form them after the
-last bin from the kept bins 0 and 1 and then flush the shift register, which
-tests the bins below a peak near bin 0. A down-dechirped record therefore
-waits for the map only when its fraction needs no reciprocal. In ``make
-test-peak`` such a record leaves 48 cycles after the last bin is read, and a
-record whose fraction uses the reciprocal leaves after 54 cycles, not counting
-its wait for the reciprocal.
+next bin has arrived, and its 17-bit magnitude estimate waits in a 32-entry
+shift register until every peak that could claim it has been seen. When it
+leaves, it is tested against an eighth of the peak's own estimate and against
+its two neighbours, which are the next entry of the shift register and the bin
+that left just before it. All three comparisons use the full 17 bits, so that
+two neighbours above 2^14 are still told apart. A move of the peak clears the
+map. Bins L - 1 and 0 need the wrap, so we form them after the last bin from
+the kept bins 0 and 1 and then flush the shift register, which tests the bins
+below a peak near bin 0. Bin 0 therefore leaves last, and bin 1 is first
+tested without its farther neighbour. Its bit is cleared again when bin 0
+leaves, if bin 0 is not lower, and bin 0 takes the level of bin 1 from a
+register of its own. A down-dechirped record waits for the map only when its
+fraction needs no reciprocal. In ``make test-peak`` such a record leaves 48
+cycles after the last bin is read, and a record whose fraction uses the
+reciprocal leaves after 54 cycles, not counting its wait for the reciprocal.
 
 Symbol record
 -------------
