@@ -403,15 +403,19 @@ The row on the slip decision was closed afterwards by the filtered drift.
        EARLY sets false bits, e >= 2 in about a quarter of a sweep at SF7 and
        SF10, about -12 dB on a channel whose weak path is late
      - high
-     - open: take the map from DF (or the stronger E window) and count from
-       bin k - 1 when FRAC is negative; not built
-     - open; the top-level EVM cases use timings that do not hit it
+     - the map is taken from the fine down window, which holds no chirp
+       boundary, on bins windowed with ``1 - cos/2`` and a magnitude estimate
+       (specification, Earliest path)
+     - ``test-model`` and ``test-peak`` single-path sweeps at every 1/64 bin,
+       the peak checker's own model of the rule, ``make path-sweep`` (0 of 390
+       packets with a bit, worst bin -22.2 dB), top-level
+       ``evm_echo_m64`` and ``evm_echo_sweep_m64``
    * - an early path 0.24 against 1.0 five samples later is below the 1/16
        threshold and costs -22.7 dB
      - medium
-     - open: a lower threshold from Hann-windowed bin powers, or the impulse
-       response of H
-     - open
+     - bits are set above 1/8 of the peak in windowed amplitude (-18 dB)
+     - ``test-model`` (e = 5 at six fractions), ``test-peak`` weak-path
+       windows, top-level ``evm_weak_first_m64`` and ``evm_weak_early_m64``
    * - at 0 dB SNR at SF7, one of about a hundred M = 256 packets gets a
        false e from noise in one window
      - medium
@@ -432,8 +436,9 @@ The row on the slip decision was closed afterwards by the filtered drift.
    * - two near-equal paths two samples apart: the up and down peaks lock to
        different paths and f is off by a whole bin, beyond the range of FINE
      - medium
-     - open: take both peaks from the same path
-     - open
+     - open: take both peaks from the same path (see also the review of the
+       sync-word slack)
+     - ``near_paths_sf7`` and ``near_paths_sf7_mirror``, known failures
    * - MAX_SF 9 with eight channels: each retransform job is queued only
        after the previous record, and the start bound alone does not show
        that the chain meets the ring
@@ -534,9 +539,9 @@ path's prefix when e is right.
        and with b = 4 the window takes the next symbol, -28.9 dB (-42.3 dB
        with b = 1, -42.6 dB with e from the taps)
      - medium
-     - open: the fix of the false EARLY bits (review of the tracking half),
-       and an error term for e in the budget
-     - open, model only
+     - the false bits are gone with the windowed map of the fine down window;
+       the error term for e is still open (review of the sync-word slack)
+     - ``make path-sweep``, model only
    * - the channel model's exact and resampled packets end with the floor of
        the last instant, so the last receiver sample of a packet can be left
        zero (SF11, M = 64, +20 ppm: the last symbol reads -23.8 dB)
@@ -796,4 +801,101 @@ taking up again with these rows fixed first.
        slip decision (5/8 plus eight symbols' drift)
      - low
      - use the filtered decision's bound
+     - open
+
+
+Review of the sync-word slack and the windowed path map
+-------------------------------------------------------
+
+The sync word was given three bins of slack, and the earliest-path map was
+moved to windowed bins of the fine down window with a threshold of 1/8 in
+amplitude. Both rules were read against the requirements by a reviewer with
+no part in them, who modelled closed-form chirps at delayed instants with
+NumPy and the rules' integer formulas on 16-bit mantissas. The local-maximum
+condition of the map and the limit on e followed from the third row before
+the RTL was merged. The rows marked open are listed in the README's known
+issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SF 7, taps 1.0 and 0.9 six samples later, f = 0.5, t = 0.5, s1 = 32,
+       s2 = 49: the second sync-word window peaks 7 bins below ``s2 + r``,
+       beyond the three bins of slack, although six samples is the spread
+       the placement serves (more than 3 bins off in 37% of windows with
+       0.95 at six samples, 6% with 0.7 at 3.5)
+     - high
+     - open: test the largest bin within ``s + r`` plus or minus one against
+       a quarter of the window's peak instead of where the peak falls, which
+       needs the expected bins in the peak unit
+     - open; ``sync_echo_*`` cover echoes up to 3 samples
+   * - SF 7, K = 2, an echo of 1.0 two samples later: the first aligned
+       window, still preamble, peaks two bins from r = 0 and is tested as the
+       sync word, so the packet is lost (21 to 26% of packets with 0.9 to 1.0
+       at two samples)
+     - high
+     - open: the same magnitude test for the preamble windows
+     - open; ``make sync-echo-study`` counts these losses in the model
+   * - taps 0.7 six samples early and 1.0: the window puts a quarter of the
+       early path into the bin beside it, which passes 1/8, so e = 7 in 62% of
+       trials and the M = 64 window sits at the edge of its ISI-free range
+       (-13 dB at 0.3 sample of drift)
+     - high
+     - a bit is set only at a local maximum of the windowed magnitudes, a tie
+       going to the farther bin (e = 6 in about 95% of trials, 5 or 7 in the
+       rest)
+     - ``test-model`` (e = 6, bit 7 clear), ``test-peak`` against the
+       testbench's integer rule, the peak checker, top-level
+       ``early_path_m64`` and the ``evm_*_early_*`` cases
+   * - taps 1.0 and 0.8 five and a half samples early, f = 13.25, t = -0.75:
+       the up peak falls on the early path and the down peak on the strong
+       one, so f is 2.75 bins off
+     - high
+     - open: take both peaks from the same path (second review of the
+       tracking half)
+     - open
+   * - e may reach M/8, where a single path's window starts before its
+       prefix; at 0 dB SNR per sample at SF 7 and M = 64 a noise bin gives
+       e = 8 in 24% of packets
+     - medium
+     - e is at most ``M/8 - M/64 - 1`` (6, 13 and 27), the spread the
+       placement serves
+     - ``test-sync`` ``early_path_m64``, ``early_path_m128`` and
+       ``early_path_m256`` at the limit, ``test-model`` early-rule check
+   * - the rules' windows, peaks and word widths were not defined in the
+       text that was read
+     - medium
+     - DF, E1, E2 and F_D are defined in the specification's Offset solution;
+       the widths of Y and of the magnitude estimate are now stated
+     - ``test-peak`` and the peak checker at full width
+   * - a single echo of 0.5 three samples later gives sync-word offsets of 2
+       and 3 bins, and near-equal paths two samples apart up to 4
+     - low
+     - the specification's example figures were corrected; offsets of 4 bins
+       stay open with the first row
+     - ``sync_echo_sf7`` and ``sync_echo_sf9`` hold offsets of 2 and 3
+   * - the example of taps 0.7 and 1.0 six samples apart takes 5 to 6 samples
+       of the next symbol, not 4
+     - low
+     - wording corrected
+     - none needed
+   * - three bins of slack raise the chance that a false detection also passes
+       both sync-word windows from ``(3/N)^2`` to ``(7/N)^2``, 0.30% at SF 7
+     - low
+     - accepted; stated in the specification
+     - none
+   * - the EVM target covers any spread within the prefix, but the placement
+       serves ``M/8 - M/64 - 0.7`` samples
+     - medium
+     - open, as before (README known issues)
+     - ``evm_*_early_*`` at the served limit
+   * - a path between two samples is mapped to the nearer bin, so e can be
+       half a sample short, which the placement budget does not count
+     - medium
+     - open
      - open

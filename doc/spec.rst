@@ -440,9 +440,12 @@ first that depends on the chirp's cyclic shift. The integer peak of a shifted
 chirp can therefore sit on the other path, or between the two, from the
 preamble window that set r. For example, with taps 0.91 and 0.39 e^(j pi)
 1.3 samples apart at SF 7, a second sync-word window peaked two bins below
-``s2 + r``. Two near-equal paths two samples apart give offsets of up to three
-bins in a double-precision study, and single echoes of 0.3 to 0.5 at up to 3
-samples give at most one.
+``s2 + r``. Single echoes of 0.3 to 0.5 at up to 3 samples and two near-equal
+paths two samples apart give offsets of up to three bins in double-precision
+studies, and rarely four. A stronger echo further away moves the peak further,
+up to its delay plus one bin, which the slack does not cover. The slack also
+raises the chance that a false detection passes both sync-word windows from
+``(3/N)^2`` to ``(7/N)^2``.
 
 The fractional peak of the last aligned window accepted as preamble, as a
 signed offset from 0 modulo N, replaces U' for the offset solution. When no
