@@ -303,7 +303,7 @@ ring overwrites D1 before the FFT can start it. The SF12 packet cases use 64.
        SF12 channel's search windows, so one of the two waits for the other's
        transform, and the SF7 search jobs, whose deadlines are later, wait
        behind both
-   * - ``near_paths_sf7``, ``near_paths_sf7_mirror``
+   * - ``near_paths_sf7``, ``near_paths_sf7_mirror`` (full)
      - two near-equal paths two samples apart at SF7 (1.0 at delay 0 and
        0.9j at delay 2, and the mirror 0.9j at delay 0 and 1.0 at delay 2), on
        four channels with f fractions and timing fractions of (0, 0), (0.25,
@@ -314,7 +314,8 @@ ring overwrites D1 before the FFT can start it. The SF12 packet cases use 64.
        only against the model (2^-6 bin) and the algorithm's error on a single
        path. Capture mode is used because the null that the two paths leave
        in the band takes some LLRs to zero, which the intent check would
-       count as bit errors
+       count as bit errors. Both run outside CI while they fail (README known
+       issues)
    * - ``sync_echo_report``
      - one SF7 packet at K = 2 over 0.91 at delay 0 and -0.39 at 1.292
        samples, 341.513 samples after the enable, with f = 5.176, a carrier

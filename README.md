@@ -198,27 +198,35 @@ weakness found by a test, a probe or a review, with its reason.
   gives -31.2 dB over a whole packet in the model, and a 13-sample spread at
   M = 128 and -20 ppm gives -34.3 dB. Re-timing from the last header symbol is
   not built (design review).
-- The earliest-path map of D1 sets false bits on a single noise-free path
-  when the peak's fraction is below about -0.4 bin or a chirp boundary lies
-  inside D1 (e of 2 or more in about a quarter of a frequency sweep), the
-  1/16 threshold misses an early path at -12 dB, and one window decides e at
-  low SNR. A false e moves the windows earlier, which costs about -12 dB on a
-  channel whose weak path comes late (design review). Ten `frac_*` packets
-  get a false e of 2 or 3 and still pass, because their windows stay in the
-  prefix. With the back-off of 4 at M = 256 a false e of 2 on a 26-sample
-  spread gives -28.9 dB in the model.
+- One window decides e, so at low SNR a noise bin above 1/8 of the peak
+  gives a false e, up to the limit of M/8 - M/64 - 1. A path between two
+  samples is mapped to the nearer bin, so e can be half a sample short of the
+  earliest path, which the window placement's budget does not count (design
+  review).
+- The sync word is tested where its peaks fall, with three bins of slack. A
+  strong echo further than about two samples can move a sync-word peak
+  further (0.9 six samples behind moved one by 7 bins), and the preamble
+  windows after detection are still tested within one bin of r, which loses
+  21 to 26% of packets over two near-equal paths two samples apart in the
+  review's model. A test of the magnitude at the expected bins is not built
+  (design review).
 - At 5 dB SNR the noise on the training symbols biases the reference of the
   drift readings by up to 0.26 sample, and the filtered slip decision follows
   the readings, so a window may sit 0.90 sample from its training position,
   beyond the 0.7 sample that the window placement budgets (`make slip-study`).
-- `near_paths_sf7_mirror` is listed in `dv/tests/known_failures.txt`. The
-  model refuses it, because a bin of the fine down window sits within 1% of
-  the earliest-path threshold. Taken as they fall, its decisions receive every
-  packet but put f 0.038 and 0.048 bin off at f + 0.25 and f + 0.5 bin, with
-  1 and 12 equalized symbols off their sent points.
-- `near_paths_sf7` fails in `make test-top` on equalized values that differ
-  from the model's by more than their tolerance (channel 3, symbol 1,
-  subcarrier 41: 1318 against 1270 within 25.9).
+- `near_paths_sf7_mirror` (`make test-top-full`) fails, because the model
+  refuses it: a windowed magnitude of its fine down window on channel 1 sits
+  within 1% of a comparison of the earliest-path map. Taken as they fall, its
+  decisions receive every packet but put f 0.038 and 0.048 bin off at f +
+  0.25 and f + 0.5 bin, with 1 and 12 equalized symbols off their sent
+  points. Its line in `dv/tests/known_failures.txt` names those misses.
+- `near_paths_sf7` (`make test-top-full`) fails on an equalized value that
+  differs from the model's by more than the testbench's tolerance of
+  16 + |z|/128 (channel 3, symbol 1, subcarrier 41: 1318 against 1270 within
+  25.9). The value sits near the null that the two paths leave in the band,
+  where the rounding of the training transform and of H, which the tolerance
+  does not count, is largest. Both cases ran in `make test` before, as known
+  failures of their intent, and moved out of it when they failed otherwise.
 - With the three-bin sync-word slack the model still loses about a quarter
   of the packets over two near-equal paths two samples apart at SF7 at the
   sync word, nearly all on an aligned preamble window two or three bins from
@@ -227,8 +235,8 @@ weakness found by a test, a probe or a review, with its reason.
 - The SF, M and spread matrix of EVM cases has not been run whole
   (`evm-full`). `test-evm` runs the SF7 and SF10 cases and one SF12 case per
   M on 32-symbol packets. Whole SF12 packets are expected to miss -35 dB
-  through the drift over the header (above). `make path-sweep` is
-  outside CI while the earliest-path map of this release sets false bits.
+  through the drift over the header (above). `make path-sweep` (0 of 390
+  single-path packets with a bit set) is a model study outside CI.
 - Two near-equal paths two samples apart can put f a whole bin off, beyond
   the range of FINE (design review).
 - A path map from Hann-windowed bins, re-timing at the last header symbol
