@@ -223,9 +223,10 @@ weakness found by a test, a probe or a review, with its reason.
 - `near_paths_sf7` (`make test-top-full`) fails on an equalized value that
   differs from the model's by more than the testbench's tolerance of
   16 + |z|/128 (channel 3, symbol 1, subcarrier 41: 1318 against 1270 within
-  25.9). The value sits near the null that the two paths leave in the band,
-  where the rounding of the training transform and of H, which the tolerance
-  does not count, is largest. Both cases ran in `make test` before, as known
+  25.9). The value may sit near the null that the two paths leave in the
+  band, where the rounding of the training transform and of H, which the
+  tolerance does not count, is largest, but that has not been checked. Both
+  cases ran in `make test` before, as known
   failures of their intent, and moved out of it when they failed otherwise.
 - With the three-bin sync-word slack the model still loses about a quarter
   of the packets over two near-equal paths two samples apart at SF7 at the
