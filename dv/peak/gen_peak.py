@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Fine down windows from the model's transmitter and channel, as FFT buffers for tb_peak."""
+"""Fine down windows from the model and corner spectra near the wrap, as buffers for tb_peak."""
 
 import argparse
 import math
@@ -35,6 +35,44 @@ WEAK_POINTS = [(-26.5, 0.5, -20), (-25.625, 0.5, -20), (-26.0, 0.0, -20), (5.0, 
 LATE_TAPS = [[0, 0.92, 0.0], [5.5, 0.37 * math.cos(1.0), 0.37 * math.sin(1.0)]]
 LATE_POINTS = [(-19.563, 0.25, -20), (-26.5, 0.5, -20), (5.0, 0.0, 20)]
 M_LIMIT = 8
+
+# Corner spectra, written directly as mantissas rather than taken from a packet. Paths
+# sit i bins below the peak, extra bins are absolute, and every map is checked against
+# the bits listed. Negative peaks and bins count from L.
+PEAK = 8192
+TIE = 2048
+CORNER_LENGTHS = (64, 128, 4096)
+CORNERS = [
+    # Y[L-1] cancelled so that i = 2 can pass, and paths at the threshold of 1024, above
+    # it, and lifted over it by the B term only
+    ("peak0", 0, {1: 2560 + 1024j, 2: TIE, 10: 1024, 16: 1056, 24: 1024 + 272j,
+                  26: 1024 + 256j, 32: TIE}, {0: PEAK + 4096j, 1: 1536}, {2, 16, 24, 32}),
+    # Bin L-1 level with the main lobe in bin 0, then one step below it
+    ("peak1_tie", 1, {1: 4000, 2: 2400}, {1: 8000}, {2}),
+    ("peak1_below", 1, {1: 4000, 2: 2368}, {1: 8000}, set()),
+    # Bin 0 level with bin L-1, then above it
+    ("peak2_tie", 2, {2: TIE, 3: TIE}, {2: PEAK}, {3}),
+    ("peak2_above", 2, {1: 2560, 2: TIE, 4: TIE}, {2: PEAK}, {2, 4}),
+    # Bin 1 level with bin 0, one step above it, and bins 1 and L-1 around a dip at 0
+    ("peak3_tie", 3, {1: 2560, 2: TIE, 3: 1536}, {3: PEAK}, {3}),
+    ("peak3_above", 3, {1: 2560, 2: TIE, 3: 1504}, {3: PEAK}, {2}),
+    ("peak3_dip", 3, {1: 2560, 2: TIE, 4: TIE}, {3: PEAK}, {2, 4}),
+    # The wrapped bin 0 lowers |Y[k]| to 6656, so i = 2 passes at 864 and not at 832. A tie
+    # of i = 32 with i = 33 leaves bit 32 clear.
+    ("peakL1_over", -1, {1: TIE, 2: 1376, 32: TIE, 33: TIE}, {-1: PEAK, 0: 4096}, {2}),
+    ("peakL1_level", -1, {1: TIE, 2: 1344, 32: TIE}, {-1: PEAK, 0: 4096}, {32}),
+    ("peakL2", -2, {1: TIE, 2: 1376, 31: TIE, 32: TIE}, {-2: PEAK, -1: 4096, 0: -4096}, {2, 32}),
+    # At L = 64 these paths fall on bins 1, 0, L-1 and L-2
+    ("peakL33_tie", -33, {31: TIE, 32: TIE}, {-33: PEAK}, {32}),
+    ("peakL33_near", -33, {30: TIE, 31: TIE, 33: TIE}, {-33: PEAK}, {31}),
+    ("peakL33_far", -33, {30: TIE, 32: TIE, 33: 3072}, {-33: PEAK}, {30}),
+    ("peakL34_tie", -34, {30: TIE, 31: TIE}, {-34: PEAK}, {31}),
+    ("peakL34_far", -34, {29: TIE, 31: TIE, 32: 3072}, {-34: PEAK}, {29, 32}),
+]
+# A full-scale window and then a small one with bits at bins 1 and L-1, so that no
+# stale level of the first can pass in the second
+SMALL = ("small", 3, {1: 320, 2: 256, 4: 256}, {3: 1024}, {2, 4})
+STALE_PAIRS = ((64, 64), (4096, 128))
 
 
 def packet_spec(sf, foff, delay, ppm=0, taps=()):
@@ -79,9 +117,46 @@ def double_map(real, imag):
     return early, peak
 
 
-def block(name, kind, expect, real, imag):
+def full_scale():
+    """Bin 0 at -32768 in both parts and its neighbours near +32767, so that Y[0] reaches
+    -49136, with full-scale paths at every other bin below it. Multiples of 32 keep the
+    model exact."""
+    bins = {0: -32768 - 32768j, 1: 32736 + 32736j, -1: 32736 + 32736j}
+    for back in range(2, 34, 2):
+        bins[-back] = 32736 - 32768j if back % 4 else -32768 + 32736j
+    return bins
+
+
+def corner(length, peak, paths, extras):
+    real = np.zeros(length, dtype=np.int64)
+    imag = np.zeros(length, dtype=np.int64)
+    for index, value in list(extras.items()) + [(peak - back, v) for back, v in paths.items()]:
+        real[index % length] = int(value.real)
+        imag[index % length] = int(value.imag)
+    return real, imag
+
+
+def corner_map(name, real, imag, peak, bits):
+    """The model's map, which must hold exactly the bits given. The model divides where the
+    hardware shifts, so the mantissas must make every division exact."""
+    values = real.astype(np.float64) + 1j * imag.astype(np.float64)
+    windowed = track.windowed_bins(values)
+    larger = np.maximum(np.abs(windowed.real), np.abs(windowed.imag))
+    smaller = np.minimum(np.abs(windowed.real), np.abs(windowed.imag))
+    if np.any(windowed != np.round(windowed)) or np.any(larger % 8) or np.any(smaller % 2):
+        raise ValueError(f"{name}: the windowed bins are not exact in the model")
+    early, found = double_map(real, imag)
+    power = real * real + imag * imag
+    if found != peak or np.count_nonzero(power == power[peak]) != 1:
+        raise ValueError(f"{name}: the peak is not bin {peak} alone")
+    if bits is not None and early != sum(1 << (back - track.EARLY_FIRST) for back in bits):
+        raise ValueError(f"{name}: the model's map is {early:#x}")
+    return early
+
+
+def block(name, kind, expect, real, imag, peak=-1):
     log_length = len(real).bit_length() - 1
-    lines = [f"W {log_length} {kind} {expect} {name}"]
+    lines = [f"W {log_length} {kind} {expect} {peak} {name}"]
     lines += [f"{((int(q) & 0xFFFF) << 16) | (int(i) & 0xFFFF):08x}" for i, q in zip(real, imag)]
     return lines
 
@@ -126,6 +201,25 @@ def main():
                 problems.append(f"{name}: the model's map {early:#x} does not give e = {expect}")
             lines += block(name, "E", expect, real, imag)
             count += 1
+
+    # Corners near the wrap, and full-scale windows followed by small ones
+    for length in CORNER_LENGTHS:
+        for label, peak, paths, extras, bits in CORNERS:
+            name = f"{label}_L{length}"
+            real, imag = corner(length, peak, paths, extras)
+            early = corner_map(name, real, imag, peak % length, bits)
+            lines += block(name, "M", early, real, imag, peak % length)
+            count += 1
+    for full_length, small_length in STALE_PAIRS:
+        real, imag = corner(full_length, 0, {}, full_scale())
+        early = corner_map(f"full_L{full_length}", real, imag, 0, None)
+        lines += block(f"full_L{full_length}", "M", early, real, imag, 0)
+        label, peak, paths, extras, bits = SMALL
+        name = f"{label}_L{small_length}"
+        real, imag = corner(small_length, peak, paths, extras)
+        early = corner_map(name, real, imag, peak, bits)
+        lines += block(name, "M", early, real, imag, peak)
+        count += 2
 
     for problem in problems:
         print(f"gen_peak: {problem}")

@@ -39,7 +39,7 @@ module tb_peak;
   bit  bias_on = 0;
   int  bias_count = 0;
   int latency_min = 1 << 30, latency_max = 0, latency_zero_min = 1 << 30, latency_zero_max = 0;
-  int early_checked = 0, early_set = 0, early_zero_up = 0, early_windows = 0;
+  int early_checked = 0, early_set = 0, early_zero_up = 0, early_windows = 0, early_corners = 0;
   // Operand mode of the next job, random when negative
   int job_mode = -1;
 
@@ -582,10 +582,11 @@ module tb_peak;
     end
 
     // Fine down windows from the model: a single path must leave EARLY clear, and two
-    // paths must give the e of the file at M = 64
+    // paths must give the e of the file at M = 64. Corner spectra carry the model's whole
+    // map and their peak bin.
     begin
       string path, kind, name;
-      int fd, l, expected_e;
+      int fd, fields, l, expected, expected_bin;
       logic [31:0] word;
       if (!$value$plusargs("early_windows=%s", path)) $fatal(1, "no +early_windows file");
       fd = $fopen(path, "r");
@@ -594,35 +595,55 @@ module tb_peak;
       forever begin
         if ($fscanf(fd, " %s", kind) != 1) $fatal(1, "%s ends without END", path);
         if (kind == "END") break;
-        if (kind != "W" || $fscanf(fd, " %d %s %d %s", l, kind, expected_e, name) != 4)
+        if (kind != "W") $fatal(1, "%s: unreadable window header", path);
+        fields = $fscanf(fd, " %d %s %d %d %s", l, kind, expected, expected_bin, name);
+        if (fields != 5 || (kind != "S" && kind != "E" && kind != "M"))
           $fatal(1, "%s: unreadable window header", path);
         for (int n = 0; n < (1 << l); n++) begin
           if ($fscanf(fd, " %h", word) != 1) $fatal(1, "%s: window %s is short", path, name);
           mem[n] = word;
         end
-        run_job($urandom_range(0, NC - 1), l, 0, 0.0, -1, name);
+        run_job($urandom_range(0, NC - 1), l, 0, 0.0, expected_bin, name);
         early_windows++;
         if (kind == "S" && pk_record[`VRX_PK_EARLY] != '0) begin
           errors++;
           $display("ERROR %s: EARLY %08x on a single path", name, pk_record[`VRX_PK_EARLY]);
         end
-        if (kind == "E" && earliest(pk_record[`VRX_PK_EARLY], 64) != expected_e) begin
+        if (kind == "E" && earliest(pk_record[`VRX_PK_EARLY], 64) != expected) begin
           errors++;
           $display("ERROR %s: EARLY %08x gives e = %0d at M = 64, expected %0d", name,
-                   pk_record[`VRX_PK_EARLY], earliest(pk_record[`VRX_PK_EARLY], 64), expected_e);
+                   pk_record[`VRX_PK_EARLY], earliest(pk_record[`VRX_PK_EARLY], 64), expected);
+        end
+
+        // The model's map must match the integer reference as well as EARLY
+        if (kind == "M") begin
+          logic [30:0] map;
+          map = early_reference(l, expected_bin);
+          early_corners++;
+          if (map != 31'(expected)) begin
+            errors++;
+            $display("ERROR %s: reference map %08x, model %08x", name, map, expected);
+          end
+          if (pk_record[`VRX_PK_EARLY] != 31'(expected)) begin
+            errors++;
+            $display("ERROR %s: EARLY %08x, model %08x (peak bin %0d, L = %0d)", name,
+                     pk_record[`VRX_PK_EARLY], expected, expected_bin, 1 << l);
+          end
         end
       end
       $fclose(fd);
       job_mode = -1;
-      if (early_windows == 0) begin
+      if (early_windows == 0 || early_corners == 0) begin
         errors++;
-        $display("ERROR no fine down windows in %s", path);
+        $display("ERROR %s holds %0d windows, %0d of them corners", path, early_windows,
+                 early_corners);
       end
     end
 
     $display("peak: %0d jobs, %0d with PAR set, %0d reciprocal requests", jobs, par_set, requests);
-    $display("peak: EARLY checked on %0d down windows (%0d with a bit set, %0d from the model), zero on %0d up windows",
-             early_checked, early_set, early_windows, early_zero_up);
+    $display(
+        "peak: EARLY checked on %0d down windows (%0d with a bit set, %0d from the file, %0d of them corner maps), zero on %0d up windows",
+        early_checked, early_set, early_windows, early_corners, early_zero_up);
     $display("peak: FRAC checked %0d, %0d with |d|^2 = 0, %0d clamped, %0d with |r| > 2",
              frac_checked, frac_zero_divisor, frac_clamped, frac_beyond_two);
     $display("peak: %0d FRAC values not the nearest to the formula", frac_inexact);
