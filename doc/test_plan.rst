@@ -86,7 +86,10 @@ Unit tests
        ``evm_weak_early_m64`` and ``evm_echo_m64``, which must give e = 5 and
        e = 0 at M = 64. ``dv/peak/gen_peak.py`` takes these windows from the
        model's transmitter, channel and receiver and stores them as 16-bit
-       mantissas with the block exponent of the transform
+       mantissas with the block exponent of the transform. Synthetic spectra
+       add peaks at bins 0 to 3, L - 1, L - 2, L - 33 and L - 34 for L = 64,
+       128 and 4096, with paths and ties on bins 0, 1 and L - 1 and full-scale
+       windows followed by small ones, where EARLY must equal the model's map
    * - ``test-ofdm``
      - vrx_ofdm, vrx_recip
      - channel estimate and LLRs for every modulation and M against the
