@@ -533,6 +533,23 @@ module vrx_tb;
            ));
   endtask
 
+  // ID read set up in the first cycle after a reset
+  task automatic check_id_after_reset(logic [31:0] id_value);
+    if (id_value !== IdValue)
+      fail($sformatf(
+           "%sID read right after reset expected 0x%08h observed 0x%08h",
+           context_text(),
+           IdValue,
+           id_value
+           ));
+    if (u_apb.done_cycle - u_apb.setup_cycle != 2)
+      fail($sformatf(
+           "%sID read right after reset took %0d cycles",
+           context_text(),
+           u_apb.done_cycle - u_apb.setup_cycle
+           ));
+  endtask
+
   task automatic run_reset_test();
     int sample_lines = 0;
     int first_channel = -1;
@@ -598,19 +615,7 @@ module vrx_tb;
       end
       u_apb.read(AddrId, 1'b0, id_value);
     join
-    if (id_value !== IdValue)
-      fail($sformatf(
-           "%sID read right after reset expected 0x%08h observed 0x%08h",
-           context_text(),
-           IdValue,
-           id_value
-           ));
-    if (u_apb.done_cycle - u_apb.setup_cycle != 2)
-      fail($sformatf(
-           "%sID read right after reset took %0d cycles",
-           context_text(),
-           u_apb.done_cycle - u_apb.setup_cycle
-           ));
+    check_id_after_reset(id_value);
     for (int i = 0; i < 64 && u_source.sent_count == sent_before; i++) @(posedge clk);
     if (u_source.sent_count == sent_before)
       fail($sformatf(
@@ -1158,19 +1163,7 @@ module vrx_tb;
     join
     if (reset_edges != edges_before + 1)
       fail($sformatf("%srst_n low at %0d edges", context_text(), reset_edges - edges_before));
-    if (id_value !== IdValue)
-      fail($sformatf(
-           "%sID read right after reset expected 0x%08h observed 0x%08h",
-           context_text(),
-           IdValue,
-           id_value
-           ));
-    if (u_apb.done_cycle - u_apb.setup_cycle != 2)
-      fail($sformatf(
-           "%sID read right after reset took %0d cycles",
-           context_text(),
-           u_apb.done_cycle - u_apb.setup_cycle
-           ));
+    check_id_after_reset(id_value);
     apb_read_expect(AddrFftBusy, 32'h0, '1, "FFT_BUSY after the reset");
     apb_read_expect(channel_base(channel) + ChStatus, 32'h0, '1, "CH_STATUS after the reset");
 
