@@ -111,7 +111,8 @@ top-level cases, `make frac-full` and `make evm-full` run the full statistics,
 `make evm-study` compares the model's EVM on the exact channel and through the
 sinc resampler, `make evm-cases` writes the SF, M and spread matrix of EVM cases
 from the specification's served spreads, `make path-sweep` counts the false
-paths of the model's earliest-path map on a single path, `make chain-bound` evaluates the specification's chain bounds,
+paths of the model's earliest-path map on a single path, `make sync-echo-study` counts the
+model's packet outcomes over two-path channels, `make chain-bound` evaluates the specification's chain bounds,
 and `make synth` synthesizes the default build and times it at the slow
 corner. `make pnr` lays out each unit at the small build with the stock
 OpenROAD flow and checks routing and timing at both corners
@@ -147,6 +148,8 @@ same deadlines in ticks. The test plan names them.
 | Packets detected at the model's 90% point, 64 trials | SF7 59 at -5.5 dB, SF8 58 at -8.9 dB, both equal to the model's count and inside its counts at -0.5 and +0.5 dB | within 0.5 dB of the model | `test-frac` |
 | Post-equalization EVM at +-20 ppm, multipath within the prefix, 1,024 symbols, SF7, exact channel | -42.4 to -43.7 dB at M = 64 (6-sample spread, both tap orders), -42.2 to -43.5 dB at M = 128 (13 samples), -41.0 and -41.5 dB at M = 256 (20 samples), -40.4 and -40.7 dB at M = 256 (27 samples), -40.8 dB with a 0.02-bin residual | -35 dB or better | `evm-full` |
 | Post-equalization EVM, the same cases cut to 32 symbols, and across a slip and a repeat | -41.3 to -44.0 dB, and -45.7 and -46.1 dB | -35 dB or better | `test-evm` |
+| Clean packets received over a single echo of 0.3 to 0.5 at 0.5 to 3 samples, model | SF7 198 of 200, SF9 99 of 100, SF12 40 of 40 | every packet | `sync-echo-study` |
+| Clean packets received over two near-equal paths two samples apart, SF7, model | 72 of 200 (53 lost at the sync word, 34 at the header CRC, 41 with wrong LLR signs) | every packet | `sync-echo-study` |
 | Wrong window moves at 5 dB SNR in the model, 12 packets of 1,024 symbols, M = 64 to 256, +-20 ppm | 0.098% of symbols (the former single-reading rule 7.07%) | none set | `slip-study` |
 | OFDM payload symbol with tracking, hand-off cycles | 1,393 at M = 64, 5,274 at M = 256 | 10,800 at M = 64 (eight 500 kHz channels) | `test-ofdm` |
 | Least slack of any chain of a packet against the ring when its window is offered, eight channels at MAX_SF 12 | 1,858 samples (header), against a demand bound of 100 | not below the demand bound | `chain-bound` |
