@@ -217,12 +217,14 @@ weakness found by a test, a probe or a review, with its reason.
   drift readings by up to 0.26 sample, and the filtered slip decision follows
   the readings, so a window may sit 0.90 sample from its training position,
   beyond the 0.7 sample that the window placement budgets (`make slip-study`).
-- `near_paths_sf7_mirror` (`make test-top-full`) fails, because the model
-  refuses it: a windowed magnitude of its fine down window on channel 1 sits
-  within 1% of a comparison of the earliest-path map. Taken as they fall, its
-  decisions receive every packet but put f 0.038 and 0.048 bin off at f +
-  0.25 and f + 0.5 bin, with 1 and 12 equalized symbols off their sent
-  points. Its line in `dv/tests/known_failures.txt` names those misses.
+- `near_paths_sf7_mirror` (`make test-top-full`) fails its intent. A windowed
+  magnitude of the fine down window on channel 2 sits within 1% of a
+  comparison of the earliest-path map, so the model takes that channel's
+  decisions as they fall (`model_strict`), and the hardware may decide that
+  comparison the other way, which has not been run. The model receives every
+  packet but puts f 0.038 and 0.048 bin off at f + 0.25 and f + 0.5 bin, with
+  1 and 12 equalized symbols off their sent points. Its line in
+  `dv/tests/known_failures.txt` names those misses.
 - `near_paths_sf7` (`make test-top-full`) fails on an equalized value that
   differs from the model's by more than the testbench's tolerance of
   16 + |z|/128 (channel 3, symbol 1, subcarrier 41: 1318 against 1270 within
