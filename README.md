@@ -155,10 +155,10 @@ same deadlines in ticks. The test plan names them.
 | Least slack of any chain of a packet against the ring when its window is offered, eight channels at MAX_SF 12 | 1,858 samples (header), against a demand bound of 100 | not below the demand bound | `chain-bound` |
 | SRAM of the asap7 macros in the netlist, beside the logical bits of the RAM wrappers | 2,277,376 bits in 34 macros, over the target (96,427 um^2 by the platform's LEF sizes, logical 1,235,776 bits) | at most 1,250,000 bits | `synth` |
 | General multipliers | 4 | 4 | `synth` |
-| Standard cells after synthesis (plus 34 macros) | 203,512 | | `synth` |
+| Standard cells after synthesis (plus 34 macros) | 203,431 | | `synth` |
 | Cells after synthesis, small build (NUM_CHANNELS 1, MAX_SF 8) | 114,418 (plus 12 macros) | | `gate-synth` |
-| Cells with the hierarchy kept | 157,961, of which the context store 16,541 | | `synth` |
-| Worst setup slack at the slow corner, 600 MHz, before placement | +204.7 ps (the operand select in front of the multiplier of vrx_ingest) | not negative | `synth` |
+| Cells with the hierarchy kept | 159,754, of which the context store 16,626 | | `synth` |
+| Worst setup slack at the slow corner, 600 MHz, before placement | +106.6 ps (into the multiplier of vrx_ingest from its step register) | not negative | `synth` |
 | Gate-level reset from X in Icarus, small build netlist | every control output known after reset, ID register read back | every control output known | `gate-reset` |
 | Packet received end to end on the small build's netlist, LLRs against the model | not measured (the testbench build did not finish) | LLRs match the model | `gate-test` |
 | Layout of each unit at the small build: routed nets, router DRC, setup and hold slack at WC and BC | vrx_sched (5,163 cells): every net routed, 0 DRC, setup +179.1 ps at WC, hold +19.4 ps at WC and +22.8 ps at BC; vrx_regs failed hold in clock tree synthesis; the other units not finished | every net routed, 0 DRC, no negative slack | `pnr` (`pnr-vrx_sched`) |
@@ -168,10 +168,8 @@ The detection figures carry their 95% Clopper-Pearson intervals in the test
 plan. A figure marked `test-top-full`, `frac-full` or `evm-full` is run
 outside CI. The figures of `test-top-full`, `frac-full` and `evm-full` come
 from the previous release's RTL (see Known issues). The synthesis figures come
-from one run of the RTL before its last scheduler and sync changes were
-merged, except the SRAM figures, which come from `make synth` on this
-release's RTL. The `gate-synth` and `gate-reset` figures come from the RTL
-before the filtered slip decision of vrx_sync.
+from `make synth` on this release's RTL. The `gate-synth` and `gate-reset`
+figures come from the RTL before the filtered slip decision of vrx_sync.
 
 ## Known issues
 
