@@ -162,7 +162,7 @@ same deadlines in ticks. The test plan names them.
 | Gate-level reset from X in Icarus, small build netlist | every control output known after reset, ID register read back | every control output known | `gate-reset` |
 | Packet received end to end on the small build's netlist, LLRs against the model | not measured (the testbench build did not finish) | LLRs match the model | `gate-test` |
 | Layout of each unit at the small build: routed nets, router DRC, setup and hold slack at WC and BC | vrx_sched (5,163 cells): every net routed, 0 DRC, setup +179.1 ps at WC, hold +19.4 ps at WC and +22.8 ps at BC; vrx_regs failed hold in clock tree synthesis; the other units not finished | every net routed, 0 DRC, no negative slack | `pnr` (`pnr-vrx_sched`) |
-| `make lint elab test formal coverage mutants` from a clean clone, 8-core machine | not measured to completion (see Known issues) | about half an hour | `.ci/run` |
+| `make lint elab test formal coverage mutants` from a clean clone, 8-core machine | 60 minutes of wall time beside one layout, every target passed (coverage 99.9% of lines, 99.5% of branches, 32 of 32 mutants) | about half an hour | `.ci/run` |
 
 The detection figures carry their 95% Clopper-Pearson intervals in the test
 plan. A figure marked `test-top-full`, `frac-full` or `evm-full` is run
@@ -321,18 +321,13 @@ weakness found by a test, a probe or a review, with its reason.
   were measured on the previous release's RTL, before the paired jobs, the
   output-merge turns and the 2^-24-turn tracking, and have not been rerun.
   `test-frac` and `test-evm` run in CI on this RTL.
-- `.ci/run` (`lint elab test formal coverage mutants`) has not been timed to
-  completion on this release. On the last code of this release, from a clean
-  clone and beside one long simulation and a layout, `lint`, `elab` and
-  `formal` passed (nine proofs, all unbounded, 191 s of wall time), the unit
-  targets `test-channel`, `test-fft`, `test-ingest`, `test-mult`, `test-ofdm`,
-  `test-peak`, `test-regs` and `test-track` passed with coverage, and the
-  mutant baselines of `test-sched` and `test-sync` passed. The mutants then
-  compiled eight copies at once, four of them the scheduler testbench at
-  about 3 GB of compiler memory each, and exhausted the machine's 24 GB, so
-  the run was stopped. The runner now takes at most one copy per 5 GB. The
-  top-level cases, the coverage figure and the mutants have not been run to
-  the end on this release's last code. The aim is half an hour.
+- `.ci/run` (`lint elab test formal coverage mutants`) took 60 minutes of
+  wall time from a clean clone of this release on the 8-core machine, beside
+  one layout at nice 10, against the aim of half an hour. Its longest parts
+  are the top-level, fractional and EVM cases with coverage (about 40
+  minutes of wall time each, side by side) and the mutants (42 minutes on
+  four jobs beside them). It has not been timed on an idle machine or on two
+  cores, where it would take several times as long.
 - A mutant whose copy fails to compile inside its test's own build (after
   the runner's lint of the copy has passed, for example when the compiler
   runs out of memory) counts as killed, because the runner sees only the
