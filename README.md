@@ -324,7 +324,7 @@ weakness found by a test, a probe or a review, with its reason.
 - `.ci/run` (`lint elab test formal coverage mutants`) took 60 minutes of
   wall time from a clean clone of this release on the 8-core machine, beside
   one layout at nice 10, against the aim of half an hour. Its longest parts
-  are the top-level, fractional and EVM cases with coverage (about 40
+  are the top-level, fractional and EVM cases with coverage (39 to 47
   minutes of wall time each, side by side) and the mutants (42 minutes on
   four jobs beside them). It has not been timed on an idle machine or on two
   cores, where it would take several times as long.
