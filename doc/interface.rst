@@ -334,7 +334,7 @@ Channel registers, at ``0x400 + 0x80 c``:
      - CH_SYNC_WORD
      - RW
      - 0x00200010
-     - [11:0] S1, [27:16] S2, in bins modulo N, each more than four bins
+     - [11:0] S1, [27:16] S2, in bins modulo N, each more than six bins
        from 0 (specification, Sync word)
    * - 0x08
      - CH_THRESHOLD

@@ -329,7 +329,9 @@ rounded half up to its 17 most significant bits before the product.
 Fractional estimate
 ~~~~~~~~~~~~~~~~~~~
 
-While the bins stream past, the unit also keeps the complex mantissas of the
+The estimate is made on the leading bin q, which is the peak bin k unless a
+leading path is found (Leading path, below). While the bins stream past, the
+unit also keeps the complex mantissas of the
 running peak and of its two neighbours, so the three values
 ``a = X[k-1]``, ``b = X[k]`` and ``c = X[k+1]`` (indices modulo L) are known when
 the last bin has been read, without a second pass over the FFT RAM. The bin
@@ -371,6 +373,54 @@ acknowledged within 18 cycles, and an OFDM request starts within 23 cycles
 side can starve the other. The record leaves when the fraction is ready, at most 100 cycles
 after the last bin.
 
+Leading path
+~~~~~~~~~~~~
+
+Two paths of nearly equal strength a few samples apart give two peaks as many
+bins apart, and which one is the larger depends on the phase between the paths,
+which changes from window to window. When an up window and a down window peak
+on different paths, f comes out off by half their distance, and a header window
+timed from the later path puts the earlier one outside the bins of its symbol.
+The fraction is therefore taken on the leading path, the earliest path within
+2.5 dB of the strongest. A path i samples earlier than the strongest sits i
+bins above the peak of an up-dechirped window and i bins below the peak of a
+down-dechirped one, so we look in the direction ``u = +1`` for an up-dechirp
+and ``u = -1`` for a down-dechirp.
+
+After the last bin the unit reads ``X[k + 2u]``, ``X[k + 3u]`` and
+``X[k + 4u]`` (indices modulo L) once more and forms the windowed magnitudes
+``V_i = |Y[k + i u]|`` for i = 0, 2 and 3, by the formulas of the earliest-path
+map (Earliest path, below). The leading offset is
+
+- ``l = 3`` when ``4 V_3 > 3 V_0``,
+- otherwise ``l = 2`` when ``4 V_2 > 3 V_0``,
+- otherwise ``l = 0``,
+
+with the products formed exactly. The leading bin is ``q = k + l u`` modulo L,
+the fractional estimate uses ``a = X[q-1]``, ``b = X[q]`` and ``c = X[q+1]``,
+and the record's FRAC is ``l u`` plus that estimate. ``BIN + FRAC`` is thus the
+fractional peak of the leading path, and FRAC lies in ``[-3.5, 3.5]`` bins
+(13 bits, 2^-10 bin). BIN stays the strongest bin, because every integer test
+below asks where the energy of a window is.
+
+For example, with taps 1.0 at delay 0 and 0.95 at two samples and the
+strongest peak of a down window on the later path at bin 40, ``V_2`` of bin 38
+is about 0.95 of ``V_0``, so l = 2 and the fraction is taken around bin 38. An
+up window of the same packet that peaks on the earlier path finds nothing
+above it and keeps l = 0, so both give the earlier path.
+
+Only offsets 2 and 3 are tested. Bin ``k + u`` lies in the main lobe of a
+fractional peak, and a path further away is left to the earliest-path map,
+because every bin added to the test is one more chance for noise to pass it.
+The window's leakage two bins or more from a single path stays about 22 dB
+below it, so a single noise-free path never gives a leading offset. At the
+lowest SNR of the RMS target (6 dB above the 90 % detection point) a noise bin
+passes 3/4 of a peak between bins with a probability below 10^-4. A second
+path near 3/4 of the strongest can pass in one window and fail in another, so
+f can still come out off by half the path distance for such channels
+(``make sync-echo-study``). A path more than three samples earlier than a
+stronger one is not taken as leading.
+
 Receive algorithm
 -----------------
 
@@ -392,8 +442,8 @@ preamble is detected when a run reaches K windows (``K = 2^DET_LOG2K``). A
 search window lost to an abort ends the run, and the search continues at the
 end of that window.
 
-Every peak below is the fractional peak ``p = BIN + FRAC``, in units of 2^-10
-bin. The up-chirp peak is ``U = b0 + (sum_i d_i) / K`` modulo N, where ``d_i`` is
+Every peak below is the fractional peak ``p = BIN + FRAC`` of the leading path,
+in units of 2^-10 bin, and every integer test uses BIN. The up-chirp peak is ``U = b0 + (sum_i d_i) / K`` modulo N, where ``d_i`` is
 the signed offset of the fractional peak of window i from the integer b0,
 reduced modulo N into ``[-N/2, N/2)``, and the division by K is a shift that
 keeps 2^-10 bin. This averages a peak that wraps across bin 0 correctly. For
@@ -426,7 +476,7 @@ Sync word
 Aligned windows ``A_m = A_0 + m N`` are up-dechirped. The tests compare integer
 peak bins with a reference bin r, which is 0 at the start of the aligned grid
 and then the peak bin of the last aligned window accepted as preamble. A
-window whose peak is within one bin of r modulo N is still preamble, and at
+window whose peak is within three bins of r modulo N is still preamble, and at
 most ``9 - K`` such windows may follow detection. The first window that is not
 preamble must peak at ``s1 + r`` and the next at ``s2 + r``, each within three
 bins modulo N. Once ``9 - K`` preamble windows have followed detection, the next
@@ -434,11 +484,14 @@ window is checked as the sync word only. Taking r from the aligned windows
 instead of from U keeps the search windows' bias out of the test, which
 otherwise fails about one noise-free packet in a hundred at K = 2.
 
-The sync word gets three bins of slack because of multipath. An echo d samples
-behind the first path adds a second tone d bins away, with a phase against the
-first that depends on the chirp's cyclic shift. The integer peak of a shifted
-chirp can therefore sit on the other path, or between the two, from the
-preamble window that set r. For example, with taps 0.91 and 0.39 e^(j pi)
+The preamble and the sync word get three bins of slack because of multipath.
+An echo d samples behind the first path adds a second tone d bins away, with a
+phase against the first that depends on the chirp's cyclic shift. The integer
+peak of a shifted chirp can therefore sit on the other path, or between the
+two, from the preamble window that set r. Two near-equal paths two samples
+apart do the same to the preamble windows themselves: the first aligned window
+can peak two bins from r = 0, and the window that holds the first samples of
+the sync word on the later path can peak two or three bins from the last. For example, with taps 0.91 and 0.39 e^(j pi)
 1.3 samples apart at SF 7, a second sync-word window peaked two bins below
 ``s2 + r``. Single echoes of 0.3 to 0.5 at up to 3 samples and two near-equal
 paths two samples apart give offsets of up to three bins in double-precision
@@ -452,8 +505,9 @@ signed offset from 0 modulo N, replaces U' for the offset solution. When no
 aligned preamble window was seen, U' stays ``U - R``.
 Aligned windows do not use the PAR flag. Anything else counts a sync
 failure and returns the channel to SEARCH with a fresh grid that starts at the
-next window start on the aligned grid. s1 and s2 must lie more than four bins
-from 0 modulo N, so that a sync-word window is never taken for preamble.
+next window start on the aligned grid. s1 and s2 must lie more than six bins
+from 0 modulo N, so that the preamble test and the sync-word test never accept
+the same bin.
 
 Offset solution
 ~~~~~~~~~~~~~~~
@@ -499,7 +553,7 @@ solution is made after D1:
 
 1. With the fractional peak D1 and ``s = (U' + D1) mod N`` in ``[0, N)``, the
    coarse frequency is ``f_c = s/2`` when ``s/2 <= N/4`` and ``s/2 - N/2``
-   otherwise, ``t_c = U' - f_c`` and ``T_c = round(t_c)``.
+   otherwise, ``t_c = U' - f_c`` and ``T_c = floor(t_c)``.
 2. When s is within one bin of N/2, the peaks cannot tell f from ``f - N/2``.
    E2 is transformed, and the window that lies wholly inside the two
    down-chirps holds an unbroken chirp while the other holds only about half
@@ -552,6 +606,11 @@ Header
 Header symbol h starts at ``H_h = A_{j+2+h} - T_c`` and is up-dechirped with the
 coarse frequency offset removed, ``nu = -f_c 2^32 / N``, which is f_c in
 2^-8 bin shifted left by ``24 - SF`` bits, so its fraction is removed as well.
+The leading path then peaks at ``t_c - T_c``, which lies in ``[0, 1)`` bin
+above the symbol's bin 4v, and a path two samples later at up to two bins
+below it. The symbol decision (see Waveform) takes bins ``4v - 2`` to
+``4v + 1``, so both paths give the same value.
+With T_c rounded instead of floored, the later path could fall on ``4v - 3``.
 After eight symbols the header is checked. A good header sends the metadata
 burst and moves to TRAINING. A bad header counts a header error and returns
 the channel to SEARCH, starting a fresh grid at ``H_7 + N``.
@@ -635,8 +694,9 @@ the range for that spread.
 Earliest path
 ~~~~~~~~~~~~~
 
-Q_0 follows the strongest path, which is wrong for a channel whose earliest
-path is weaker. With taps 0.7 at delay 0 and 1.0 at delay 6 at M = 64, a
+Q_0 follows the leading path, which is the strongest unless a path within
+2.5 dB of it lies two or three samples earlier. That is wrong for a channel
+whose earliest path is weaker still. With taps 0.7 at delay 0 and 1.0 at delay 6 at M = 64, a
 window placed from the strong path takes 5 to 6 samples of the weak path's
 next symbol, which leaves about -13 dB of intersymbol interference. A path i samples earlier than
 the strongest sits i bins lower in the down-chirp spectrum, because a larger
@@ -674,6 +734,12 @@ the bins beside it, which for a path above half the peak would otherwise set
 the next bit as well. A path half-way between two bins sets the farther one.
 Bin k - 1 is left out because it belongs to the main lobe of a fractional
 peak.
+
+The map above counts from the peak bin k, while t' follows the leading bin
+``q = k - l``. The record therefore carries the map shifted down by l bits
+(l = 0, 2 or 3, see Leading path), so that bit ``i - 2`` of EARLY stands for
+bin ``q - i``, still tested against ``|Y[k]|``. The top l bits are zero. A
+path up to 29 bins below q is still mapped, which covers the largest e below.
 
 vrx_sync keeps the map of the fine down window in the channel context (31
 bits). That is the window whose fractional peak gives F_D: DF away from the

@@ -100,9 +100,11 @@ Peak record
 vrx_peak sends one ``VRX_PK_W``-bit record per CSS job: CH, GEN, TYPE, MODE,
 LOG2N, the block exponent EXP, the peak BIN, the PAR flag, the powers P_PEAK,
 P_LEFT and P_RIGHT (mantissa squares, 32 bits), the TOTAL over all bins
-(44 bits), the fractional estimate FRAC (11 bits, signed, 2^-10 bin, in
-``[-512, 512]``) and the earliest-path map EARLY (31 bits, zero for up-dechirped
-windows).
+(44 bits), FRAC (13 bits, signed, 2^-10 bin, in ``[-3584, 3584]``), which is
+the leading offset plus the fractional estimate on the leading bin, so that
+BIN + FRAC is the leading path's peak, and the earliest-path map EARLY (31 bits,
+counted from the leading bin, zero for up-dechirped windows). P_LEFT and
+P_RIGHT stay the neighbours of BIN.
 
 vrx_peak_early forms EARLY while the bins stream past, because the multiplier
 is busy with the squares. A bin is windowed with its two neighbours once the

@@ -93,7 +93,7 @@
 `define VRX_MOD_QAM16 2'd2
 
 // Peak record
-`define VRX_PK_W 212
+`define VRX_PK_W 214
 `define VRX_PK_CH 2:0
 `define VRX_PK_GEN 3
 `define VRX_PK_TYPE 6:4
@@ -106,9 +106,9 @@
 `define VRX_PK_P_LEFT 93:62
 `define VRX_PK_P_RIGHT 125:94
 `define VRX_PK_TOTAL 169:126
-`define VRX_PK_FRAC 180:170
-`define VRX_PK_FRAC_W 11
-`define VRX_PK_EARLY 211:181
+`define VRX_PK_FRAC 182:170
+`define VRX_PK_FRAC_W 13
+`define VRX_PK_EARLY 213:183
 `define VRX_PK_EARLY_W 31
 
 // Shared reciprocal
