@@ -664,9 +664,10 @@ Symbol j of the OFDM part (j = 0 and 1 are training) has its window at
 ``O_j = Q_0 - e + 8N + j 9M/8 + M/8 - b + sigma_j``, with the back-off ``b = M/64``,
 
 which is 1, 2 and 4 samples at M = 64, 128 and 256. Here
-``Q_0 = A_{j+2} - floor(t')`` is the start of the first header symbol with
-the timing fraction dropped rather than rounded (the header windows use
-``P_0 = A_{j+2} - round(t')``, so Q_0 is P_0 or P_0 + 1). The earliest-path
+``Q_0 = A_{j+2} - floor(t')`` is the start of the first header symbol of the
+leading path with the timing fraction dropped. It uses the fine t', so it can
+lie a sample away from the header windows, which start from the coarse T_c.
+The earliest-path
 advance e and the slip count ``sigma_j`` before symbol j (0 for the training
 symbols) are defined below. OFDM windows are transformed with the
 frequency offset removed, and the generator phase is continuous from window to
