@@ -39,7 +39,7 @@ module vrx_sync_detect (
   localparam SUM_W = `VRX_CTX_RUN_SUM_W;
   localparam FRAC_W = `VRX_PK_FRAC_W;
 
-  localparam [BIN_W-1:0] SYNC_SLACK = 3;
+  localparam [BIN_W-1:0] ALIGNED_SLACK = 3;
 
   localparam [3:0] D_IDLE = 4'd0;
   localparam [3:0] D_SEARCH_DIFF = 4'd1;
@@ -85,7 +85,8 @@ module vrx_sync_detect (
   wire [BIN_W-1:0] bin_masked = rec_bin & n_mask;
   wire [PEAK_W-1:0] peak_mask = {n_mask, {FRAC_BITS{1'b1}}};
 
-  // Signed bin offset of a peak within one bin, -1, 0 or +1, and its fractional offset
+  // Offset d of a run window from b0, its bin step of -1, 0 or +1 plus FRAC,
+  // which holds the leading offset and the fraction
   wire [SUM_W-1:0] frac_wide = {{(SUM_W - FRAC_W) {rec_frac[FRAC_W-1]}}, rec_frac};
   wire run_below = (diff_a_reg == n_mask);
   wire run_beside = (diff_a_reg != {BIN_W{1'b0}});
@@ -120,13 +121,14 @@ module vrx_sync_detect (
     end
   endfunction
 
-  // A sync-word peak may sit up to three bins off, because an echo moves the
-  // peaks of shifted chirps and of the preamble in opposite directions
-  function near_sync;
+  // Aligned windows, preamble and sync word alike, may peak up to three bins
+  // off, because an echo or a second path of similar strength moves the integer
+  // peak from window to window
+  function near_slack;
     input [BIN_W-1:0] diff;
     input [BIN_W-1:0] mask;
     begin
-      near_sync = (diff <= SYNC_SLACK) | (diff >= mask - (SYNC_SLACK - 1'b1));
+      near_slack = (diff <= ALIGNED_SLACK) | (diff >= mask - (ALIGNED_SLACK - 1'b1));
     end
   endfunction
 
@@ -236,13 +238,13 @@ module vrx_sync_detect (
       // After the sync word, E1 starts a quarter symbol before the next aligned window
       D_SYNC_CHECK: begin
         plan_out[`VRX_PLAN_TYPE] = `VRX_TYPE_SYNC;
-        if (state == `VRX_STATE_ALIGN && count < pre_limit && near(diff_r_reg, n_mask)) begin
+        if (state == `VRX_STATE_ALIGN && count < pre_limit && near_slack(diff_r_reg, n_mask)) begin
           work_out[`VRX_CTX_COUNT]  = count + 4'd1;
           work_out[`VRX_CTX_REF]    = bin_masked;
           work_out[`VRX_CTX_UPRIME] = rec_signed;
-        end else if (state == `VRX_STATE_ALIGN && near_sync(diff_a_reg, n_mask)) begin
+        end else if (state == `VRX_STATE_ALIGN && near_slack(diff_a_reg, n_mask)) begin
           work_out[`VRX_CTX_STATE] = `VRX_STATE_SYNC;
-        end else if (state == `VRX_STATE_SYNC && near_sync(diff_b_reg, n_mask)) begin
+        end else if (state == `VRX_STATE_SYNC && near_slack(diff_b_reg, n_mask)) begin
           work_out[`VRX_CTX_STATE] = `VRX_STATE_DOWN;
           work_out[`VRX_CTX_COUNT] = 4'd0;
           plan_out[`VRX_PLAN_MODE] = `VRX_MODE_DOWN;
@@ -264,13 +266,13 @@ module vrx_sync_detect (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      step_reg   <= D_IDLE;
+      step_reg <= D_IDLE;
       diff_a_reg <= {BIN_W{1'b0}};
       diff_b_reg <= {BIN_W{1'b0}};
       diff_r_reg <= {BIN_W{1'b0}};
       up_reg <= {PEAK_W{1'b0}};
     end else begin
-      step_reg   <= step_next;
+      step_reg <= step_next;
       diff_a_reg <= diff_a_next;
       diff_b_reg <= diff_b_next;
       diff_r_reg <= diff_r_next;

@@ -42,7 +42,7 @@ module vrx_sync_offset (
   localparam [3:0] O_COARSE = 4'd2;
   localparam [3:0] O_SIGN = 4'd3;
   localparam [3:0] O_TIME = 4'd4;
-  localparam [3:0] O_ROUND = 4'd5;
+  localparam [3:0] O_FLOOR = 4'd5;
   localparam [3:0] O_TARGET = 4'd6;
   localparam [3:0] O_REDUCE = 4'd7;
   localparam [3:0] O_SUM = 4'd8;
@@ -64,8 +64,8 @@ module vrx_sync_offset (
   reg [PEAK_W-1:0] peak_next;
   reg [VAL_W-1:0] time_reg;
   reg [VAL_W-1:0] time_next;
-  reg [ROUND_W-1:0] rounded_reg;
-  reg [ROUND_W-1:0] rounded_next;
+  reg [ROUND_W-1:0] tc_reg;
+  reg [ROUND_W-1:0] tc_next;
   reg [VAL_W-1:0] offset_reg;
   reg [VAL_W-1:0] offset_next;
   reg [VAL_W-1:0] target_reg;
@@ -114,9 +114,7 @@ module vrx_sync_offset (
   wire [VAL_W-1:0] peak_double = {{(VAL_W - PEAK_W - 1) {1'b0}}, peak_reg, 1'b0};
   wire [VAL_W-1:0] sum_wide = {{(VAL_W - PEAK_W) {1'b0}}, sum_reg};
   wire [VAL_W-1:0] fc_wide = {{(VAL_W - FC_W) {fc_saved[FC_W-1]}}, fc_saved};
-  wire [VAL_W-1:0] rounded_wide = {
-    {(VAL_W - ROUND_W - 11) {rounded_reg[ROUND_W-1]}}, rounded_reg, 11'd0
-  };
+  wire [VAL_W-1:0] tc_wide = {{(VAL_W - ROUND_W - 11) {tc_reg[ROUND_W-1]}}, tc_reg, 11'd0};
 
   // E2 against E1, mantissa and exponent together. The power of the larger
   // exponent is shifted up, and anything past 32 bits collapses into one bit
@@ -132,11 +130,8 @@ module vrx_sync_offset (
   wire sum_edge = (sum_wide >= half_fine - one_bin) & (sum_wide <= half_fine + one_bin);
   wire sum_low = (sum_wide <= half_fine);
 
-  // t_c = U' - f_c and T_c = round(t_c), half up
+  // t_c = U' - f_c, and T_c = floor(t_c) drops its fraction bits
   wire [VAL_W-1:0] time_coarse = up_double - coarse_reg;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [VAL_W-1:0] time_biased = time_reg + {{(VAL_W - 11) {1'b0}}, 1'b1, 10'd0};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // F_D is the peak taken nearest f_c - (t_c - T_c) - c, modulo N
   wire [VAL_W-1:0] nearest_raw = (peak_double - target_reg) & full_mask;
@@ -147,7 +142,7 @@ module vrx_sync_offset (
   wire [SUM_W-1:0] down_sum = base_reg[SUM_W-1:0] + shift_reg[SUM_W-1:0];
 
   // The first header window starts at A_{j+2} - T_c, 3N/4 - T_c after E2 or N after DF
-  wire [DIST_W-1:0] rounded_dist = {{(DIST_W - ROUND_W) {rounded_reg[ROUND_W-1]}}, rounded_reg};
+  wire [DIST_W-1:0] tc_dist = {{(DIST_W - ROUND_W) {tc_reg[ROUND_W-1]}}, tc_reg};
 
   always @(*) begin
     step_next = step_reg;
@@ -158,7 +153,7 @@ module vrx_sync_offset (
     coarse_next = coarse_reg;
     peak_next = peak_reg;
     time_next = time_reg;
-    rounded_next = rounded_reg;
+    tc_next = tc_reg;
     offset_next = offset_reg;
     target_next = target_reg;
     nearest_next = nearest_reg;
@@ -230,11 +225,11 @@ module vrx_sync_offset (
 
       O_TIME: begin
         time_next = time_coarse;
-        step_next = O_ROUND;
+        step_next = O_FLOOR;
       end
 
-      O_ROUND: begin
-        rounded_next = time_biased[ROUND_W+10:11];
+      O_FLOOR: begin
+        tc_next   = time_reg[ROUND_W+10:11];
         base_next = coarse_reg - time_reg;
         step_next = O_TARGET;
       end
@@ -245,19 +240,19 @@ module vrx_sync_offset (
       O_TARGET: begin
         if (!edge_saved) begin
           offset_next = {VAL_W{1'b0}};
-          target_next = base_reg + rounded_wide;
+          target_next = base_reg + tc_wide;
         end else if (positive_reg) begin
-          offset_next = rounded_wide + quarter_n;
+          offset_next = tc_wide + quarter_n;
           target_next = base_reg - quarter_n;
         end else begin
-          offset_next = rounded_wide - quarter_n;
+          offset_next = tc_wide - quarter_n;
           target_next = base_reg + quarter_n;
         end
         if (count == 4'd1) begin
           work_out[`VRX_CTX_FC] = coarse_reg[FC_W-1:0];
-          work_out[`VRX_CTX_T_C] = rounded_reg;
+          work_out[`VRX_CTX_T_C] = tc_reg;
           work_out[`VRX_CTX_COUNT] = 4'd2;
-          plan_out[`VRX_PLAN_DIST] = n_dist - rounded_dist;
+          plan_out[`VRX_PLAN_DIST] = n_dist - tc_dist;
           done_flag = 1'b1;
           step_next = O_IDLE;
         end else begin
@@ -280,7 +275,7 @@ module vrx_sync_offset (
       // The header step ends the solution with F_U from symbol h_p
       O_HEAD: begin
         work_out[`VRX_CTX_FC] = coarse_reg[FC_W-1:0];
-        work_out[`VRX_CTX_T_C] = rounded_reg;
+        work_out[`VRX_CTX_T_C] = tc_reg;
         work_out[`VRX_CTX_DOWN_SUM] = down_sum;
         work_out[`VRX_CTX_STATE] = `VRX_STATE_HEADER;
         work_out[`VRX_CTX_COUNT] = 4'd0;
@@ -291,7 +286,7 @@ module vrx_sync_offset (
         work_out[`VRX_CTX_CAP_RUN] = 3'd0;
         plan_out[`VRX_PLAN_TYPE] = `VRX_TYPE_HEADER;
         plan_out[`VRX_PLAN_MODE] = `VRX_MODE_UP;
-        plan_out[`VRX_PLAN_DIST] = edge_saved ? three_quarter_dist - rounded_dist : n_dist;
+        plan_out[`VRX_PLAN_DIST] = edge_saved ? three_quarter_dist - tc_dist : n_dist;
         plan_out[`VRX_PLAN_RESERVE] = `VRX_PACKET_RESERVE;
         done_flag = 1'b1;
         step_next = O_IDLE;
@@ -311,7 +306,7 @@ module vrx_sync_offset (
       coarse_reg <= {VAL_W{1'b0}};
       peak_reg <= {PEAK_W{1'b0}};
       time_reg <= {VAL_W{1'b0}};
-      rounded_reg <= {ROUND_W{1'b0}};
+      tc_reg <= {ROUND_W{1'b0}};
       offset_reg <= {VAL_W{1'b0}};
       target_reg <= {VAL_W{1'b0}};
       nearest_reg <= {VAL_W{1'b0}};
@@ -326,7 +321,7 @@ module vrx_sync_offset (
       coarse_reg <= coarse_next;
       peak_reg <= peak_next;
       time_reg <= time_next;
-      rounded_reg <= rounded_next;
+      tc_reg <= tc_next;
       offset_reg <= offset_next;
       target_reg <= target_next;
       nearest_reg <= nearest_next;

@@ -1,7 +1,7 @@
 // Header decode, fine offset solution and capture steps of the shared receive
 // machine. Each header record adds its word to the header, and after the
 // eighth the header is checked and the first training window is placed e
-// samples ahead of the strongest path, e from the kept earliest-path map. Symbol
+// samples ahead of the leading path, e from the kept earliest-path map. Symbol
 // h_p, made of padding bits, gives F_U and ends the offset solution with f,
 // t', t, the header start and the capture.
 // Every header record is also compared with the preamble peak, and CAP_K
