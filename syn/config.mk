@@ -34,3 +34,6 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export TNS_END_PERCENT = 100
+# Hold is repaired before detailed route, whose parasitics then take up to a
+# picosecond from some macro data inputs at BC, so the repair aims 20 ps high
+export HOLD_SLACK_MARGIN = 20
