@@ -387,7 +387,12 @@ bins above the peak of an up-dechirped window and i bins below the peak of a
 down-dechirped one, so we look in the direction ``u = +1`` for an up-dechirp
 and ``u = -1`` for a down-dechirp.
 
-After the last bin the unit reads ``X[k + 2u]``, ``X[k + 3u]`` and
+Search windows are left out and keep ``l = 0``. Their grid is not aligned, so
+the first window of a packet can hold a tenth of a chirp and a later one a
+chirp boundary near its middle, and either can spread a single path past the
+test. The aligned windows take over from U in any case (Sync word).
+
+For every other CSS window, after the last bin the unit reads ``X[k + 2u]``, ``X[k + 3u]`` and
 ``X[k + 4u]`` (indices modulo L) once more and forms the windowed magnitudes
 ``V_i = |Y[k + i u]|`` for i = 0, 2 and 3, by the formulas of the earliest-path
 map (Earliest path, below). The leading offset is
@@ -413,13 +418,15 @@ Only offsets 2 and 3 are tested. Bin ``k + u`` lies in the main lobe of a
 fractional peak, and a path further away is left to the earliest-path map,
 because every bin added to the test is one more chance for noise to pass it.
 The window's leakage two bins or more from a single path stays about 22 dB
-below it, so a single noise-free path never gives a leading offset. At the
-lowest SNR of the RMS target (6 dB above the 90 % detection point) a noise bin
-passes 3/4 of a peak between bins with a probability below 10^-4. A second
-path near 3/4 of the strongest can pass in one window and fail in another, so
-f can still come out off by half the path distance for such channels
-(``make sync-echo-study``). A path more than three samples earlier than a
-stronger one is not taken as leading.
+below it, so a single noise-free path in an aligned or later window never
+gives a leading offset. Noise can. At the lowest SNR of the RMS target, about
+half a decibel above the 90 % detection point, a clean single-path window
+gives a leading offset in about one window in 10^4, which puts f a bin or so
+off in a few packets in 10^4 without a measurable change of the RMS error. A
+second path near 3/4 of the strongest can pass in one window and fail in
+another, so f can still come out off by half the path distance for such
+channels. A path more than three samples earlier than a stronger one is not
+taken as leading.
 
 Receive algorithm
 -----------------
