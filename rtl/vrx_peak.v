@@ -1,12 +1,11 @@
-// Peak search over one CSS transform held in the FFT buffer.
-// We read every bin once, two cycles per bin, and square I and Q on our one
-// multiplier. The power stream feeds the running peak (lowest bin on a tie),
-// its two neighbours, and the total, and the complex bins ride along so that
-// the peak and its neighbours are kept as well. At the end the same multiplier
-// forms THR times the total rounded to 17 significant bits for the PAR test,
-// then vrx_peak_frac borrows it for the fractional estimate, and the record
-// waits in its output register until vrx_sync takes it. vrx_peak_early builds the
-// earliest-path map of down-dechirped windows from the same stream of bins.
+// Peak search over one CSS transform held in the FFT buffer. We read every bin
+// once and square it on our one multiplier for the peak bin k, its neighbours, the
+// total and the PAR test, while vrx_peak_early maps the earliest path of a
+// down-dechirped window. Then we read X[k+2u], X[k+3u] and X[k+4u] once more (u = -1
+// for a down-dechirp, +1 otherwise) and release the buffer, and vrx_peak_early
+// finds the leading offset l from them. vrx_peak_frac takes the fraction on the
+// leading bin k + l u, and the record carries l u plus that fraction as FRAC and
+// the map counted from the leading bin.
 `include "vrx_defs.vh"
 
 module vrx_peak #(
@@ -50,6 +49,15 @@ module vrx_peak #(
   localparam WIDE_W = 64;
   localparam LOW_W = 22;
   localparam HIGH_W = TOTAL_W - LOW_W;
+  localparam AW = `VRX_FFT_AW;
+  // FRAC in 2^-10 bin: the leading offset above the estimate of vrx_peak_frac
+  localparam BIN_POINT = 10;
+  localparam ESTIMATE_W = BIN_POINT + 1;
+  localparam OFFSET_W = FRAC_W - BIN_POINT;
+  // The words captured are bins 0 to L - 1, then the three bins read once more, the
+  // last of them word L + 2
+  localparam [BIN_W-1:0] LEAD_LAST = 2;
+  localparam [1:0] LEAD_READS = 2'd3;
 
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_READ = 4'd1;
@@ -64,6 +72,7 @@ module vrx_peak #(
   localparam [3:0] ST_FRAC = 4'd10;
   localparam [3:0] ST_SEND = 4'd11;
   localparam [3:0] ST_EARLY = 4'd12;
+  localparam [3:0] ST_LEAD = 4'd13;
 
   // Control state
   reg     [               3:0] state_reg;
@@ -84,6 +93,8 @@ module vrx_peak #(
   reg                          done_pulse_next;
   reg                          pk_valid_reg;
   reg                          pk_valid_next;
+  reg     [               1:0] lead_count_reg;
+  reg     [               1:0] lead_count_next;
 
   // Valid pipeline of the power stream
   reg                          read_d1_reg;
@@ -94,6 +105,9 @@ module vrx_peak #(
   reg                          product_q_reg;
   reg                          power_valid_reg;
   reg                          stage_b_valid_reg;
+  reg                          lead_d1_reg;
+  reg                          lead_d2_reg;
+  reg                          far_valid_reg;
 
   // Job fields
   reg     [               2:0] job_ch_reg;
@@ -104,6 +118,7 @@ module vrx_peak #(
   reg     [`VRX_FFT_EXP_W-1:0] job_exp_reg;
   reg     [         THR_W-1:0] job_thr_reg;
   reg     [         BIN_W-1:0] job_last_reg;
+  reg     [         BIN_W-1:0] job_release_reg;
 
   // Power datapath
   reg     [              15:0] sample_i_reg;
@@ -147,6 +162,8 @@ module vrx_peak #(
   reg     [        WORD_W-1:0] first_word_next;
   reg     [        WORD_W-1:0] last_word_reg;
   reg     [        WORD_W-1:0] last_word_next;
+  // X[k+4u], X[k+3u], X[k+2u] from the top, as read once more
+  reg     [      3*WORD_W-1:0] far_word_reg;
 
   // PAR test
   reg     [               5:0] total_msb_reg;
@@ -178,11 +195,19 @@ module vrx_peak #(
   wire    [      MULT_B_W-1:0] frac_mult_b;
   wire                         frac_start;
   wire                         frac_done;
-  wire    [        FRAC_W-1:0] frac;
+  wire    [    ESTIMATE_W-1:0] estimate;
   wire                         early_start;
   wire                         early_down;
   wire                         early_done;
   wire    [       EARLY_W-1:0] early;
+  wire                         lead_done;
+  wire    [               1:0] lead;
+  // Leading path: the reads, the bins around the leading bin, and l u
+  wire                         lead_issue;
+  wire    [            AW-1:0] lead_step;
+  wire                         lead_load;
+  wire    [      3*WORD_W-1:0] lead_words;
+  wire    [      OFFSET_W-1:0] lead_offset;
   wire    [          MANT_W:0] rounded;
   reg     [         THR_W-1:0] thr_select;
   reg     [               5:0] msb_index;
@@ -192,16 +217,22 @@ module vrx_peak #(
   assign total = {total_high_reg, total_low_reg};
   assign total_shifted = total >> (total_msb_reg - MANT_W);
   assign rd_issue = (state_reg == ST_READ) & ~read_phase_reg;
-  assign rd_en = rd_issue;
+  assign lead_issue = (lead_count_reg != 2'd0);
+  assign rd_en = rd_issue | lead_issue;
   assign rd_addr = read_addr_reg[`VRX_FFT_AW-1:0];
-  assign capture_last = read_d2_reg & (capture_count_reg == job_last_reg);
+  assign capture_last = lead_d2_reg & (capture_count_reg == job_release_reg);
   assign record_free = ~pk_valid_reg | pk_ready;
   assign res_done = done_pulse_reg;
   assign pk_valid = pk_valid_reg;
   assign pk_record = record_reg;
-  assign frac_start = (state_reg == ST_DECIDE);
+  assign frac_start = (state_reg == ST_LEAD) & lead_done;
   assign early_start = (state_reg == ST_IDLE) & res_valid;
   assign early_down = (job_mode_reg == `VRX_MODE_DOWN);
+  assign lead_step = early_down ? {AW{1'b1}} : {{(AW - 1) {1'b0}}, 1'b1};
+  assign lead_load = (state_reg == ST_LEAD) & lead_done & lead[1];
+  // From X[k+u] to X[k+3u] for l = 2 and from X[k+2u] to X[k+4u] for l = 3
+  assign lead_words = lead[0] ? far_word_reg :
+      {far_word_reg[2*WORD_W-1:0], early_down ? left_word_reg : right_word_reg};
 
   // Threshold of the job's channel
   always @* begin
@@ -227,6 +258,13 @@ module vrx_peak #(
     wait_count_next = wait_count_reg;
     pk_valid_next = pk_valid_reg & ~pk_ready;
     done_pulse_next = capture_last;
+    lead_count_next = lead_count_reg;
+
+    // Bins read once more, one a cycle, then the buffer is released
+    if (lead_issue) begin
+      lead_count_next = lead_count_reg - 1'b1;
+      read_addr_next  = {1'b0, (read_addr_reg[AW-1:0] + lead_step) & job_last_reg[AW-1:0]};
+    end
 
     case (state_reg)
       ST_IDLE: begin
@@ -247,6 +285,11 @@ module vrx_peak #(
         if (~read_d1_reg & ~read_d2_reg & ~sample_valid_reg & ~square_q_reg & ~product_i_reg &
             ~product_q_reg & ~power_valid_reg & ~stage_b_valid_reg) begin
           state_next = ST_FIX;
+          // The peak bin k is final, so X[k+2u] is read first
+          lead_count_next = LEAD_READS;
+          read_addr_next = {
+            1'b0, (peak_bin_reg + {lead_step[AW-2:0], 1'b0}) & job_last_reg[AW-1:0]
+          };
         end
       end
       ST_FIX: state_next = ST_TRIM;
@@ -261,7 +304,8 @@ module vrx_peak #(
       end
       ST_SHIFT: state_next = ST_COMPARE;
       ST_COMPARE: state_next = ST_DECIDE;
-      ST_DECIDE: state_next = ST_FRAC;
+      ST_DECIDE: state_next = ST_LEAD;
+      ST_LEAD: if (lead_done) state_next = ST_FRAC;
       ST_FRAC: if (frac_done) state_next = early_done ? ST_SEND : ST_EARLY;
       ST_EARLY: if (early_done) state_next = ST_SEND;
       ST_SEND: begin
@@ -282,6 +326,7 @@ module vrx_peak #(
       wait_count_reg <= 2'd0;
       pk_valid_reg <= 1'b0;
       done_pulse_reg <= 1'b0;
+      lead_count_reg <= 2'd0;
     end else begin
       state_reg <= state_next;
       read_addr_reg <= read_addr_next;
@@ -289,6 +334,7 @@ module vrx_peak #(
       wait_count_reg <= wait_count_next;
       pk_valid_reg <= pk_valid_next;
       done_pulse_reg <= done_pulse_next;
+      lead_count_reg <= lead_count_next;
     end
   end
 
@@ -303,6 +349,7 @@ module vrx_peak #(
       job_exp_reg <= res_exp;
       job_thr_reg <= thr_select;
       job_last_reg <= ({{(BIN_W - 1) {1'b0}}, 1'b1} << res_desc[`VRX_JOB_LOG2N]) - 1'b1;
+      job_release_reg <= ({{(BIN_W - 1) {1'b0}}, 1'b1} << res_desc[`VRX_JOB_LOG2N]) + LEAD_LAST;
     end
   end
 
@@ -317,6 +364,9 @@ module vrx_peak #(
       product_q_reg <= 1'b0;
       power_valid_reg <= 1'b0;
       stage_b_valid_reg <= 1'b0;
+      lead_d1_reg <= 1'b0;
+      lead_d2_reg <= 1'b0;
+      far_valid_reg <= 1'b0;
     end else begin
       read_d1_reg <= rd_issue;
       read_d2_reg <= read_d1_reg;
@@ -326,10 +376,13 @@ module vrx_peak #(
       product_q_reg <= product_i_reg;
       power_valid_reg <= product_q_reg;
       stage_b_valid_reg <= power_valid_reg;
+      lead_d1_reg <= lead_issue;
+      lead_d2_reg <= lead_d1_reg;
+      far_valid_reg <= lead_d2_reg;
     end
   end
 
-  // Bin counters
+  // Bin counters. Every captured word counts, the bins and then the bins read once more.
   always @* begin
     capture_count_next = capture_count_reg;
     bin_a_next = bin_a_reg;
@@ -339,7 +392,7 @@ module vrx_peak #(
       bin_a_next = {BIN_W{1'b0}};
       bin_b_next = {BIN_W{1'b0}};
     end else begin
-      if (read_d2_reg) capture_count_next = capture_count_reg + 1'b1;
+      if (read_d2_reg | lead_d2_reg) capture_count_next = capture_count_reg + 1'b1;
       if (power_valid_reg) bin_a_next = bin_a_reg + 1'b1;
       if (stage_b_valid_reg) bin_b_next = bin_b_reg + 1'b1;
     end
@@ -376,12 +429,13 @@ module vrx_peak #(
       .out_p(mult_p)
   );
 
-  // Power per bin
+  // Power per bin, and the bins read once more
   always @(posedge clk) begin
     if (read_d2_reg) begin
       sample_i_reg <= rd_data[15:0];
       sample_q_reg <= rd_data[31:16];
     end
+    if (lead_d2_reg) far_word_reg <= {rd_data, far_word_reg[3*WORD_W-1:WORD_W]};
     if (product_i_reg) square_i_reg <= mult_p[POWER_W-1:0];
     if (product_q_reg) power_reg <= square_i_reg + mult_p[POWER_W-1:0];
   end
@@ -466,6 +520,10 @@ module vrx_peak #(
         right_word_next    = first_word_reg;
       end
     end
+
+    // The fraction is taken on X[q-1], X[q], X[q+1] of the leading bin q = k + l u
+    if (lead_load && early_down) {left_word_next, peak_word_next, right_word_next} = lead_words;
+    if (lead_load && !early_down) {right_word_next, peak_word_next, left_word_next} = lead_words;
   end
 
   always @(posedge clk) begin
@@ -486,7 +544,8 @@ module vrx_peak #(
   // Fractional estimate
   vrx_peak_frac #(
       .MULT_A_W(MULT_A_W),
-      .MULT_B_W(MULT_B_W)
+      .MULT_B_W(MULT_B_W),
+      .FRAC_W  (ESTIMATE_W)
   ) u_frac (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -505,7 +564,7 @@ module vrx_peak #(
       .recip_exp  (recip_exp),
       .recip_frac (recip_frac),
       .done       (frac_done),
-      .frac       (frac)
+      .frac       (estimate)
   );
 
   // Earliest-path map
@@ -521,8 +580,13 @@ module vrx_peak #(
       .first     (first_word_reg),
       .bin       (bin_b_reg),
       .peak_move (greater_reg),
+      .peak_words({left_word_reg, peak_word_reg, right_word_reg}),
+      .far_valid (far_valid_reg),
+      .far_words (far_word_reg),
       .done      (early_done),
-      .early     (early)
+      .early     (early),
+      .lead_done (lead_done),
+      .lead      (lead)
   );
 
   // PAR test
@@ -570,7 +634,9 @@ module vrx_peak #(
     if (state_reg == ST_DECIDE) par_reg <= high_greater_reg | (high_equal_reg & low_greater_reg);
   end
 
-  // Record
+  // Record. FRAC is l u plus the estimate on the leading bin.
+  assign lead_offset = early_down ? -{1'b0, lead} : {1'b0, lead};
+
   always @* begin
     record_next = {`VRX_PK_W{1'b0}};
     record_next[`VRX_PK_CH] = job_ch_reg;
@@ -585,7 +651,8 @@ module vrx_peak #(
     record_next[`VRX_PK_P_LEFT] = left_power_reg;
     record_next[`VRX_PK_P_RIGHT] = right_power_reg;
     record_next[`VRX_PK_TOTAL] = total;
-    record_next[`VRX_PK_FRAC] = frac;
+    record_next[`VRX_PK_FRAC] = {lead_offset, {BIN_POINT{1'b0}}} +
+        {{OFFSET_W{estimate[ESTIMATE_W-1]}}, estimate[BIN_POINT-1:0]};
     if (early_down) record_next[`VRX_PK_EARLY] = early;
   end
 

@@ -1,12 +1,17 @@
-// Earliest-path map of a down-dechirped window, built from the bins as the peak
-// unit streams them. Each bin is windowed with its two neighbours once the next
-// one has arrived, and its magnitude, estimated with shifts and adds, waits 32
-// bins in a shift register before it is tested against the peak's and against its
-// two neighbours. Bins L - 1 and 0 need the wrap, so we form them after the last
-// bin and then flush the history.
+// Earliest-path map of a down-dechirped window and the leading-path test of every
+// window. Each bin of the stream is windowed with its two neighbours, and its
+// magnitude waits 32 bins in a shift register before it is tested against the
+// peak's and its two neighbours'; bins L - 1 and 0 are formed after the last bin,
+// and the history is then flushed. The same window and magnitude functions give
+// V_0, V_2 and V_3 from the peak and the three bins that the peak unit reads once
+// more, and the leading offset l is 3, 2 or 0 as 4 V_3 or 4 V_2 passes 3 V_0. The
+// map leaves shifted down by l bits, so that it counts from the leading bin.
 `include "vrx_defs.vh"
 
-module vrx_peak_early (
+module vrx_peak_early #(
+    // A bin and its two neighbours, from the top
+    parameter TRIPLE_W = 3 * `VRX_FFT_WORD_W
+) (
     input  wire                       clk,
     input  wire                       rst_n,
     input  wire                       start,
@@ -18,8 +23,16 @@ module vrx_peak_early (
     input  wire [`VRX_FFT_WORD_W-1:0] first,
     input  wire [      `VRX_FFT_AW:0] bin,
     input  wire                       peak_move,
+    // X[k-1], X[k] and X[k+1] around the peak bin k
+    input  wire [       TRIPLE_W-1:0] peak_words,
+    // The bins read once more, each shifted in at the top, so that X[k+4u], X[k+3u] and
+    // X[k+2u] lie from the top once all three have arrived
+    input  wire                       far_valid,
+    input  wire [       TRIPLE_W-1:0] far_words,
     output wire                       done,
-    output wire [`VRX_PK_EARLY_W-1:0] early
+    output wire [`VRX_PK_EARLY_W-1:0] early,
+    output wire                       lead_done,
+    output wire [                1:0] lead
 );
 
   localparam AW = `VRX_FFT_AW;
@@ -29,6 +42,10 @@ module vrx_peak_early (
   localparam SUM_W = 17;
   localparam WINDOWED_W = 18;
   localparam LEVEL_W = 17;
+  localparam LEAD_W = LEVEL_W + 2;
+  // Both parts of Y, then A and B/2 of its magnitude
+  localparam PAIR_W = 2 * WINDOWED_W;
+  localparam SORTED_W = 2 * LEVEL_W - 1;
   localparam RATIO_LOG2 = 3;
   localparam EIGHTH_W = LEVEL_W - RATIO_LOG2;
   localparam DEPTH = 32;
@@ -39,6 +56,10 @@ module vrx_peak_early (
   localparam [BIN_W-1:0] FIRST_ENTRY = 1;
   localparam [BIN_W-1:0] FILLED_AFTER = DEPTH;
   localparam [DEPTH_LOG2-1:0] FLUSH_LAST = {DEPTH_LOG2{1'b1}};
+  localparam [1:0] LEAD_COUNT = 2'd3;
+  localparam [1:0] LEAD_NONE = 2'd0;
+  localparam [1:0] LEAD_TWO = 2'd2;
+  localparam [1:0] LEAD_THREE = 2'd3;
 
   localparam [2:0] ST_DONE = 3'd0;
   localparam [2:0] ST_STREAM = 3'd1;
@@ -90,13 +111,6 @@ module vrx_peak_early (
   reg  [    WORD_W-1:0] left_word;
   reg  [    WORD_W-1:0] centre_word;
   reg  [    WORD_W-1:0] right_word;
-  wire [     SUM_W-1:0] sum_i;
-  wire [     SUM_W-1:0] sum_q;
-  wire [WINDOWED_W-1:0] windowed_i;
-  wire [WINDOWED_W-1:0] windowed_q;
-  wire [   LEVEL_W-1:0] magnitude_i;
-  wire [   LEVEL_W-1:0] magnitude_q;
-  wire [   LEVEL_W-1:0] blend;
   wire [   LEVEL_W-1:0] level;
   wire [   LEVEL_W-1:0] oldest;
   wire [   LEVEL_W-1:0] second_oldest;
@@ -121,8 +135,57 @@ module vrx_peak_early (
   /* verilator lint_on UNUSEDSIGNAL */
   wire                  one_in_map;
 
-  assign done  = (state_reg == ST_DONE);
-  assign early = map_reg;
+  // Y = X[m] - ((X[m-1] + X[m+1]) >>> 2) for one part, with the 17-bit sum shifted
+  function [WINDOWED_W-1:0] windowed_part;
+    input [15:0] left_part;
+    input [15:0] centre_part;
+    input [15:0] right_part;
+    reg [SUM_W-1:0] sum;
+    begin
+      sum = {left_part[15], left_part} + {right_part[15], right_part};
+      windowed_part = {{2{centre_part[15]}}, centre_part} - {{3{sum[SUM_W-1]}}, sum[SUM_W-1:2]};
+    end
+  endfunction
+
+  // Y as {Q, I} from the words {X[m-1], X[m], X[m+1]}
+  function [PAIR_W-1:0] windowed;
+    input [TRIPLE_W-1:0] words;
+    begin
+      windowed = {
+        windowed_part(words[3*WORD_W-1-:16], words[2*WORD_W-1-:16], words[WORD_W-1-:16]),
+        windowed_part(words[2*WORD_W+15-:16], words[WORD_W+15-:16], words[15:0])
+      };
+    end
+  endfunction
+
+  // Each part of Y lies within 49,151 of zero, so its magnitude fits 17 bits
+  function [LEVEL_W-1:0] part_magnitude;
+    input [WINDOWED_W-1:0] part;
+    begin
+      part_magnitude = part[WINDOWED_W-1] ?
+          ~part[LEVEL_W-1:0] + {{(LEVEL_W - 1) {1'b0}}, 1'b1} : part[LEVEL_W-1:0];
+    end
+  endfunction
+
+  // A, the larger magnitude of the two parts, then half the smaller, B/2
+  function [SORTED_W-1:0] sorted;
+    input [LEVEL_W-1:0] magnitude_i;
+    input [LEVEL_W-1:0] magnitude_q;
+    sorted = (magnitude_i > magnitude_q) ? {magnitude_i, magnitude_q[LEVEL_W-1:1]} :
+        {magnitude_q, magnitude_i[LEVEL_W-1:1]};
+  endfunction
+
+  // |Y| = max(A, A - A/8 + B/2)
+  function [LEVEL_W-1:0] level_of;
+    input [LEVEL_W-1:0] larger;
+    input [LEVEL_W-2:0] smaller_half;
+    begin
+      level_of = larger - {{RATIO_LOG2{1'b0}}, larger[LEVEL_W-1:RATIO_LOG2]} + {1'b0, smaller_half};
+      if (larger > level_of) level_of = larger;
+    end
+  endfunction
+
+  assign done = (state_reg == ST_DONE);
 
   // Source bins: X[m-2], X[m-1], X[m] while streaming, then the two wrapped bins
   always @* begin
@@ -152,26 +215,7 @@ module vrx_peak_early (
     endcase
   end
 
-  // Y = X[m] - ((X[m-1] + X[m+1]) >>> 2) for I and Q
-  assign sum_i = {left_word[15], left_word[15:0]} + {right_word[15], right_word[15:0]};
-  assign sum_q = {left_word[31], left_word[31:16]} + {right_word[31], right_word[31:16]};
-  assign windowed_i = {{2{centre_word[15]}}, centre_word[15:0]} -
-      {{3{sum_i[SUM_W-1]}}, sum_i[SUM_W-1:2]};
-  assign windowed_q = {{2{centre_word[31]}}, centre_word[31:16]} -
-      {{3{sum_q[SUM_W-1]}}, sum_q[SUM_W-1:2]};
-
-  // Each part of Y lies within 49,151 of zero, so its magnitude fits 17 bits
-  assign magnitude_i = windowed_i_reg[WINDOWED_W-1] ?
-      ~windowed_i_reg[LEVEL_W-1:0] + {{(LEVEL_W - 1) {1'b0}}, 1'b1} :
-      windowed_i_reg[LEVEL_W-1:0];
-  assign magnitude_q = windowed_q_reg[WINDOWED_W-1] ?
-      ~windowed_q_reg[LEVEL_W-1:0] + {{(LEVEL_W - 1) {1'b0}}, 1'b1} :
-      windowed_q_reg[LEVEL_W-1:0];
-
-  // max(A, A - A/8 + B/2)
-  assign blend = larger_reg - {{RATIO_LOG2{1'b0}}, larger_reg[LEVEL_W-1:RATIO_LOG2]} +
-      {1'b0, smaller_half_reg};
-  assign level = (blend > larger_reg) ? blend : larger_reg;
+  assign level = level_of(larger_reg, smaller_half_reg);
 
   assign oldest = history_reg[HISTORY_W-1-:LEVEL_W];
   assign second_oldest = history_reg[HISTORY_W-LEVEL_W-1-:LEVEL_W];
@@ -255,19 +299,14 @@ module vrx_peak_early (
     else if (issue) windowed_index_reg <= windowed_index_reg + 1'b1;
     if (issue) begin
       windowed_move_reg <= issue_move;
-      windowed_i_reg <= windowed_i;
-      windowed_q_reg <= windowed_q;
+      {windowed_q_reg, windowed_i_reg} <= windowed({left_word, centre_word, right_word});
     end
     if (windowed_valid_reg) begin
-      sorted_move_reg  <= windowed_move_reg;
+      sorted_move_reg <= windowed_move_reg;
       sorted_index_reg <= windowed_index_reg;
-      if (magnitude_i > magnitude_q) begin
-        larger_reg <= magnitude_i;
-        smaller_half_reg <= magnitude_q[LEVEL_W-1:1];
-      end else begin
-        larger_reg <= magnitude_q;
-        smaller_half_reg <= magnitude_i[LEVEL_W-1:1];
-      end
+      {larger_reg, smaller_half_reg} <= sorted(
+          part_magnitude(windowed_i_reg), part_magnitude(windowed_q_reg)
+      );
     end
   end
 
@@ -305,5 +344,67 @@ module vrx_peak_early (
   always @(posedge clk) begin
     map_reg <= map_next;
   end
+
+  // Leading path. V_0 of X[k-1], X[k], X[k+1] goes in when the first bin read once more
+  // arrives, V_2 of X[k+u], X[k+2u], X[k+3u] with the second and V_3 of X[k+2u], X[k+3u],
+  // X[k+4u] with the third. X[k+u] is X[k-1] for a down-dechirp, and the order of the
+  // two neighbours does not change Y.
+  reg  [         1:0] lead_in_count_reg;
+  wire [  WORD_W-1:0] lead_near;
+  wire [TRIPLE_W-1:0] lead_source;
+
+  assign lead_near = down ? peak_words[TRIPLE_W-1-:WORD_W] : peak_words[WORD_W-1:0];
+  assign lead_source = (lead_in_count_reg == 2'd0) ? peak_words :
+      (lead_in_count_reg == 2'd2) ? far_words : {far_words[TRIPLE_W-1:WORD_W], lead_near};
+
+  // Window, sort and level stages, as for the stream
+  reg  [WINDOWED_W-1:0] lead_i_reg;
+  reg  [WINDOWED_W-1:0] lead_q_reg;
+  reg  [  SORTED_W-1:0] lead_sorted_reg;
+  reg  [   LEVEL_W-1:0] lead_level_reg;
+
+  always @(posedge clk) begin
+    if (far_valid) {lead_q_reg, lead_i_reg} <= windowed(lead_source);
+    lead_sorted_reg <= sorted(part_magnitude(lead_i_reg), part_magnitude(lead_q_reg));
+    lead_level_reg <= level_of(lead_sorted_reg[SORTED_W-1:LEVEL_W-1], lead_sorted_reg[LEVEL_W-2:0]);
+  end
+
+  // The levels are counted in and out, and the offset is known once all three have left
+  reg [2:0] lead_stage_reg;
+  reg [1:0] lead_out_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || (state_reg == ST_DONE && start)) begin
+      lead_stage_reg <= 3'd0;
+      lead_in_count_reg <= 2'd0;
+      lead_out_count_reg <= 2'd0;
+    end else begin
+      lead_stage_reg <= {lead_stage_reg[1:0], far_valid};
+      if (far_valid) lead_in_count_reg <= lead_in_count_reg + 1'b1;
+      if (lead_stage_reg[2]) lead_out_count_reg <= lead_out_count_reg + 1'b1;
+    end
+  end
+
+  // l = 3 when 4 V_3 > 3 V_0, otherwise 2 when 4 V_2 > 3 V_0, otherwise 0
+  reg [LEAD_W-1:0] peak_three_reg;
+  reg              two_above_reg;
+  reg [       1:0] lead_reg;
+
+  always @(posedge clk) begin
+    if (lead_stage_reg[2]) begin
+      case (lead_out_count_reg)
+        2'd0: peak_three_reg <= {1'b0, lead_level_reg, 1'b0} + {2'b00, lead_level_reg};
+        2'd1: two_above_reg <= ({lead_level_reg, 2'b00} > peak_three_reg);
+        default:
+        lead_reg <= ({lead_level_reg, 2'b00} > peak_three_reg) ? LEAD_THREE :
+            two_above_reg ? LEAD_TWO : LEAD_NONE;
+      endcase
+    end
+  end
+
+  // The map leaves shifted down by l bits, so that it counts from the leading bin
+  assign early = map_reg >> lead_reg;
+  assign lead_done = (lead_out_count_reg == LEAD_COUNT);
+  assign lead = lead_reg;
 
 endmodule

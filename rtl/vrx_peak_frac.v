@@ -1,4 +1,4 @@
-// Fractional peak estimate from the complex bins a, b and c around the peak.
+// Fractional peak estimate from the complex bins a, b and c around the leading bin.
 // We form n = a - c and d = 2b - a - c, shift both right until each part of d
 // fits 16 bits, and take Re{n conj(d)} and |d|^2 on the peak unit's multiplier.
 // The shared reciprocal of |d|^2 then scales the ratio, and the bias correction,
@@ -7,7 +7,9 @@
 
 module vrx_peak_frac #(
     parameter MULT_A_W = 18,
-    parameter MULT_B_W = 16
+    parameter MULT_B_W = 16,
+    // The estimate in 2^-10 bin, within [-512, 512]
+    parameter FRAC_W   = 11
 ) (
     input  wire                         clk,
     input  wire                         rst_n,
@@ -26,7 +28,7 @@ module vrx_peak_frac #(
     input  wire [ `VRX_RECIP_EXP_W-1:0] recip_exp,
     input  wire [`VRX_RECIP_FRAC_W-1:0] recip_frac,
     output wire                         done,
-    output wire [   `VRX_PK_FRAC_W-1:0] frac
+    output wire [           FRAC_W-1:0] frac
 );
 
   localparam PRODUCT_W = MULT_A_W + MULT_B_W;
@@ -44,7 +46,6 @@ module vrx_peak_frac #(
   localparam SUM_W = 21;
   localparam EXP_W = `VRX_RECIP_EXP_W;
   localparam RFRAC_W = `VRX_RECIP_FRAC_W;
-  localparam FRAC_W = `VRX_PK_FRAC_W;
 
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_DIFF = 4'd1;
