@@ -5,7 +5,7 @@
 // for a down-dechirp, +1 otherwise) and release the buffer, and vrx_peak_early
 // finds the leading offset l from them. vrx_peak_frac takes the fraction on the
 // leading bin k + l u, and the record carries l u plus that fraction as FRAC and
-// the map counted from the leading bin.
+// the map counted from the leading bin. Search windows keep l = 0.
 `include "vrx_defs.vh"
 
 module vrx_peak #(
@@ -202,6 +202,8 @@ module vrx_peak #(
   wire    [       EARLY_W-1:0] early;
   wire                         lead_done;
   wire    [               1:0] lead;
+  wire                         lead_on;
+  wire    [               1:0] lead_used;
   // Leading path: the reads, the bins around the leading bin, and l u
   wire                         lead_issue;
   wire    [            AW-1:0] lead_step;
@@ -229,9 +231,13 @@ module vrx_peak #(
   assign early_start = (state_reg == ST_IDLE) & res_valid;
   assign early_down = (job_mode_reg == `VRX_MODE_DOWN);
   assign lead_step = early_down ? {AW{1'b1}} : {{(AW - 1) {1'b0}}, 1'b1};
-  assign lead_load = (state_reg == ST_LEAD) & lead_done & lead[1];
+  // Search windows keep l = 0, because a partial chirp or a chirp boundary near
+  // the middle of their unaligned window can spread a single path past the test
+  assign lead_on = (job_type_reg != `VRX_TYPE_SEARCH) & (job_mode_reg != `VRX_MODE_ROTATE);
+  assign lead_used = lead_on ? lead : 2'd0;
+  assign lead_load = (state_reg == ST_LEAD) & lead_done & lead_used[1];
   // From X[k+u] to X[k+3u] for l = 2 and from X[k+2u] to X[k+4u] for l = 3
-  assign lead_words = lead[0] ? far_word_reg :
+  assign lead_words = lead_used[0] ? far_word_reg :
       {far_word_reg[2*WORD_W-1:0], early_down ? left_word_reg : right_word_reg};
 
   // Threshold of the job's channel
@@ -635,7 +641,7 @@ module vrx_peak #(
   end
 
   // Record. FRAC is l u plus the estimate on the leading bin.
-  assign lead_offset = early_down ? -{1'b0, lead} : {1'b0, lead};
+  assign lead_offset = early_down ? -{1'b0, lead_used} : {1'b0, lead_used};
 
   always @* begin
     record_next = {`VRX_PK_W{1'b0}};
