@@ -122,7 +122,16 @@ leaves, if bin 0 is not lower, and bin 0 takes the level of bin 1 from a
 register of its own. A down-dechirped record waits for the map only when its
 fraction needs no reciprocal. In ``make test-peak`` such a record leaves 48
 cycles after the last bin is read, and a record whose fraction uses the
-reciprocal leaves after 54 cycles, not counting its wait for the reciprocal.
+reciprocal leaves after 55 cycles, not counting its wait for the reciprocal.
+
+Once the peak bin k is final, vrx_peak reads ``X[k+2u]``, ``X[k+3u]`` and
+``X[k+4u]`` once more, one a cycle, and releases the buffer 15 cycles after the
+last bin of the stream (3 before). vrx_peak_early windows them with the same
+functions as the stream and tests ``V_2`` and ``V_3`` against ``3 V_0`` in a
+short pipeline, and when l is not 0 the three bins around the leading bin
+replace the peak and its neighbours before vrx_peak_frac starts. Every CSS job
+does the reads, so the hold time of the buffer does not depend on the window's
+type, and only search and rotation windows ignore the result.
 
 Symbol record
 -------------
@@ -327,7 +336,8 @@ vrx_fft:
    * - pk_rd_en, pk_rd_addr, of_rd_en, of_rd_addr
      - in
      - 1, 12
-     - buffer read by bin number, natural order
+     - buffer read by bin number, in natural order (vrx_peak then reads three
+       bins near the peak again)
    * - buf_rd_data
      - out
      - 32
