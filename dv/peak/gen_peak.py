@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Fine down windows from the model and corner spectra near the wrap, as buffers for tb_peak."""
+"""Model windows, corners near the wrap and leading-path windows as buffers for tb_peak."""
 
 import argparse
 import math
@@ -69,6 +69,23 @@ CORNERS = [
     ("peakL34_tie", -34, {30: TIE, 31: TIE}, {-34: PEAK}, {31}),
     ("peakL34_far", -34, {29: TIE, 31: TIE, 32: 3072}, {-34: PEAK}, {29, 32}),
 ]
+# Two paths i bins apart whose windowed levels are set so that 4 V_i - 3 V_0 is a small
+# integer, at peaks near the wrap. Weak paths further down set EARLY bits in down windows.
+# A third path at two bins, well above the threshold, shows that offset 3 is tried first.
+LEAD_LENGTHS = (64, 128)
+LEAD_WIDE_LENGTH = 4096
+LEAD_DISTANCES = (2, 3, 4)
+LEAD_MARGINS = (1, -1)
+LEAD_PEAK = 12000.0
+LEAD_WEAK = ((9, 0.3), (18, 0.25))
+LEAD_HELPER = (2, 0.9)
+# Fractions of the two paths, tried in turn from one that depends on the case. Paths on
+# their bins come last, because they leave the fraction at q near 0.
+LEAD_FRACTIONS = ((0.1, -0.2), (-0.25, 0.15), (0.3, 0.3), (-0.1, -0.35), (0.2, 0.45))
+LEAD_ON_BIN = (0.0, 0.0)
+LEAD_TRIES = 40
+DIRECTIONS = {"U": 1, "D": -1}
+
 # A full-scale window and then a small one with bits at bins 1 and L-1, so that no
 # stale level of the first can pass in the second
 SMALL = ("small", 3, {1: 320, 2: 256, 4: 256}, {3: 1024}, {2, 4})
@@ -154,11 +171,146 @@ def corner_map(name, real, imag, peak, bits):
     return early
 
 
-def block(name, kind, expect, real, imag, peak=-1):
+# Integer rendering of the windowed levels, the leading offset and the map. It is kept
+# apart from the model, so that the leading-path rule here does not follow a change there.
+
+def level_at(real, imag, m):
+    length = len(real)
+    parts = [abs(int(v[m % length]) - ((int(v[(m - 1) % length]) + int(v[(m + 1) % length])) >> 2))
+             for v in (real, imag)]
+    larger, smaller = max(parts), min(parts)
+    return max(larger, larger - (larger >> 3) + (smaller >> 1))
+
+
+def leading_offset(real, imag, peak, direction):
+    reference = 3 * level_at(real, imag, peak)
+    for offset in (3, 2):
+        if 4 * level_at(real, imag, peak + offset * direction) > reference:
+            return offset
+    return 0
+
+
+def integer_map(real, imag, peak):
+    levels = [level_at(real, imag, m) for m in range(len(real))]
+    length = len(real)
+    bits = 0
+    for back in range(track.EARLY_FIRST, track.EARLY_LAST + 1):
+        level = levels[(peak - back) % length]
+        if (8 * level > levels[peak] and level >= levels[(peak - back + 1) % length]
+                and level > levels[(peak - back - 1) % length]):
+            bits |= 1 << (back - track.EARLY_FIRST)
+    return bits
+
+
+def single_peak(real, imag):
+    power = real * real + imag * imag
+    peak = int(np.argmax(power))
+    return peak if np.count_nonzero(power == power[peak]) == 1 else -1
+
+
+def block(name, kind, mode, expect, lead, real, imag, peak=-1):
     log_length = len(real).bit_length() - 1
-    lines = [f"W {log_length} {kind} {expect} {peak} {name}"]
+    lines = [f"W {log_length} {kind} {mode} {expect} {peak} {lead} {name}"]
     lines += [f"{((int(q) & 0xFFFF) << 16) | (int(i) & 0xFFFF):08x}" for i, q in zip(real, imag)]
     return lines
+
+
+def two_paths(length, peak, others, fractions, phases):
+    """Mantissas of a strongest path near bin peak, further paths near the bins of others
+    as (bin, ratio to the strongest), and the weak paths below, rounded from the exact
+    transform."""
+    n = np.arange(length)
+    paths = [(peak + fractions[0], 1.0, phases[0])]
+    paths += [(other + fractions[1], ratio, phases[1] * (index + 1))
+              for index, (other, ratio) in enumerate(others)]
+    paths += [(peak - back, amplitude, phases[2] * back) for back, amplitude in LEAD_WEAK]
+    signal = sum(amplitude * np.exp(1j * (2 * np.pi * position * n / length + phase))
+                 for position, amplitude, phase in paths)
+    spectrum = np.fft.fft(signal) * (LEAD_PEAK / length)
+    return np.round(spectrum.real).astype(np.int64), np.round(spectrum.imag).astype(np.int64)
+
+
+def margin(real, imag, peak, other):
+    return 4 * level_at(real, imag, other) - 3 * level_at(real, imag, peak)
+
+
+def nudge(real, imag, m, larger):
+    """Moves the stronger part of Y[m] one step away from zero, or towards it."""
+    length = len(real)
+    parts = [int(v[m]) - ((int(v[(m - 1) % length]) + int(v[(m + 1) % length])) >> 2)
+             for v in (real, imag)]
+    values = real if abs(parts[0]) >= abs(parts[1]) else imag
+    sign = 1 if max(parts, key=abs) >= 0 else -1
+    values[m] += sign if larger else -sign
+
+
+def leading_window(length, mode, side, distance, target, peak, helper):
+    """A window whose second path sits distance bins from the peak on side (+1 above, -1
+    below) with 4 V_i - 3 V_0 = target, and the offset it must give, or None when no
+    candidate meets every condition."""
+    direction = DIRECTIONS[mode]
+    rng = np.random.default_rng(1000 * length + 100 * distance + 10 * peak + (target & 7))
+    other = (peak + side * distance) % length
+    extra = [((peak + side * LEAD_HELPER[0]) % length, LEAD_HELPER[1])] if helper else []
+    tested = side == direction and distance in (2, 3)
+    lead = distance if tested and target > 0 else LEAD_HELPER[0] if helper else 0
+    first = (distance + peak + (target & 3)) % len(LEAD_FRACTIONS)
+    for fractions in LEAD_FRACTIONS[first:] + LEAD_FRACTIONS[:first] + (LEAD_ON_BIN,):
+        for _ in range(LEAD_TRIES // len(LEAD_FRACTIONS)):
+            phases = rng.uniform(0, 2 * np.pi, 3)
+
+            # Bisect the ratio to the threshold, then step single mantissas to the margin
+            low, high = 0.3, 1.0
+            for _ in range(30):
+                middle = (low + high) / 2
+                real, imag = two_paths(length, peak, [(other, middle)] + extra, fractions, phases)
+                if margin(real, imag, peak, other) > 0:
+                    high = middle
+                else:
+                    low = middle
+            real, imag = two_paths(length, peak, [(other, high)] + extra, fractions, phases)
+            for _ in range(16):
+                if (level_at(real, imag, peak) - target) % 4 == 0:
+                    break
+                nudge(real, imag, peak, True)
+            for _ in range(200):
+                gap = margin(real, imag, peak, other)
+                if gap == target:
+                    break
+                nudge(real, imag, other, gap < target)
+
+            helped = not helper or margin(real, imag, peak, extra[0][0]) > 0
+            if (margin(real, imag, peak, other) == target and single_peak(real, imag) == peak
+                    and helped and leading_offset(real, imag, peak, direction) == lead
+                    and max(np.abs(real).max(), np.abs(imag).max()) <= MANTISSA_LIMIT):
+                return real, imag, lead
+    return None
+
+
+def leading_windows(problems):
+    """Both directions, paths above and below, margins either side of the threshold and on
+    it, and peaks at 0, 1, L - 2 and L - 1. At L = 4096 only the paths that are tested."""
+    cases = []
+    for length in LEAD_LENGTHS + (LEAD_WIDE_LENGTH,):
+        wide = length == LEAD_WIDE_LENGTH
+        peaks = (0, length - 1) if wide else (0, 1, length - 2, length - 1)
+        for mode, direction in DIRECTIONS.items():
+            settings = [(side, distance, target, False) for side in (1, -1)
+                        for distance in LEAD_DISTANCES
+                        for target in LEAD_MARGINS + (0,)
+                        if (side == direction and distance in (2, 3)) or (target and not wide)]
+            if not wide:
+                settings += [(direction, 3, target, True) for target in LEAD_MARGINS]
+            for side, distance, target, helper in settings:
+                for peak in peaks:
+                    where = ("above" if side > 0 else "below") + ("_helped" if helper else "")
+                    name = f"lead_{mode}_{where}{distance}_m{target:+d}_k{peak}_L{length}"
+                    found = leading_window(length, mode, side, distance, target, peak, helper)
+                    if found is None:
+                        problems.append(f"{name}: no spectrum meets the margin")
+                        continue
+                    cases.append((name, mode, peak) + found)
+    return cases
 
 
 def main():
@@ -187,7 +339,10 @@ def main():
             worst = max(worst, 20 * math.log10(max(lobes) / magnitude[peak]))
             if early:
                 problems.append(f"{name}: the model's map is {early:#x}")
-            lines += block(name, "S", 0, real, imag)
+            lead = leading_offset(real, imag, peak, DIRECTIONS["D"])
+            if lead:
+                problems.append(f"{name}: a single path gives a leading offset of {lead}")
+            lines += block(name, "S", "D", 0, lead, real, imag)
             count += 1
 
     # Two paths at SF7: the weak early path found, the late echo ignored
@@ -196,30 +351,45 @@ def main():
         for foff, delay, ppm in points:
             name = f"{label}_f{foff}_t{delay}"
             real, imag = fine_window(packet_spec(7, foff, delay, ppm, taps))
-            early, _ = double_map(real, imag)
+            early, peak = double_map(real, imag)
             if track.earliest_path(early, M_LIMIT * 8) != expect:
                 problems.append(f"{name}: the model's map {early:#x} does not give e = {expect}")
-            lines += block(name, "E", expect, real, imag)
+            lead = leading_offset(real, imag, peak, DIRECTIONS["D"])
+            if lead:
+                problems.append(f"{name}: no path is near the strongest, but the offset is {lead}")
+            lines += block(name, "E", "D", expect, lead, real, imag)
             count += 1
 
-    # Corners near the wrap, and full-scale windows followed by small ones
+    # Corners near the wrap, and full-scale windows followed by small ones. The model's map
+    # is written unshifted, and the testbench shifts it by its own offset.
+    corners = []
     for length in CORNER_LENGTHS:
         for label, peak, paths, extras, bits in CORNERS:
             name = f"{label}_L{length}"
             real, imag = corner(length, peak, paths, extras)
-            early = corner_map(name, real, imag, peak % length, bits)
-            lines += block(name, "M", early, real, imag, peak % length)
-            count += 1
+            corners.append((name, real, imag, peak % length, bits))
     for full_length, small_length in STALE_PAIRS:
         real, imag = corner(full_length, 0, {}, full_scale())
-        early = corner_map(f"full_L{full_length}", real, imag, 0, None)
-        lines += block(f"full_L{full_length}", "M", early, real, imag, 0)
+        corners.append((f"full_L{full_length}", real, imag, 0, None))
         label, peak, paths, extras, bits = SMALL
-        name = f"{label}_L{small_length}"
         real, imag = corner(small_length, peak, paths, extras)
+        corners.append((f"{label}_L{small_length}", real, imag, peak, bits))
+    for name, real, imag, peak, bits in corners:
         early = corner_map(name, real, imag, peak, bits)
-        lines += block(name, "M", early, real, imag, peak)
-        count += 2
+        if integer_map(real, imag, peak) != early:
+            problems.append(f"{name}: the integer map {integer_map(real, imag, peak):#x} "
+                            f"differs from the model's {early:#x}")
+        lead = leading_offset(real, imag, peak, DIRECTIONS["D"])
+        lines += block(name, "M", "D", early, lead, real, imag, peak)
+        count += 1
+
+    # Leading windows carry the shifted map of this rendering, zero for up windows
+    leads = {0: 0, 2: 0, 3: 0}
+    for name, mode, peak, real, imag, lead in leading_windows(problems):
+        early = integer_map(real, imag, peak) >> lead if mode == "D" else 0
+        lines += block(name, "L", mode, early, lead, real, imag, peak)
+        leads[lead] += 1
+        count += 1
 
     for problem in problems:
         print(f"gen_peak: {problem}")
@@ -227,7 +397,8 @@ def main():
         return 1
     pathlib.Path(args.out).write_text("\n".join(lines) + "\nEND\n")
     print(f"gen_peak: {count} windows, worst single-path bin 2 to 32 below the peak "
-          f"{worst:.1f} dB")
+          f"{worst:.1f} dB, leading offsets 0, 2 and 3 in {leads[0]}, {leads[2]} and "
+          f"{leads[3]} two-path windows")
     return 0
 
 

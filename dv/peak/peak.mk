@@ -11,15 +11,20 @@ $(PEAK_BUILD)/Vtb_peak: $(PEAK_RTL) $(PEAK_DV) rtl/vrx_defs.vh $(COVERAGE_DEPS)
 	  --Mdir $(PEAK_BUILD) -o Vtb_peak $(VRX_COVERAGE_FLAGS) $(PEAK_RTL) $(PEAK_DV) > $(PEAK_BUILD)/build.log 2>&1 \
 	  || { tail -n 30 $(PEAK_BUILD)/build.log; exit 1; }
 
-# Fine down windows of single and two-path packets from the model
+# Fine down windows of single and two-path packets from the model, corners and leading windows
 $(PEAK_WINDOWS): dv/peak/gen_peak.py $(wildcard dv/model/*.py)
 	@mkdir -p $(PEAK_BUILD)
 	@python3 dv/peak/gen_peak.py $@.part && mv $@.part $@
 
+# A failed assertion would stop the simulation at once, so the error limit is raised to
+# let the testbench finish and print its own errors. Every failed assertion still fails.
 .PHONY: test-peak
 test-peak: $(PEAK_BUILD)/Vtb_peak $(PEAK_WINDOWS)
-	@$(PEAK_BUILD)/Vtb_peak +verilator+rand+reset+2 +verilator+seed+11 +early_windows=$(PEAK_WINDOWS) \
-	  > $(PEAK_BUILD)/sim.log 2>&1; \
-	  status=$$?; grep -E '^peak:|ERROR|Assertion|fatal' $(PEAK_BUILD)/sim.log | head -20; \
-	  if [ $$status -eq 0 ] && grep -q ' 0 errors' $(PEAK_BUILD)/sim.log; then echo "1 passed, 0 failed"; \
-	  else echo "0 passed, 1 failed"; exit 1; fi
+	@$(PEAK_BUILD)/Vtb_peak +verilator+rand+reset+2 +verilator+seed+11 +verilator+error+limit+100000 \
+	  +early_windows=$(PEAK_WINDOWS) > $(PEAK_BUILD)/sim.log 2>&1; \
+	  status=$$?; grep '^peak:' $(PEAK_BUILD)/sim.log; grep -m 20 -E 'ERROR|Assertion|fatal' $(PEAK_BUILD)/sim.log; \
+	  failed=$$(grep -c 'Assertion failed' $(PEAK_BUILD)/sim.log); \
+	  if [ $$failed -gt 0 ]; then echo "$$failed failed assertions:"; \
+	    grep -o 'u_peak_sva\.[a-z_]*' $(PEAK_BUILD)/sim.log | sort | uniq -c; fi; \
+	  if [ $$status -eq 0 ] && [ $$failed -eq 0 ] && grep -q '^peak: 0 errors' $(PEAK_BUILD)/sim.log; \
+	  then echo "1 passed, 0 failed"; else echo "0 passed, 1 failed"; exit 1; fi

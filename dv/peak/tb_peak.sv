@@ -39,9 +39,14 @@ module tb_peak;
   bit  bias_on = 0;
   int  bias_count = 0;
   int latency_min = 1 << 30, latency_max = 0, latency_zero_min = 1 << 30, latency_zero_max = 0;
-  int early_checked = 0, early_set = 0, early_zero_up = 0, early_windows = 0, early_corners = 0;
+  int early_checked = 0, early_set = 0, early_zero = 0, early_windows = 0, early_corners = 0;
+  int lead_count[3][4];
+  int rotations = 0, rotate_split = 0, single_checked = 0, lead_windows = 0;
+  int latency_lead_max = 0;
   // Operand mode of the next job, random when negative
   int job_mode = -1;
+  // Leading offset and direction of the last job, as the reference found them
+  int reference_lead = 0, reference_direction = 1;
 
   vrx_peak #(.NUM_CHANNELS(NC)) dut (.*);
 
@@ -101,14 +106,19 @@ module tb_peak;
     end
   end
 
-  // Cycles from the read of the last bin to the first cycle of the record, less the
-  // arbitration wait
-  int last_read_cycle = 0, cycle = 0, latency = 0;
-  logic pk_valid_seen = 0;
+  // Cycles from the first read of the last bin to the first cycle of the record, less the
+  // arbitration wait. The bins after the peak are read again later, so the reads of the job
+  // are counted instead of matching the address.
+  int last_read_cycle = 0, cycle = 0, latency = 0, job_reads = 0;
+  logic pk_valid_seen = 0, res_valid_seen = 0;
   always @(posedge clk) begin
+    int reads_before;
+    reads_before = (res_valid && !res_valid_seen) ? 0 : job_reads;
     cycle <= cycle + 1;
     pk_valid_seen <= pk_valid;
-    if (rd_en && {1'b0, rd_addr} == (13'd1 << res_desc[`VRX_JOB_LOG2N]) - 1) begin
+    res_valid_seen <= res_valid;
+    job_reads <= reads_before + int'(rd_en);
+    if (rd_en && reads_before == (1 << res_desc[`VRX_JOB_LOG2N]) - 1) begin
       last_read_cycle <= cycle;
       wait_cycles = 0;
     end
@@ -120,6 +130,10 @@ module tb_peak;
     i = longint'($signed(w[15:0]));
     q = longint'($signed(w[31:16]));
     return i * i + q * q;
+  endfunction
+
+  function automatic int distance(int a, int b);
+    return a > b ? a - b : b - a;
   endfunction
 
   function automatic int round_half_up(real x);
@@ -138,30 +152,31 @@ module tb_peak;
     return real'($signed(w[31:16]));
   endfunction
 
-  // FRAC against the specification's formula in double precision. The fixed-point
-  // datapath may differ from it by at most the budget below, before the rounding:
-  // the common shift (one LSB per part of n and d), the 11-bit reciprocal, the
+  // FRAC less the leading offset against the specification's formula in double precision.
+  // The fixed-point datapath may differ from it by at most the budget below, before the
+  // rounding: the common shift (one LSB per part of n and d), the 11-bit reciprocal, the
   // scaled numerator (2^-15), the ratio at 2^-16 and the floor in the correction.
-  task automatic check_frac(logic [31:0] a, logic [31:0] b, logic [31:0] c, int l, int got,
-                            string what);
+  task automatic check_frac(logic [31:0] a, logic [31:0] b, logic [31:0] c, int size_log2, int frac,
+                            int offset, string what);
     real n_re, n_im, d_re, d_im, dd, r, f, x, budget, ratio_mag, part, step;
-    int low, high, nearest, shift;
+    int low, high, nearest, shift, got;
     n_re = re_of(a) - re_of(c);
     n_im = im_of(a) - im_of(c);
     d_re = 2.0 * re_of(b) - re_of(a) - re_of(c);
     d_im = 2.0 * im_of(b) - im_of(a) - im_of(c);
     dd   = d_re * d_re + d_im * d_im;
+    got  = frac - offset;
     frac_checked++;
     if (dd == 0.0) begin
       frac_zero_divisor++;
       if (got != 0) begin
         errors++;
-        $display("ERROR %s: |d|^2 = 0 but FRAC %0d", what, got);
+        $display("ERROR %s: |d|^2 = 0 but FRAC %0d with the offset %0d", what, frac, offset);
       end
       return;
     end
     r = (n_re * d_re + n_im * d_im) / dd;
-    f = r + 13.0 * r * (2.0 ** (-(2 * l + 2)));
+    f = r + 13.0 * r * (2.0 ** (-(2 * size_log2 + 2)));
     x = f * 1024.0;
     part = (d_re < 0 ? -d_re : d_re) > (d_im < 0 ? -d_im : d_im) ?
         (d_re < 0 ? -d_re : d_re) : (d_im < 0 ? -d_im : d_im);
@@ -177,7 +192,8 @@ module tb_peak;
     nearest = clamp_half(round_half_up(x));
     if (got < low || got > high) begin
       errors++;
-      $display("ERROR %s: FRAC %0d, formula %.4f LSB, allowed %0d..%0d", what, got, x, low, high);
+      $display("ERROR %s: FRAC %0d, offset %0d plus the formula's %.4f LSB, allowed %0d..%0d",
+               what, frac, offset, x, low + offset, high + offset);
     end
     if (got != nearest) frac_inexact++;
     if (x > 2048.0 || x < -2048.0) frac_beyond_two++;
@@ -202,9 +218,9 @@ module tb_peak;
     longint x_re, x_im, y_re, y_im, a, b, estimate;
     logic [31:0] left, centre, right;
     L = 1 << l;
-    left = mem[(m + L - 1) % L];
+    left = mem[(m+L-1)%L];
     centre = mem[m];
-    right = mem[(m + 1) % L];
+    right = mem[(m+1)%L];
     x_re = longint'($signed(left[15:0])) + longint'($signed(right[15:0]));
     x_im = longint'($signed(left[31:16])) + longint'($signed(right[31:16]));
     y_re = longint'($signed(centre[15:0])) - (x_re >>> 2);
@@ -232,6 +248,17 @@ module tb_peak;
       map[i-2] = 8 * level > peak && level >= nearer && level > farther;
     end
     return map;
+  endfunction
+
+  // Leading offset: 3 when 4 |Y[k + 3u]| > 3 |Y[k]|, else 2 when 4 |Y[k + 2u]| > 3 |Y[k]|
+  function automatic int leading_offset(int l, int k, int direction);
+    int L;
+    longint reference;
+    L = 1 << l;
+    reference = 3 * windowed_magnitude(l, k);
+    if (4 * windowed_magnitude(l, (k + 3 * direction + L) % L) > reference) return 3;
+    if (4 * windowed_magnitude(l, (k + 2 * direction + L) % L) > reference) return 2;
+    return 0;
   endfunction
 
   // e, the largest i up to M/8 - M/64 - 1 whose bit is set, or 0
@@ -357,28 +384,61 @@ module tb_peak;
       $display("ERROR %s: reference peak at bin %0d, expected %0d", what, kb, expect_bin);
     end
 
-    // EARLY of down windows against the reference, and zero for up windows
+    // Leading offset in the direction of the mode. A rotation has no direction in the
+    // specification, so either one is accepted, the one whose offset lies nearer to FRAC.
+    got_frac = int'($signed(pk_record[`VRX_PK_FRAC]));
+    begin
+      int up_lead, down_lead, mode;
+      bit up_nearer;
+      mode = int'(res_desc[`VRX_JOB_MODE]);
+      up_lead = leading_offset(l, kb, 1);
+      down_lead = leading_offset(l, kb, -1);
+      up_nearer = distance(got_frac, 1024 * up_lead) <= distance(got_frac, -1024 * down_lead);
+      if (mode == `VRX_MODE_UP || (mode == `VRX_MODE_ROTATE && up_nearer)) begin
+        reference_lead = up_lead;
+        reference_direction = 1;
+      end else begin
+        reference_lead = down_lead;
+        reference_direction = -1;
+      end
+      if (mode == `VRX_MODE_ROTATE) rotations++;
+      if (mode == `VRX_MODE_ROTATE && up_lead + down_lead != 0) rotate_split++;
+      lead_count[mode][reference_lead]++;
+    end
+
+    // EARLY of down windows against the reference shifted by the offset, zero for up windows
     if (res_desc[`VRX_JOB_MODE] == `VRX_MODE_DOWN) begin
       logic [30:0] map;
-      map = early_reference(l, kb);
+      map = early_reference(l, kb) >> reference_lead;
       early_checked++;
       if (map != 0) early_set++;
       if (pk_record[`VRX_PK_EARLY] != map) begin
         errors++;
-        $display("ERROR %s job %0d L=%0d: EARLY %08x, reference %08x (peak bin %0d)", what, jobs,
-                 L, pk_record[`VRX_PK_EARLY], map, kb);
+        $display("ERROR %s job %0d L=%0d: EARLY %08x, reference %08x (peak bin %0d, offset %0d)",
+                 what, jobs, L, pk_record[`VRX_PK_EARLY], map, kb, reference_lead);
       end
-    end else if (res_desc[`VRX_JOB_MODE] == `VRX_MODE_UP) begin
-      early_zero_up++;
+    end else begin
+      early_zero++;
       if (pk_record[`VRX_PK_EARLY] != '0) begin
         errors++;
-        $display("ERROR %s job %0d: EARLY %08x in an up window", what, jobs,
+        $display("ERROR %s job %0d: EARLY %08x in a window that is not down-dechirped", what, jobs,
                  pk_record[`VRX_PK_EARLY]);
       end
     end
 
-    got_frac = int'($signed(pk_record[`VRX_PK_FRAC]));
-    check_frac(mem[(kb+L-1)%L], mem[kb], mem[(kb+1)%L], l, got_frac, what);
+    // FRAC less the offset against the formula on the leading bin q and its neighbours
+    begin
+      int q, shift;
+      shift = 1024 * reference_lead * reference_direction;
+      q = (kb + reference_lead * reference_direction + L) % L;
+      if (got_frac < -3584 || got_frac > 3584 || got_frac - shift < -512 || got_frac - shift > 512)
+      begin
+        errors++;
+        $display("ERROR %s job %0d L=%0d: FRAC %0d, leading offset %0d (bin %0d to %0d)", what,
+                 jobs, L, got_frac, reference_lead * reference_direction, kb, q);
+      end
+      check_frac(mem[(q+L-1)%L], mem[q], mem[(q+1)%L], l, got_frac, shift, what);
+    end
 
     if (truth) begin
       real offset, miss;
@@ -405,6 +465,7 @@ module tb_peak;
       errors++;
       $display("ERROR %s: record %0d cycles after the last bin", what, latency);
     end
+    if (reference_lead != 0 && latency > latency_lead_max) latency_lead_max = latency;
     if (requests > requests_before) begin
       if (latency < latency_min) latency_min = latency;
       if (latency > latency_max) latency_max = latency;
@@ -414,8 +475,25 @@ module tb_peak;
     end
   endtask
 
+  // A single path must give no leading offset
+  task automatic check_single(string what);
+    int got;
+    got = int'($signed(pk_record[`VRX_PK_FRAC]));
+    single_checked++;
+    if (reference_lead != 0) begin
+      errors++;
+      $display("ERROR %s: the reference finds a leading offset of %0d for a single path", what,
+               reference_lead);
+    end
+    if (got < -512 || got > 512) begin
+      errors++;
+      $display("ERROR %s: FRAC %0d on a single path", what, got);
+    end
+  endtask
+
   initial begin
     int sizes[2] = '{7, 12};
+    int directed_modes[2] = '{`VRX_MODE_UP, `VRX_MODE_DOWN};
     void'($urandom(32'h1234));
     cfg_par_thr = '0;
     repeat (4) @(posedge clk);
@@ -430,35 +508,44 @@ module tb_peak;
       run_job($urandom_range(0, NC - 1), l, 0, 0.0, -1, "random");
     end
 
-    // Tones swept in 1/64 bin over a whole bin
+    // Tones swept in 1/64 bin over a whole bin, in up and down windows
     foreach (sizes[s]) begin
-      for (int step = -32; step <= 32; step++) begin
-        int L, k0;
-        real delta;
-        L = 1 << sizes[s];
-        k0 = $urandom_range(2, L - 3);
-        delta = real'(step) / 64.0;
-        fill_tone(sizes[s], k0, delta, real'($urandom_range(8000, 25000)),
-                  2.0 * PI * real'($urandom) / 4294967296.0);
-        run_job($urandom_range(0, NC - 1), sizes[s], 1, real'(k0) + delta, -1, "sweep");
-      end
-    end
-
-    // Peaks at bin 0 and L-1, so one neighbour wraps
-    foreach (sizes[s]) begin
-      for (int side = 0; side < 2; side++) begin
-        for (int step = -8; step <= 8; step++) begin
+      foreach (directed_modes[m]) begin
+        job_mode = directed_modes[m];
+        for (int step = -32; step <= 32; step++) begin
           int L, k0;
-          real delta, tone;
+          real delta;
           L = 1 << sizes[s];
-          k0 = side ? L - 1 : 0;
-          delta = real'(step) / 16.0;
-          tone = real'(k0) + delta;
-          fill_tone(sizes[s], k0, delta, 20000.0, 2.0 * PI * real'($urandom) / 4294967296.0);
-          run_job($urandom_range(0, NC - 1), sizes[s], 1, tone, -1, "wrap");
+          k0 = $urandom_range(2, L - 3);
+          delta = real'(step) / 64.0;
+          fill_tone(sizes[s], k0, delta, real'($urandom_range(8000, 25000)),
+                    2.0 * PI * real'($urandom) / 4294967296.0);
+          run_job($urandom_range(0, NC - 1), sizes[s], 1, real'(k0) + delta, -1, "sweep");
+          check_single("sweep");
         end
       end
     end
+
+    // Peaks at bin 0 and L-1, so one neighbour and the bins after the peak wrap
+    foreach (sizes[s]) begin
+      foreach (directed_modes[m]) begin
+        job_mode = directed_modes[m];
+        for (int side = 0; side < 2; side++) begin
+          for (int step = -8; step <= 8; step++) begin
+            int L, k0;
+            real delta, tone;
+            L = 1 << sizes[s];
+            k0 = side ? L - 1 : 0;
+            delta = real'(step) / 16.0;
+            tone = real'(k0) + delta;
+            fill_tone(sizes[s], k0, delta, 20000.0, 2.0 * PI * real'($urandom) / 4294967296.0);
+            run_job($urandom_range(0, NC - 1), sizes[s], 1, tone, -1, "wrap");
+            check_single("wrap");
+          end
+        end
+      end
+    end
+    job_mode = -1;
 
     // Exactly half a bin: with the phase at -pi/2, c = -conj(b), so |b| = |c| exactly and
     // the lower bin must win. Between L-1 and 0 that is bin 0, reading -1/2.
@@ -581,30 +668,39 @@ module tb_peak;
                bias_count);
     end
 
-    // Fine down windows from the model: a single path must leave EARLY clear, and two
-    // paths must give the e of the file at M = 64. Corner spectra carry the model's whole
-    // map and their peak bin.
+    // Windows from the file. Model windows of a single path must leave EARLY clear, and
+    // two paths must give the e of the file at M = 64. Corners carry the model's map before
+    // the shift, leading windows the generator's own shifted map, and every window the
+    // generator's leading offset.
     begin
-      string path, kind, name;
-      int fd, fields, l, expected, expected_bin;
+      string path, kind, mode, name;
+      int fd, fields, l, expected, expected_bin, lead;
       logic [31:0] word;
       if (!$value$plusargs("early_windows=%s", path)) $fatal(1, "no +early_windows file");
       fd = $fopen(path, "r");
       if (fd == 0) $fatal(1, "cannot open %s", path);
-      job_mode = `VRX_MODE_DOWN;
       forever begin
         if ($fscanf(fd, " %s", kind) != 1) $fatal(1, "%s ends without END", path);
         if (kind == "END") break;
         if (kind != "W") $fatal(1, "%s: unreadable window header", path);
-        fields = $fscanf(fd, " %d %s %d %d %s", l, kind, expected, expected_bin, name);
-        if (fields != 5 || (kind != "S" && kind != "E" && kind != "M"))
+        fields =
+            $fscanf(fd, " %d %s %s %d %d %d %s", l, kind, mode, expected, expected_bin, lead, name);
+        if (fields != 7 || (kind != "S" && kind != "E" && kind != "M" && kind != "L") ||
+            (mode != "U" && mode != "D") || (lead != 0 && lead != 2 && lead != 3))
           $fatal(1, "%s: unreadable window header", path);
         for (int n = 0; n < (1 << l); n++) begin
           if ($fscanf(fd, " %h", word) != 1) $fatal(1, "%s: window %s is short", path, name);
           mem[n] = word;
         end
+        job_mode = (mode == "U") ? `VRX_MODE_UP : `VRX_MODE_DOWN;
         run_job($urandom_range(0, NC - 1), l, 0, 0.0, expected_bin, name);
         early_windows++;
+        if (reference_lead != lead) begin
+          errors++;
+          $display("ERROR %s: leading offset %0d here, %0d in the generator", name, reference_lead,
+                   lead);
+        end
+        if (kind == "S") check_single(name);
         if (kind == "S" && pk_record[`VRX_PK_EARLY] != '0) begin
           errors++;
           $display("ERROR %s: EARLY %08x on a single path", name, pk_record[`VRX_PK_EARLY]);
@@ -615,7 +711,7 @@ module tb_peak;
                    pk_record[`VRX_PK_EARLY], earliest(pk_record[`VRX_PK_EARLY], 64), expected);
         end
 
-        // The model's map must match the integer reference as well as EARLY
+        // The model's map must match the integer reference, and EARLY the map shifted
         if (kind == "M") begin
           logic [30:0] map;
           map = early_reference(l, expected_bin);
@@ -624,34 +720,64 @@ module tb_peak;
             errors++;
             $display("ERROR %s: reference map %08x, model %08x", name, map, expected);
           end
+          if (pk_record[`VRX_PK_EARLY] != 31'(expected) >> lead) begin
+            errors++;
+            $display("ERROR %s: EARLY %08x, model %08x shifted by %0d (peak bin %0d, L = %0d)",
+                     name, pk_record[`VRX_PK_EARLY], expected, lead, expected_bin, 1 << l);
+          end
+        end
+
+        if (kind == "L") begin
+          int got;
+          got = int'($signed(pk_record[`VRX_PK_FRAC]));
+          lead_windows++;
           if (pk_record[`VRX_PK_EARLY] != 31'(expected)) begin
             errors++;
-            $display("ERROR %s: EARLY %08x, model %08x (peak bin %0d, L = %0d)", name,
-                     pk_record[`VRX_PK_EARLY], expected, expected_bin, 1 << l);
+            $display("ERROR %s: EARLY %08x, generator %08x", name, pk_record[`VRX_PK_EARLY],
+                     expected);
+          end
+          if (distance(got, 1024 * lead * reference_direction) > 512) begin
+            errors++;
+            $display("ERROR %s: FRAC %0d, generator's leading offset %0d", name, got,
+                     lead * reference_direction);
           end
         end
       end
       $fclose(fd);
       job_mode = -1;
-      if (early_windows == 0 || early_corners == 0) begin
+      if (early_windows == 0 || early_corners == 0 || lead_windows == 0) begin
         errors++;
-        $display("ERROR %s holds %0d windows, %0d of them corners", path, early_windows,
-                 early_corners);
+        $display("ERROR %s holds %0d windows, %0d of them corners and %0d leading", path,
+                 early_windows, early_corners, lead_windows);
       end
     end
 
     $display("peak: %0d jobs, %0d with PAR set, %0d reciprocal requests", jobs, par_set, requests);
-    $display(
-        "peak: EARLY checked on %0d down windows (%0d with a bit set, %0d from the file, %0d of them corner maps), zero on %0d up windows",
-        early_checked, early_set, early_windows, early_corners, early_zero_up);
+    $display("peak: EARLY checked on %0d down windows, %0d with a bit set, zero on %0d others",
+             early_checked, early_set, early_zero);
+    $display("peak: %0d windows from the file, %0d corner maps, %0d leading windows",
+             early_windows, early_corners, lead_windows);
+    foreach (directed_modes[m]) begin
+      int mode;
+      string label;
+      mode  = directed_modes[m];
+      label = m ? "down" : "up";
+      $display("peak: leading offsets 0, 2 and 3 in %s windows %0d, %0d and %0d", label,
+               lead_count[mode][0], lead_count[mode][2], lead_count[mode][3]);
+    end
+    $display("peak: %0d rotations, %0d of them with an offset in either direction", rotations,
+             rotate_split);
+    $display("peak: %0d single-path windows checked for a leading offset of 0", single_checked);
     $display("peak: FRAC checked %0d, %0d with |d|^2 = 0, %0d clamped, %0d with |r| > 2",
              frac_checked, frac_zero_divisor, frac_clamped, frac_beyond_two);
     $display("peak: %0d FRAC values not the nearest to the formula", frac_inexact);
     $display("peak: largest |FRAC - formula| %.3f LSB, bias at L = 64 %.4f LSB over %0d",
              worst_deviation, bias_sum / bias_count, bias_count);
     $display("peak: %0d tones, largest |FRAC - offset| %.6f bin", truth_checked, worst_truth);
-    $display("peak: record %0d to %0d cycles after the last bin read (%0d to %0d when |d|^2 = 0)",
+    $display("peak: record %0d to %0d cycles after the last bin read, %0d to %0d when |d|^2 = 0",
              latency_min, latency_max, latency_zero_min, latency_zero_max);
+    $display("peak: record up to %0d cycles after the last bin read with a leading offset",
+             latency_lead_max);
     $display("peak: %0d errors", errors);
     if (errors) $fatal(1, "peak test failed");
     $finish;

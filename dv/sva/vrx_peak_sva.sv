@@ -1,4 +1,4 @@
-// Read-out, record, PAR, earliest-path map and reciprocal handshake checks of vrx_peak
+// Read-out, record, PAR, leading path, earliest-path map and reciprocal checks of vrx_peak
 `include "vrx_defs.vh"
 
 module vrx_peak_sva #(
@@ -20,11 +20,10 @@ module vrx_peak_sva #(
     input logic [`VRX_RECIP_IN_W-1:0] recip_value,
     input logic                       recip_ack,
     input logic                       recip_done,
+    // Still connected by the bind, but unused, so that the checks rest on the ports alone
     input logic [                3:0] state_reg
 );
 
-  localparam logic [3:0] ST_IDLE = 4'd0;
-  localparam logic [3:0] ST_SEND = 4'd11;
   localparam int LATENCY_LIMIT = 100;
 
   default clocking cb @(posedge clk);
@@ -64,16 +63,29 @@ module vrx_peak_sva #(
   a_done_pulse :
   assert property (res_done |=> !res_done);
 
-  // Two cycles per bin, in order from bin 0
-  logic [12:0] next_addr;
+  // Every bin once in order from bin 0, two cycles apart, then three more reads
+  logic [12:0] read_count;
+  logic [12:0] job_size;
+  logic [11:0] reread_addr[3];
+  logic        streaming;
+  assign job_size  = 13'd1 << res_desc[`VRX_JOB_LOG2N];
+  assign streaming = read_count < job_size;
   always_ff @(posedge clk) begin
-    if (!rst_n || state_reg == ST_IDLE) next_addr <= '0;
-    else if (rd_en) next_addr <= next_addr + 1'b1;
+    if (!rst_n || res_done) read_count <= '0;
+    else if (rd_en) read_count <= read_count + 1'b1;
+    if (rd_en && !streaming && read_count - job_size < 13'd3)
+      reread_addr[read_count-job_size] <= rd_addr;
   end
+  a_read_held :
+  assert property (rd_en |-> res_valid && !released);
   a_read_spacing :
-  assert property (rd_en |=> !rd_en);
+  assert property (rd_en && streaming |=> !rd_en);
   a_read_order :
-  assert property (rd_en |-> {1'b0, rd_addr} == next_addr);
+  assert property (rd_en && streaming |-> {1'b0, rd_addr} == read_count);
+  a_reread_count :
+  assert property (rd_en |-> read_count < job_size + 13'd3);
+  a_reads_done :
+  assert property (res_done |-> read_count == job_size + 13'd3);
 
   a_res_dropped :
   assert property (valid_after_done < 8);
@@ -184,25 +196,99 @@ module vrx_peak_sva #(
   end
   assign record_new = pk_valid && (!pk_valid_last || pk_ready_last);
 
+  // Leading offset: 3 when 4 |Y[k + 3u]| > 3 |Y[k]|, else 2 when 4 |Y[k + 2u]| > 3 |Y[k]|
+  function automatic int lead_model(int k, int size, int direction);
+    longint reference;
+    reference = 3 * longint'(windowed_level(k, size));
+    if (4 * longint'(windowed_level((k + 3 * direction + size) % size, size)) > reference) return 3;
+    if (4 * longint'(windowed_level((k + 2 * direction + size) % size, size)) > reference) return 2;
+    return 0;
+  endfunction
+
+  // The three reads after the stream hold bins k + 2u, k + 3u and k + 4u, in any order
+  function automatic logic rereads_match(int k, int size, int direction);
+    logic [2:0] seen;
+    seen = '0;
+    for (int i = 0; i < 3; i++)
+    for (int offset = 2; offset <= 4; offset++)
+    if (int'(reread_addr[i]) == (k + offset * direction + size) % size) seen[offset-2] = 1'b1;
+    return &seen;
+  endfunction
+
   logic down;
+  logic up;
   logic [30:0] early;
-  assign down  = (pk_record[`VRX_PK_MODE] == `VRX_MODE_DOWN);
+  logic signed [`VRX_PK_FRAC_W-1:0] frac;
+  int length;
+  int up_lead;
+  int down_lead;
+  assign down = (pk_record[`VRX_PK_MODE] == `VRX_MODE_DOWN);
+  assign up = (pk_record[`VRX_PK_MODE] == `VRX_MODE_UP);
   assign early = pk_record[`VRX_PK_EARLY];
+  assign frac = pk_record[`VRX_PK_FRAC];
+  assign length = 1 << log2n;
+
+  function automatic logic near(int value, int centre);
+    return value >= centre - 512 && value <= centre + 512;
+  endfunction
+
+  // A rotation has no direction, so it may take either
+  logic frac_shape;
+  logic frac_lead;
+  logic rereads;
+  always_comb begin
+    up_lead   = 0;
+    down_lead = 0;
+    if (record_new) begin
+      up_lead   = down ? 0 : lead_model(int'(bin), length, 1);
+      down_lead = up ? 0 : lead_model(int'(bin), length, -1);
+    end
+    frac_shape = near(int'(frac), 0);
+    if (!down) frac_shape |= near(int'(frac), 2048) || near(int'(frac), 3072);
+    if (!up) frac_shape |= near(int'(frac), -2048) || near(int'(frac), -3072);
+    frac_lead = (!down && near(int'(frac), 1024 * up_lead)) ||
+        (!up && near(int'(frac), -1024 * down_lead));
+    rereads = (!down && rereads_match(int'(bin), length, 1)) ||
+        (!up && rereads_match(int'(bin), length, -1));
+  end
+
   a_early_up_zero :
   assert property (pk_valid && !down |-> early == '0);
   a_early :
-  assert property (record_new && down |-> early == early_model(bin, 1 << log2n));
+  assert property (record_new && down |-> early == early_model(bin, length) >> down_lead);
+
+  // FRAC in [-3.5, 3.5] bin, within half a bin of 0, 2 or 3 bins in the window's direction,
+  // and the top bits of EARLY clear as its offset asks
+  a_frac_range :
+  assert property (pk_valid |-> frac >= -3584 && frac <= 3584);
+  a_frac_offset :
+  assert property (pk_valid |-> frac_shape);
+  a_frac_lead :
+  assert property (record_new |-> frac_lead);
+  a_early_top :
+  assert property (pk_valid && down && frac < -512 |-> early[30:29] == '0);
+  a_early_top_three :
+  assert property (pk_valid && down && frac < -2560 |-> early[30:28] == '0);
+  a_rereads :
+  assert property (record_new |-> rereads);
 
   c_early_set :
   cover property (record_new && down && early != '0);
   c_early_wrap :
   cover property (record_new && down && bin < 12'd32 && early != '0);
-
-  // FRAC in [-1/2, 1/2] bin
-  logic signed [`VRX_PK_FRAC_W-1:0] frac;
-  assign frac = pk_record[`VRX_PK_FRAC];
-  a_frac_range :
-  assert property (pk_valid |-> frac >= -512 && frac <= 512);
+  c_early_shifted :
+  cover property (record_new && down && down_lead != 0 && early != '0);
+  c_lead_up_two :
+  cover property (record_new && up && up_lead == 2);
+  c_lead_up_three :
+  cover property (record_new && up && up_lead == 3);
+  c_lead_down_two :
+  cover property (record_new && down && down_lead == 2);
+  c_lead_down_three :
+  cover property (record_new && down && down_lead == 3);
+  c_lead_wrap :
+  cover property (record_new && (up && up_lead != 0 && {1'b0, bin} + 13'd3 >= 13'(length) ||
+                                 down && down_lead != 0 && bin < 12'd3));
 
   // Reciprocal request held with its value until acknowledged, then dropped
   a_recip_hold :
@@ -225,7 +311,7 @@ module vrx_peak_sva #(
       if (recip_ack) recip_pending <= 1'b1;
       else if (recip_done) recip_pending <= 1'b0;
       if (recip_ack) recip_used <= 1'b1;
-      else if (state_reg == ST_SEND) recip_used <= 1'b0;
+      else if (record_new) recip_used <= 1'b0;
     end
   end
   a_recip_done_after_ack :
@@ -233,28 +319,25 @@ module vrx_peak_sva #(
   a_recip_once :
   assert property (recip_ack |-> !recip_used);
 
-  // The record leaves at most 100 cycles after the last bin is read, not counting
-  // cycles spent waiting for the reciprocal or for vrx_sync to take the last record
-  logic [12:0] last_addr;
-  logic        timing;
-  int          elapsed;
-  assign last_addr = (13'd1 << res_desc[`VRX_JOB_LOG2N]) - 1'b1;
+  // The record appears at most 100 cycles after the last bin is read, not counting cycles
+  // spent waiting for the reciprocal or for vrx_sync to take the last record
+  logic timing;
+  int   elapsed;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       timing  <= 1'b0;
       elapsed <= 0;
-    end else if (rd_en && {1'b0, rd_addr} == last_addr) begin
+    end else if (rd_en && read_count == job_size - 1'b1) begin
       timing  <= 1'b1;
       elapsed <= 0;
-    end else if (timing && state_reg == ST_SEND && (!pk_valid || pk_ready)) begin
+    end else if (timing && record_new) begin
       timing <= 1'b0;
-    end else if (timing && !(recip_req && !recip_ack) && !(state_reg == ST_SEND)) begin
+    end else if (timing && !(recip_req && !recip_ack) && !pk_valid) begin
       elapsed <= elapsed + 1;
     end
   end
   a_record_latency :
-  assert property (timing && state_reg == ST_SEND && (!pk_valid || pk_ready) |->
-                   elapsed < LATENCY_LIMIT);
+  assert property (timing && record_new |-> elapsed < LATENCY_LIMIT);
 
   c_recip_wait :
   cover property (recip_req && !recip_ack);
@@ -262,6 +345,10 @@ module vrx_peak_sva #(
   cover property ($rose(pk_valid) && frac == 512);
   c_frac_low :
   cover property ($rose(pk_valid) && frac == -512);
+  c_frac_top :
+  cover property ($rose(pk_valid) && frac == 3584);
+  c_frac_bottom :
+  cover property ($rose(pk_valid) && frac == -3584);
   c_frac_inside :
   cover property ($rose(pk_valid) && frac != 0 && frac > -512 && frac < 512);
 
