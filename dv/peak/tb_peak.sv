@@ -86,7 +86,9 @@ module tb_peak;
       recip_done <= 0;
       recip_exp  <= 5'($urandom);
       recip_frac <= 11'($urandom);
-      if (recip_req) begin
+      // The request holds a random start value until the first edge in reset, so it is
+      // ignored while reset is applied
+      if (recip_req && rst_n) begin
         longint value;
         int e, f, delay;
         requests++;
@@ -494,7 +496,9 @@ module tb_peak;
   initial begin
     int sizes[2] = '{7, 12};
     int directed_modes[2] = '{`VRX_MODE_UP, `VRX_MODE_DOWN};
-    void'($urandom(32'h1234));
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 32'h1234;
+    void'($urandom(seed));
     cfg_par_thr = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1;
