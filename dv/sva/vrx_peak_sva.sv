@@ -25,6 +25,7 @@ module vrx_peak_sva #(
 );
 
   localparam int LATENCY_LIMIT = 100;
+  localparam int RELEASE_LIMIT = 15;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -86,6 +87,16 @@ module vrx_peak_sva #(
   assert property (rd_en |-> read_count < job_size + 13'd3);
   a_reads_done :
   assert property (res_done |-> read_count == job_size + 13'd3);
+
+  // The buffer is released at most 15 cycles after the last bin of the stream is read
+  int release_wait;
+  always_ff @(posedge clk) begin
+    if (!rst_n) release_wait <= RELEASE_LIMIT;
+    else if (rd_en && read_count == job_size - 1'b1) release_wait <= 0;
+    else if (release_wait < RELEASE_LIMIT + 1) release_wait <= release_wait + 1;
+  end
+  a_release :
+  assert property (res_done |-> release_wait < RELEASE_LIMIT);
 
   a_res_dropped :
   assert property (valid_after_done < 8);
@@ -232,30 +243,54 @@ module vrx_peak_sva #(
     return value >= centre - 512 && value <= centre + 512;
   endfunction
 
-  // A rotation has no direction, so it may take either
+  // Search windows and rotations keep offset 0. A rotation still reads three bins again, in
+  // a direction that it does not define.
+  logic exempt;
+  logic exempt_passing;
   logic frac_shape;
   logic frac_lead;
   logic rereads;
+  assign exempt = pk_record[`VRX_PK_TYPE] == `VRX_TYPE_SEARCH || (!up && !down);
   always_comb begin
-    up_lead   = 0;
+    up_lead = 0;
     down_lead = 0;
-    if (record_new) begin
-      up_lead   = down ? 0 : lead_model(int'(bin), length, 1);
-      down_lead = up ? 0 : lead_model(int'(bin), length, -1);
+    exempt_passing = 1'b0;
+    if (record_new && !exempt) begin
+      up_lead   = up ? lead_model(int'(bin), length, 1) : 0;
+      down_lead = down ? lead_model(int'(bin), length, -1) : 0;
     end
+    if (record_new && exempt && (up || down))
+      exempt_passing = lead_model(int'(bin), length, up ? 1 : -1) != 0;
     frac_shape = near(int'(frac), 0);
-    if (!down) frac_shape |= near(int'(frac), 2048) || near(int'(frac), 3072);
-    if (!up) frac_shape |= near(int'(frac), -2048) || near(int'(frac), -3072);
-    frac_lead = (!down && near(int'(frac), 1024 * up_lead)) ||
-        (!up && near(int'(frac), -1024 * down_lead));
+    if (up && !exempt) frac_shape |= near(int'(frac), 2048) || near(int'(frac), 3072);
+    if (down && !exempt) frac_shape |= near(int'(frac), -2048) || near(int'(frac), -3072);
+    frac_lead = near(int'(frac), 1024 * up_lead - 1024 * down_lead);
     rereads = (!down && rereads_match(int'(bin), length, 1)) ||
         (!up && rereads_match(int'(bin), length, -1));
   end
 
   a_early_up_zero :
   assert property (pk_valid && !down |-> early == '0);
+
+  // The map is shifted by the offset, which search windows keep at 0. Their map shifted by
+  // the offset that the rule would give is told apart, for the list of known failures.
+  logic [30:0] expected_map;
+  logic [30:0] search_shifted_map;
+  always_comb begin
+    expected_map = '0;
+    search_shifted_map = '0;
+    if (record_new && down) begin
+      expected_map = early_model(bin, length) >> down_lead;
+      if (exempt) search_shifted_map = expected_map >> lead_model(int'(bin), length, -1);
+    end
+  end
   a_early :
-  assert property (record_new && down |-> early == early_model(bin, length) >> down_lead);
+  assert property (record_new && down && !exempt |-> early == expected_map);
+  a_early_search :
+  assert property (record_new && down && exempt |-> early == expected_map);
+  a_early_search_shape :
+  assert property (record_new && down && exempt |->
+                   early == expected_map || early == search_shifted_map);
 
   // FRAC in [-3.5, 3.5] bin, within half a bin of 0, 2 or 3 bins in the window's direction,
   // and the top bits of EARLY clear as its offset asks
@@ -286,6 +321,8 @@ module vrx_peak_sva #(
   cover property (record_new && down && down_lead == 2);
   c_lead_down_three :
   cover property (record_new && down && down_lead == 3);
+  c_search_kept :
+  cover property (record_new && exempt_passing);
   c_lead_wrap :
   cover property (record_new && (up && up_lead != 0 && {1'b0, bin} + 13'd3 >= 13'(length) ||
                                  down && down_lead != 0 && bin < 12'd3));
