@@ -203,7 +203,6 @@ module vrx_peak #(
   wire                         lead_done;
   wire    [               1:0] lead;
   wire                         lead_on;
-  wire    [               1:0] lead_used;
   // Leading path: the reads, the bins around the leading bin, and l u
   wire                         lead_issue;
   wire    [            AW-1:0] lead_step;
@@ -234,10 +233,9 @@ module vrx_peak #(
   // Search windows keep l = 0, because a partial chirp or a chirp boundary near
   // the middle of their unaligned window can spread a single path past the test
   assign lead_on = (job_type_reg != `VRX_TYPE_SEARCH) & (job_mode_reg != `VRX_MODE_ROTATE);
-  assign lead_used = lead_on ? lead : 2'd0;
-  assign lead_load = (state_reg == ST_LEAD) & lead_done & lead_used[1];
+  assign lead_load = (state_reg == ST_LEAD) & lead_done & lead[1];
   // From X[k+u] to X[k+3u] for l = 2 and from X[k+2u] to X[k+4u] for l = 3
-  assign lead_words = lead_used[0] ? far_word_reg :
+  assign lead_words = lead[0] ? far_word_reg :
       {far_word_reg[2*WORD_W-1:0], early_down ? left_word_reg : right_word_reg};
 
   // Threshold of the job's channel
@@ -591,6 +589,7 @@ module vrx_peak #(
       .far_words (far_word_reg),
       .done      (early_done),
       .early     (early),
+      .lead_on   (lead_on),
       .lead_done (lead_done),
       .lead      (lead)
   );
@@ -641,7 +640,7 @@ module vrx_peak #(
   end
 
   // Record. FRAC is l u plus the estimate on the leading bin.
-  assign lead_offset = early_down ? -{1'b0, lead_used} : {1'b0, lead_used};
+  assign lead_offset = early_down ? -{1'b0, lead} : {1'b0, lead};
 
   always @* begin
     record_next = {`VRX_PK_W{1'b0}};

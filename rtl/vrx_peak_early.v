@@ -31,6 +31,7 @@ module vrx_peak_early #(
     input  wire [       TRIPLE_W-1:0] far_words,
     output wire                       done,
     output wire [`VRX_PK_EARLY_W-1:0] early,
+    input  wire                       lead_on,
     output wire                       lead_done,
     output wire [                1:0] lead
 );
@@ -396,8 +397,8 @@ module vrx_peak_early #(
         2'd0: peak_three_reg <= {1'b0, lead_level_reg, 1'b0} + {2'b00, lead_level_reg};
         2'd1: two_above_reg <= ({lead_level_reg, 2'b00} > peak_three_reg);
         default:
-        lead_reg <= ({lead_level_reg, 2'b00} > peak_three_reg) ? LEAD_THREE :
-            two_above_reg ? LEAD_TWO : LEAD_NONE;
+        lead_reg <= !lead_on ? LEAD_NONE : ({lead_level_reg, 2'b00} > peak_three_reg) ?
+            LEAD_THREE : two_above_reg ? LEAD_TWO : LEAD_NONE;
       endcase
     end
   end
