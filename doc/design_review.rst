@@ -899,3 +899,89 @@ issues.
      - medium
      - open
      - open
+
+Review of the leading path, the preamble slack and the floored T_c
+------------------------------------------------------------------
+
+The fractional peak was moved to the leading path, the preamble test of the
+aligned windows got the sync word's three bins, and T_c became
+``floor(t_c)``. The changed specification was read against the requirements
+by a reviewer with no part in it, who modelled closed-form chirps with
+delayed paths in NumPy and applied the rules' integer formulas to 16-bit
+mantissas. The first row's exclusion of search windows followed before the
+RTL was merged. The rows marked open are listed in the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - a search window that holds 10 to 25 % of a chirp, or a chirp boundary
+       near its middle, gives l = 2 or 3 on a single noise-free path (16 to
+       19 % of packets at SF 7 and 9); with two near-equal paths two samples
+       apart (f = 1.941, fraction 0.565) both search windows report FRAC
+       +3.5, the first aligned window peaks four bins from r = 0 and the sync
+       word fails (9 of 6,000 packets)
+     - medium
+     - search windows keep l = 0 (specification, Leading path)
+     - ``test-peak`` search windows with two paths expect l = 0,
+       ``test-model``
+   * - the header decision is placed by U', which comes from an aligned
+       window with a chirp boundary inside, and a shifted header chirp's own
+       wrap spreads its peak by about a bin at timing fractions near 1/2
+       (f = 29.445, fraction 0.493, taps 1.0 and 0.602 - 0.731j at two
+       samples: values 16 and 20 decided as 17 and 21). Two near-equal paths
+       two samples apart lose 1.0 to 1.4 % of packets over f, 4.5 to 9 % for
+       f within 1.5 bins of B/4, single echoes about 0.1 %
+     - high
+     - open: decide every header symbol after h_p, relative to the leading
+       peak of that known-zero symbol, by the largest power of a four-bin
+       group (0 to 0.03 % in the reviewer's model)
+     - open; ``make sync-echo-study`` counts header losses
+   * - the floor puts a single path's or a weak echo's header peak at
+       ``[0, 1)`` bin, and a U' error near B/4 adds up to 0.9 bin, where the
+       decision fails (0.91 and -0.39 at 1.292 samples, f = 31.649, fraction
+       0.605: 5 symbols wrong; echoes at SF 7 with f in [-32, -30.5]: 8 of
+       600 lost, none with T_c rounded)
+     - medium
+     - open, with the row above. A prototype of the rules on the project's
+       model, with its own draw,
+       received 200 of 200 such echo packets at SF 7 and 100 of 100 at SF 9
+       with f within 3 bins of B/4, and lost 9 of 200 near-equal packets
+       there with T_c rounded against 1 with the floor, so the floor stays
+     - ``make sync-echo-study`` (edge band in the model)
+   * - near B/4 a D1 on two near-equal paths sits 1.2 bins high, or l
+       differs between U' and D1, so s misses the edge test and f comes out
+       about N/2 off (f = 31.989, fraction 0.825, taps 1.0 and
+       -0.299 + 0.949j at two samples); 6 of 3,200 near-equal packets per
+       tap order with f in [30, 32], and the 0.91/0.39 channel already
+       before the change (E1 72.0 against E2 72.8 at f = -31.809)
+     - medium
+     - open: widen the edge test to ``|s - N/2| <= 2`` and compare E1 and E2
+       by ``P_LEFT + P_PEAK + P_RIGHT`` (0 of 16,000 in the reviewer's model)
+     - open
+   * - three bins of sync-word slack are still too few near B/4
+       (f = -29.985, fraction 0.514, taps 0.795 - 0.472j and 1.0 at two
+       samples: the second sync-word window four bins off, 2 of 1,000
+       packets with f in [-32, -29])
+     - medium
+     - open: test the power at the expected bins, as in the review of the
+       sync-word slack
+     - open
+   * - the noise figure of the leading test named an SNR 6 dB above the 90 %
+       detection point, but the lowest RMS SNR is about 0.5 dB above it, where
+       a clean window gives l > 0 in about 10^-4 of windows (3 of 8,000
+       packets at SF 7 and -5.07 dB with f 1 to 1.4 bins off, RMS 0.0648
+       against 0.0655)
+     - low
+     - the specification states the rate at that SNR
+     - ``frac-full`` RMS runs against the model
+   * - sync-word shifts of 5 and 6, legal before, have no stated outcome;
+       with S1 = 5 near-equal packets fail the sync stage in 218 of 1,500
+     - low
+     - the register table says that such a shift is taken as written and
+       that the preamble test comes first
+     - none; no test sets a shift within six bins of 0
