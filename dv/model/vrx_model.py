@@ -1,5 +1,6 @@
 """Valetudinary-RX reference receiver: exact ingest, float64 receive algorithm."""
 
+import itertools
 import math
 
 import numpy as np
@@ -15,8 +16,10 @@ MARGIN = 0.01
 CAPTURE_MARGIN = 0.1
 # CAP_THR values below 4.5 (Q8.4) act as 4.5
 CAP_THR_FLOOR = 72
-# A sync-word window may peak this many bins from s + r, because a second path can move
-# the peak of a shifted chirp and of the last preamble window apart by up to three bins.
+# An aligned window may peak this many bins from r and still be preamble, and a sync-word
+# window this many from s + r, because a second path can move the peak of a chirp and of
+# the last preamble window apart by up to three bins.
+PREAMBLE_SLACK = 3
 SYNC_SLACK = 3
 
 # Fractional peaks in 2^-10 bin, offsets in 2^-11 internally and 2^-8 in the report
@@ -159,7 +162,14 @@ def three_bin_fraction(spectrum, peak):
     return min(max(value, -0.5), 0.5)
 
 
+def fraction_code(fraction):
+    return min(max(int(math.floor(fraction * (1 << FRAC_BITS) + 0.5)), -FRAC_LIMIT), FRAC_LIMIT)
+
+
 class Window:
+    """One transform, its peak, and FRAC as the record carries it: the leading offset l u
+    plus the three-bin estimate on the leading bin."""
+
     def __init__(self, ring, start, length, sigma, nu=0, phi0=0):
         self.start = start
         self.length = length
@@ -169,9 +179,24 @@ class Window:
         self.peak = int(np.argmax(self.power))
         self.peak_power = float(self.power[self.peak])
         self.total = float(self.power.sum())
-        self.frac_exact = three_bin_fraction(self.spectrum, self.peak)
-        self.frac_code = min(max(int(math.floor(self.frac_exact * (1 << FRAC_BITS) + 0.5)),
-                                 -FRAC_LIMIT), FRAC_LIMIT)
+        self.direction = {SIGMA_UP: 1, SIGMA_DOWN: -1}.get(sigma, 0)
+        self.lead, self.lead_choices = self.leading_offset(self.peak)
+        self.lead_bin = (self.peak + self.lead * self.direction) % length
+        self.frac_exact, self.frac_code = self.leading_frac(self.lead)
+        self.fine_checked = False
+
+    def leading_offset(self, peak):
+        """l of the window if its peak were at bin peak, and the values a margin allows."""
+        if not self.direction:
+            return 0, {0}
+        return track.leading_offset(self.spectrum, peak, self.direction, MARGIN)
+
+    def leading_frac(self, lead):
+        """FRAC with leading offset lead, exact and as the 2^-10 bin code."""
+        fraction = three_bin_fraction(self.spectrum, (self.peak + lead * self.direction)
+                                      % self.length)
+        return (lead * self.direction + fraction,
+                (lead * self.direction << FRAC_BITS) + fraction_code(fraction))
 
     @property
     def end(self):
@@ -191,18 +216,32 @@ class Window:
                 raise MarginalDecision(
                     f"{what}: bins {self.peak} and {int(k)} tie within 1% at {self.start}")
 
-    def check_fine_peak(self, what):
-        """Fail when a bin more than one away from the peak comes within 1% of its power.
+    def check_fine_peak(self, what, decided=True):
+        """Fail when the leading offset sits within the margin of its threshold, or when a
+        bin within 1% of the peak power would lead more than one bin away. Without decided
+        the window's own offset may go either way, and the caller follows every choice.
 
-        Neighbouring bins may swap, because the fractional peak is the same either way.
+        Leading bins next to each other may swap, because the fractional peak is the same
+        either way.
         """
+        if self.fine_checked:
+            return
         if self.peak_power <= 0:
             raise MarginalDecision(f"{what}: empty window at {self.start}")
+        if decided and len(self.lead_choices) > 1:
+            raise MarginalDecision(f"{what}: leading offset {sorted(self.lead_choices)} "
+                                   f"within 1% of 4 V_i = 3 V_0 at {self.start}")
         close = np.nonzero(self.power >= (1 - MARGIN) * self.peak_power)[0]
         for k in close:
-            if abs(signed_mod(int(k) - self.peak, self.length)) > 1:
+            if int(k) == self.peak:
+                continue
+            lead, choices = self.leading_offset(int(k))
+            lead_bin = int(k) + lead * self.direction
+            if len(choices) > 1 or abs(signed_mod(lead_bin - self.lead_bin, self.length)) > 1:
                 raise MarginalDecision(
-                    f"{what}: bins {self.peak} and {int(k)} tie within 1% at {self.start}")
+                    f"{what}: bins {self.peak} and {int(k)} tie within 1% at {self.start} "
+                    f"and lead to {self.lead_bin} and {lead_bin % self.length}")
+        self.fine_checked = decided
 
     def error_bounds(self):
         exponent = block_exponent(self.product)
@@ -351,9 +390,9 @@ class Receiver:
         self.strict = strict
         self.par_thr = par_thr
         for shift in (s1, s2):
-            if self.within(shift, 0, SYNC_SLACK + 1):
+            if self.within(shift, 0, PREAMBLE_SLACK + SYNC_SLACK):
                 raise ValueError(f"sync word {s1}, {s2}: each shift must lie more than "
-                                 f"{SYNC_SLACK + 1} bins from 0 modulo N")
+                                 f"{PREAMBLE_SLACK + SYNC_SLACK} bins from 0 modulo N")
         self.s1 = s1
         self.s2 = s2
         self.llr_shift = llr_shift
@@ -375,11 +414,17 @@ class Receiver:
     def within(self, a, b, bins):
         return abs(signed_mod(a - b, self.n_chips)) <= bins
 
-    def fine_peak(self, window):
-        """Peak bin plus FRAC, exact in 2^-10 bin in the hardware flavour."""
+    def fine_peak(self, window, lead=None):
+        """Peak bin plus FRAC, exact in 2^-10 bin in the hardware flavour. With lead, the
+        fractional peak that that leading offset would give, unchecked."""
+        if lead is not None:
+            exact, code = window.leading_frac(lead)
+        else:
+            self.check_fine_peak(window, "fractional peak")
+            exact, code = window.frac_exact, window.frac_code
         if self.exact:
-            return window.peak + window.frac_exact
-        return window.peak + window.frac_code / float(1 << FRAC_BITS)
+            return window.peak + exact
+        return window.peak + code / float(1 << FRAC_BITS)
 
     def check_peak(self, window, label, what):
         if self.strict:
@@ -562,9 +607,22 @@ class Receiver:
         if self.strict and self.grid_uncertain:
             raise MarginalDecision("the search grid after the last packet may sit a sample "
                                    "apart in the hardware")
-        up_peak = average_peak(run[0].peak, [self.fine_peak(w) for w in run], self.n_chips,
-                               None if self.exact else self.det_log2k)
-        return self.acquire(run, position, up_peak, self.k_windows)
+        log2_count = None if self.exact else self.det_log2k
+        up_peak = average_peak(run[0].peak, [self.fine_peak(w, w.lead) for w in run],
+                               self.n_chips, log2_count)
+        # A leading offset near its threshold moves only U, so the offset solution is
+        # checked with every U that the choices give instead of refusing the case.
+        others = set()
+        if self.strict:
+            for window in run:
+                window.check_fine_peak("detecting window", decided=False)
+            choices = [[self.fine_peak(w, lead) for lead in sorted(w.lead_choices)]
+                       for w in run]
+            others = {average_peak(run[0].peak, list(peaks), self.n_chips, log2_count)
+                      for peaks in itertools.product(*choices)} - {up_peak}
+        context = self.acquire(run, position, up_peak, self.k_windows)
+        context["up_alternatives"] = sorted(others)
+        return context
 
     def acquire(self, windows, grid_start, up_peak, count, captured=False):
         """Align on the up-chirp peak U of the detecting window at grid_start.
@@ -637,12 +695,12 @@ class Receiver:
                              "header_start": context["header_window"],
                              "detection": context["detection"]})
         window = context["capture"][-1]
-        rounded = context["t_rounded"]
-        up_peak = (self.fine_peak(window) + context["f_coarse"] + rounded) % self.n_chips
+        floored = context["t_floor"]
+        up_peak = (self.fine_peak(window) + context["f_coarse"] + floored) % self.n_chips
         # U_c is kept in 2^-10 bin, rounded half up like the U average
         up_peak = math.floor(up_peak * 1024 + 0.5) / 1024 % self.n_chips
         # A_{j+2+h} = H_h + T_c on the dropped packet's aligned grid stands for S_d.
-        return self.acquire([window], position + rounded, up_peak, self.cap_k, captured=True)
+        return self.acquire([window], position + floored, up_peak, self.cap_k, captured=True)
 
     def sync_step(self, window, context):
         # Integer peak bins against the reference bin r: 0, then the last preamble window's
@@ -652,7 +710,7 @@ class Receiver:
             preamble_open = context["preamble"] < context["preamble_limit"]
 
             def label(k):
-                if preamble_open and self.within_one(k, reference):
+                if preamble_open and self.within(k, reference, PREAMBLE_SLACK):
                     return "preamble"
                 if self.within(k, self.s1 + reference, SYNC_SLACK):
                     return "s1"
@@ -688,17 +746,17 @@ class Receiver:
         f_coarse = s / 2 if s / 2 <= n_chips / 4 else s / 2 - n_chips / 2
         return s, abs(s - n_chips / 2) <= 1, f_coarse
 
-    def fine(self, f_coarse, t_coarse, rounded, down_peak, c, header_peak):
+    def fine(self, f_coarse, t_coarse, floored, down_peak, c, header_peak):
         """f and t' from the fine down peak F_D and the padding symbol's peak F_U."""
         n_chips = self.n_chips
-        target = f_coarse - (t_coarse - rounded) - c
+        target = f_coarse - (t_coarse - floored) - c
         f_down = down_peak + n_chips * round((target - down_peak) / n_chips)
         f_up = signed_mod(header_peak, n_chips)
         f = (f_up + f_down + f_coarse + c) / 2
         if not self.exact:
             # The sum carries 2^-11, so the halving is shifted back to 2^-11.
             f = math.floor(f * (1 << SOLUTION_BITS)) / float(1 << SOLUTION_BITS)
-        return f, rounded + f_up - (f - f_coarse)
+        return f, floored + f_up - (f - f_coarse)
 
     def header_word(self, f_coarse):
         """Header generator frequency from f_c, rounded half up to 2^-8 bin first."""
@@ -716,7 +774,7 @@ class Receiver:
         if edge:
             return first.start + 5 * n_chips // 4
         t_coarse = self.aligned_peak(context) - f_coarse
-        return first.start - int(math.floor(t_coarse + 0.5)) + n_chips
+        return first.start - int(math.floor(t_coarse)) + n_chips
 
     def fine_down(self, context):
         """After E2 or DF: f_c, t_c, T_c and the fine down peak with its offset c."""
@@ -733,13 +791,13 @@ class Receiver:
             window = last if positive else early
             context["positive"] = positive
         t_coarse = u_prime - f_coarse
-        rounded = int(math.floor(t_coarse + 0.5))
+        floored = int(math.floor(t_coarse))
         if context["edge"]:
-            c = rounded + n_chips // 4 if context["positive"] else rounded - n_chips // 4
+            c = floored + n_chips // 4 if context["positive"] else floored - n_chips // 4
         self.check_fine_peak(window, "fine down peak")
         context["fine_window"] = window
-        header_window = first.start + 2 * n_chips - rounded
-        context.update({"f_coarse": f_coarse, "t_coarse": t_coarse, "t_rounded": rounded,
+        header_window = first.start + 2 * n_chips - floored
+        context.update({"f_coarse": f_coarse, "t_coarse": t_coarse, "t_floor": floored,
                         "c": c, "fine_down": self.fine_peak(window),
                         "header_window": header_window,
                         "header_nu": self.header_word(f_coarse)})
@@ -748,7 +806,7 @@ class Receiver:
         """At the padding symbol h_p: f, t', T, the header boundary and the OFDM start."""
         n_chips = self.n_chips
         self.check_fine_peak(window, "padding symbol peak")
-        f, t_prime = self.fine(context["f_coarse"], context["t_coarse"], context["t_rounded"],
+        f, t_prime = self.fine(context["f_coarse"], context["t_coarse"], context["t_floor"],
                                context["fine_down"], context["c"], self.fine_peak(window))
         t = t_prime + context["alignment"]
         context.update({"f": f, "t_prime": t_prime, "t": signed_mod(t, n_chips),
@@ -774,7 +832,7 @@ class Receiver:
         """First header symbol made only of padding bits, so of value 0."""
         return -(-tx.HEADER_BITS // (self.sf - 2))
 
-    def evaluate(self, ring, a_j, u_prime, edge=None, positive=None, rounded=None):
+    def evaluate(self, ring, a_j, u_prime, edge=None, positive=None, floored=None):
         """(f, t') from the windows at A_j taken afresh, with decisions forced where given."""
         n_chips = self.n_chips
 
@@ -793,17 +851,17 @@ class Receiver:
                 positive = late.peak_power > early.peak_power
             f_coarse = s / 2 if positive else s / 2 - n_chips / 2
         t_coarse = u_prime - f_coarse
-        if rounded is None:
-            rounded = int(math.floor(t_coarse + 0.5))
+        if floored is None:
+            floored = int(math.floor(t_coarse))
         if edge:
             down = late if positive else early
-            c = rounded + n_chips // 4 if positive else rounded - n_chips // 4
+            c = floored + n_chips // 4 if positive else floored - n_chips // 4
         else:
-            down = window(a_j - rounded + n_chips, SIGMA_DOWN)
+            down = window(a_j - floored + n_chips, SIGMA_DOWN)
             c = 0
-        header = window(a_j + (2 + self.padding_symbol()) * n_chips - rounded, SIGMA_UP,
+        header = window(a_j + (2 + self.padding_symbol()) * n_chips - floored, SIGMA_UP,
                         self.header_word(f_coarse))
-        return self.fine(f_coarse, t_coarse, rounded, self.fine_peak(down), c,
+        return self.fine(f_coarse, t_coarse, floored, self.fine_peak(down), c,
                          self.fine_peak(header))
 
     def check_alternatives(self, context, ring):
@@ -813,33 +871,41 @@ class Receiver:
         u_prime = self.aligned_peak(context)
         f = context["f"]
         t = context["t_prime"] + context["alignment"]
+        # Each alternative is the forced decisions, the move of the aligned grid in samples
+        # and U - R for a packet without an aligned preamble window.
         others = []
+        same = context["u_prime"]
         if self.near(abs(context["s"] - self.n_chips / 2), 1):
-            others.append(({"edge": not context["edge"]}, 0))
+            others.append(({"edge": not context["edge"]}, 0, same))
         if context["edge"]:
             early, _, late = context["down"]
             if abs(late.peak_power - early.peak_power) <= MARGIN * max(late.peak_power,
                                                                       early.peak_power):
-                others.append(({"edge": True, "positive": not context["positive"]}, 0))
-        t_coarse = context["t_coarse"]
-        if self.near(t_coarse - math.floor(t_coarse), 0.5):
-            step = -1 if t_coarse - math.floor(t_coarse) >= 0.5 else 1
-            others.append(({"rounded": context["t_rounded"] + step}, 0))
+                others.append(({"edge": True, "positive": not context["positive"]}, 0, same))
+        # T_c = floor(t_c) may come out one lower just above an integer, one higher just below
+        fraction = context["t_coarse"] - math.floor(context["t_coarse"])
+        if self.near(fraction, 0) or self.near(fraction, 1):
+            step = -1 if fraction < 0.5 else 1
+            others.append(({"floored": context["t_floor"] + step}, 0, same))
         up_peak = context["up_peak"]
         if self.near(up_peak - math.floor(up_peak), 0.5):
             # The other R moves every aligned window by one sample.
             shift = 1 if up_peak - math.floor(up_peak) >= 0.5 else -1
-            others.append(({}, shift))
-        for forced, shift in others:
+            others.append(({}, shift, context["u_prime"] + shift))
+        for other in context.get("up_alternatives", []):
+            alignment = int(math.floor(other + 0.5))
+            shift = signed_mod(context["alignment"] - alignment, self.n_chips)
+            if shift or context["last_preamble"] is None:
+                others.append(({}, shift, other - alignment))
+        for forced, shift, moved_prime in others:
             moved = u_prime
-            if shift:
-                last = context["last_preamble"]
-                if last is None:
-                    moved = context["u_prime"] + shift
-                else:
-                    moved = signed_mod(self.fine_peak(Window(ring, last.start + shift,
-                                                             self.n_chips, SIGMA_UP)),
-                                       self.n_chips)
+            last = context["last_preamble"]
+            if last is None:
+                moved = moved_prime
+            elif shift:
+                moved = signed_mod(self.fine_peak(Window(ring, last.start + shift,
+                                                         self.n_chips, SIGMA_UP)),
+                                   self.n_chips)
             try:
                 f_other, t_other = self.evaluate(ring, a_j + shift, moved, **forced)
             except IndexError:
@@ -848,7 +914,7 @@ class Receiver:
             if abs(f_other - f) > SPREAD_LIMIT or abs(t_other - t) > SPREAD_LIMIT:
                 raise MarginalDecision(
                     f"offset solution at A_j = {a_j} moves to f {f_other:.4f}, t {t_other:.4f} "
-                    f"from {f:.4f}, {t:.4f} with {forced or 'the other R'}")
+                    f"from {f:.4f}, {t:.4f} with {forced or 'another U'}")
 
     def aligned_peak(self, context):
         """U' of the solution: the last aligned preamble window, else U - R."""
@@ -921,21 +987,24 @@ class Receiver:
                 - context["advance"] + context["slip"])
 
     def earliest_path(self, context):
-        """e from the EARLY map of the fine down window once M is known.
+        """e from the EARLY map of the fine down window once M is known, counted from
+        its leading bin.
 
-        A neighbour within 1% of the peak power may be the hardware's k, so its map
-        must give the same e, as must the maps with every bit near the threshold flipped.
+        A bin within 1% of the peak power may be the hardware's k, so its map with its
+        own leading offset must give the same e, as must the maps with every bit near the
+        threshold flipped.
         """
         if not self.complete_ofdm:
             return 0
         window = context["fine_window"]
         m = context["m"]
-        early, close = track.early_map(window.spectrum, window.peak, MARGIN)
+        early, close = track.early_map(window.spectrum, window.peak, MARGIN, window.lead)
         advance = track.earliest_path(early, m)
         if self.strict:
             peaks = np.nonzero(window.power >= (1 - MARGIN) * window.peak_power)[0]
             for peak in peaks:
-                other, near = track.early_map(window.spectrum, int(peak), MARGIN)
+                lead, _ = window.leading_offset(int(peak))
+                other, near = track.early_map(window.spectrum, int(peak), MARGIN, lead)
                 if {track.earliest_path(other | near, m),
                         track.earliest_path(other & ~near, m)} != {advance}:
                     raise MarginalDecision(f"earliest path: a bin within 1% of the threshold "

@@ -18,6 +18,11 @@ SLOPE_WRAP_MARGIN = 0.05
 EARLIEST_PATH_FACTOR = 8
 EARLY_FIRST = 2
 EARLY_LAST = 32
+# A path two or three bins toward earlier timing leads when 4 V_i > 3 V_0 (2.5 dB),
+# tested at the farther offset first
+LEADING_OFFSETS = (3, 2)
+LEADING_NUMERATOR = 4
+LEADING_DENOMINATOR = 3
 # FINE matches within two LSB of arg Z
 FINE_TOLERANCE = 2
 
@@ -223,11 +228,12 @@ def magnitude_estimate(values):
     return np.maximum(larger, larger - larger / 8 + smaller / 2)
 
 
-def early_map(spectrum, peak, margin=0.0):
+def early_map(spectrum, peak, margin=0.0, lead=0):
     """EARLY of a down window on the windowed bins and their magnitude estimate, k the peak
     of the plain power: bit i - 2 (i = 2 to 32) is set when 8 |Y[k - i]| > |Y[k]| and
     |Y[k - i]| is a local maximum, not below its nearer neighbour |Y[k - i + 1]| and above
-    its farther one |Y[k - i - 1]|.
+    its farther one |Y[k - i - 1]|. With a leading offset l the map is shifted down by l
+    bits, so that it counts from the leading bin k - l.
 
     With margin, also the bits that a relative error of that size in the magnitudes could
     flip, as a second map.
@@ -251,7 +257,30 @@ def early_map(spectrum, peak, margin=0.0):
             bits |= bit
         if decided(back, margin) != decided(back, -margin):
             close |= bit
-    return bits, close
+    return bits >> lead, close >> lead
+
+
+def leading_offset(spectrum, peak, direction, margin=0.0):
+    """l of a window with peak k: 3 when 4 |Y[k + 3u]| > 3 |Y[k]|, else 2 when
+    4 |Y[k + 2u]| > 3 |Y[k]|, else 0, on the magnitude estimate of the windowed bins. u is +1
+    for an up-dechirped window and -1 for a down-dechirped one.
+
+    Also returns every l that a relative error of margin in the magnitudes could give.
+    """
+    length = len(spectrum)
+    magnitude = magnitude_estimate(windowed_bins(np.asarray(spectrum, dtype=np.complex128)))
+    limit = LEADING_DENOMINATOR * magnitude[peak]
+
+    def offset(slacks):
+        for lead, slack in zip(LEADING_OFFSETS, slacks):
+            value = magnitude[(peak + lead * direction) % length]
+            if LEADING_NUMERATOR * value > limit * (1 - slack):
+                return lead
+        return 0
+
+    choices = {offset((first, second)) for first in (-margin, margin)
+               for second in (-margin, margin)}
+    return offset((0.0, 0.0)), choices
 
 
 def earliest_limit(m):
