@@ -154,8 +154,9 @@ class Session:
         # Optional packet keys: taps, delay, ppm, phase and slip_at (one sample dropped)
         # shape the channel; f_tolerance bounds |f - foff| of the model in bins,
         # offset_tolerance replaces the intent check's bound on f and the header start
-        # where an echo pulls both, and
-        # advance is the e that the model must find;
+        # where an echo pulls both,
+        # advance is the e that the model must find, and erasures lets a zero LLR pass
+        # where two near-equal paths leave a subcarrier in a notch;
         # tx_sync, mod_field, m_field, reserved, padding and crc_flip make the packet
         # fail on purpose, and expect then names the failure. A packet
         # may also start at an absolute sample ("at") and so overlap the one
@@ -214,11 +215,11 @@ class Session:
                               "slip": "slip_at" in packet, "delay": packet.get("delay", 0.0),
                               "ppm": packet.get("ppm", 0.0),
                               "channel": "exact" if exact else "resampled",
-                              "strongest": max(taps, key=lambda tap: abs(tap[1]))[0]
-                              if taps else 0,
+                              "leading": leading_delay(taps),
                               "f_tolerance": packet.get("f_tolerance"),
                               "offset_tolerance": packet.get("offset_tolerance"),
                               "advance": packet.get("advance"),
+                              "erasures": bool(packet.get("erasures", False)),
                               "noise_free": plan.snr_db is None})
             position += nominal
             self.sent[-1]["end"] = position
@@ -338,10 +339,13 @@ class Session:
             elif sent["noise_free"]:
                 count = len(got["llrs"])
                 bits = sent["bits"][:count].reshape(-1)
-                hard = (np.concatenate(got["llrs"]) < 0).astype(np.int64) if count else bits
-                if not np.array_equal(hard, bits):
-                    errors = int(np.sum(hard != bits))
-                    problems.append(f"packet {sent['number']}: {errors} hard bit errors")
+                values = np.concatenate(got["llrs"]) if count else 1 - 2 * bits
+                wrong = (values < 0).astype(np.int64) != bits
+                if sent["erasures"]:
+                    wrong &= values != 0
+                if np.any(wrong):
+                    problems.append(f"packet {sent['number']}: {int(np.sum(wrong))} hard bit "
+                                    "errors")
         counters = self.receiver.counters
         header_errors = sum(1 for p in self.sent if p["expect"] == "header_error")
         if counters["header_error"] < header_errors:
@@ -589,10 +593,20 @@ def intent_tolerance(sent, n_chips):
     return 0.05 + (padding_symbol + 1) * n_chips * abs(sent["ppm"]) * 1e-6
 
 
+def leading_delay(taps):
+    """Delay of the path that the receiver follows: the earliest one within 2.5 dB of the
+    strongest and two or three samples ahead of it, else the strongest."""
+    if not taps:
+        return 0
+    strongest, amplitude = max(taps, key=lambda tap: abs(tap[1]))
+    near = [delay for delay, value in taps
+            if 4 * abs(value) > 3 * abs(amplitude) and 2 <= strongest - delay <= 3]
+    return min(near + [strongest])
+
+
 def intended_boundary(sent, n_chips):
     """Sample of the first header boundary as sent, through the delay and clock offset."""
-    # The receiver follows the strongest path.
-    return sent["start"] + (12 * n_chips + sent["delay"] + sent["strongest"]) \
+    return sent["start"] + (12 * n_chips + sent["delay"] + sent["leading"]) \
         / (1 + sent["ppm"] * 1e-6)
 
 
