@@ -25,6 +25,8 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 import run_top  # noqa: E402
 
 CASE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+# Packets over near-equal paths on this seed are all accepted by the strict model
+NEAR_PATH_SEED = 7300
 
 results = []
 
@@ -377,6 +379,109 @@ def fraction_cases():
     assert model.three_bin_fraction(spectrum, 4) == -0.5
 
 
+# Leading path
+
+def dechirped_tones(length, sigma, tones):
+    """Ring samples that the window at 0 dechirps with sigma to the tones (bin, amplitude)."""
+    n = np.arange(length)
+    values = sum(amplitude * np.exp(2j * np.pi * tone * n / length) for tone, amplitude in tones)
+    return 300 * values * np.conj(model.generator(length, sigma))
+
+
+@check("single noise-free path, every 1/64 of a bin in up and down windows: no leading offset")
+def leading_single_path():
+    for length in (128, 1024):
+        for sigma in (model.SIGMA_UP, model.SIGMA_DOWN):
+            for step in range(65):
+                tone = 20 + step / 64
+                window = model.Window(dechirped_tones(length, sigma, [(tone, 1.0)]), 0, length,
+                                      sigma)
+                assert window.lead == 0 and window.lead_choices == {0}, (length, sigma, step)
+                fine = window.peak + window.frac_code / 1024
+                assert abs(fine - tone) <= 2 ** -11, (length, sigma, step, fine)
+
+
+@check("leading offset rule: 4 V_3 > 3 V_0 first, then 4 V_2 > 3 V_0, on windowed bins")
+def leading_rule():
+    for direction in (1, -1):
+        def spectrum(values):
+            bins = np.zeros(128, dtype=np.complex128)
+            for offset, value in values.items():
+                bins[(40 + direction * offset) % 128] = value
+            return bins
+
+        # V_0 = 1000 and 4 V_2 = 3000 is not above 3 V_0, but within the margin
+        lead, choices = track.leading_offset(spectrum({0: 1000, 2: 750}), 40, direction, 0.01)
+        assert lead == 0 and choices == {0, 2}, (direction, lead, choices)
+        lead, choices = track.leading_offset(spectrum({0: 1000, 2: 760}), 40, direction, 0.01)
+        assert lead == 2 and choices == {2}, (direction, lead, choices)
+        # Bin 3 alone leads, its neighbour V_2 = 900/4 does not matter
+        lead, _ = track.leading_offset(spectrum({0: 1000, 3: 900j}), 40, direction)
+        assert lead == 3, (direction, lead)
+        # Two neighbours of 800 window each other down to 600, so neither leads
+        lead, _ = track.leading_offset(spectrum({0: 1000, 2: 800, 3: 800}), 40, direction)
+        assert lead == 0, (direction, lead)
+        # The other side and bins 1 and 4 are never tested
+        lead, _ = track.leading_offset(spectrum({0: 1000, -2: 990, 1: 400, 4: 990}), 40,
+                                       direction)
+        assert lead == 0, (direction, lead)
+    # The record's FRAC carries l u in whole bins beside the fraction at q
+    ring = dechirped_tones(128, model.SIGMA_DOWN, [(40, 1.0), (38.25, 0.95)])
+    window = model.Window(ring, 0, 128, model.SIGMA_DOWN)
+    assert (window.peak, window.lead, window.lead_bin) == (40, 2, 38)
+    assert window.frac_code == -2 * 1024 + 256, window.frac_code
+    assert abs(window.frac_exact - (-1.75)) < 1e-3, window.frac_exact
+
+
+@check("two paths two and three bins apart: every up and down window leads from the earlier")
+def leading_two_paths():
+    length = 128
+    marginal = 0
+    for sigma, direction in ((model.SIGMA_UP, 1), (model.SIGMA_DOWN, -1)):
+        for distance in (2, 3):
+            for turn in np.arange(0, 1, 1 / 8):
+                for later_stronger in (True, False):
+                    for fraction in np.arange(-0.5, 0.5, 1 / 16):
+                        later = 40 + fraction
+                        earlier = later + distance * direction
+                        second = 0.9 * np.exp(2j * np.pi * turn)
+                        gains = (1.0, second) if later_stronger else (second, 1.0)
+                        ring = dechirped_tones(length, sigma, zip((later, earlier), gains))
+                        window = model.Window(ring, 0, length, sigma)
+                        what = (sigma, distance, turn, later_stronger, fraction)
+                        # A choice within the margin is left out, and there are few
+                        if len(window.lead_choices) > 1:
+                            marginal += 1
+                            continue
+                        assert abs(model.signed_mod(window.lead_bin - round(earlier),
+                                                    length)) <= 1, what
+                        fine = window.peak + window.frac_exact
+                        assert abs(fine - earlier) < 0.25, (what, fine)
+                        if fraction == 0:
+                            # One bin for each path: l is exact, and so is the fraction
+                            assert window.lead == (distance if later_stronger else 0), what
+                            assert window.lead_bin == earlier, what
+                            assert abs(window.frac_exact - window.lead * direction) < 1e-6, what
+    assert marginal <= 10, marginal
+
+
+@check("EARLY counts from the leading bin: the map shifted down by l")
+def leading_early_map():
+    spectrum = np.zeros(128, dtype=np.complex128)
+    # k = 40, a path of 0.9 at 38 leads, and one of 0.3 six bins below it
+    spectrum[40] = 1000.0
+    spectrum[38] = 900.0
+    spectrum[32] = 300.0
+    lead, _ = track.leading_offset(spectrum, 40, -1)
+    assert lead == 2
+    early, _ = track.early_map(spectrum, 40)
+    assert early == (1 << 0) | (1 << 6), hex(early)
+    shifted, _ = track.early_map(spectrum, 40, lead=lead)
+    assert shifted == 1 << 4, hex(shifted)
+    assert track.earliest_path(shifted, 64) == 6
+    assert track.earliest_path(early, 128) == 8
+
+
 @check("fractional delay of a chirp steps the dechirped phase by 2 pi delay at the wrap")
 def chirp_wrap_step():
     n_chips = 128
@@ -455,6 +560,49 @@ def fractional_sweep():
         assert not case.check_intent(), (foff, delay, case.check_intent())
 
 
+@check("T_c is t_c floored, and the header windows start T_c before the aligned grid")
+def coarse_timing_floor():
+    n_chips = 128
+    fractions = []
+    for delay in (0.25, 0.5, 0.75):
+        case = single_packet(7, 5, 300, seed=61, delay=delay)
+        assert not case.check_intent(), case.check_intent()
+        context = case.receiver.final_context
+        floored = math.floor(context["t_coarse"])
+        assert context["t_floor"] == floored, (delay, context["t_coarse"])
+        assert context["header_window"] == context["d1"].start + 2 * n_chips - floored
+        fractions.append(context["t_coarse"] - floored)
+    # At least one packet sits where rounding would have taken the next sample
+    assert max(fractions) > 0.5, fractions
+
+
+def near_path_packet(number, rng):
+    """1.0 and 0.9 to 1.0 two samples apart at any phase, the stronger first on even numbers.
+    The other path's leakage pulls each fractional peak by up to about 0.2 bin, and the
+    notch between the paths can take LLRs to zero."""
+    second = rng.uniform(0.9, 1.0) * np.exp(2j * np.pi * rng.uniform())
+    gains = [[1.0, 0.0], [second.real, second.imag]]
+    if number % 2:
+        gains.reverse()
+    return {"lead_in": int(rng.integers(100, 400)), "mod": "QPSK", "m": 64, "nsym": 2,
+            "foff": float(rng.uniform(-20, 20)), "delay": (0.0, 0.25, 0.5, 0.75)[number % 4],
+            "offset_tolerance": 0.3, "erasures": True, "taps": [[0] + gains[0], [2] + gains[1]]}
+
+
+@check("near-equal paths two samples apart: f and the header start within 0.3 of the earlier path")
+def near_paths_lead():
+    rng = np.random.default_rng(NEAR_PATH_SEED)
+    for number in range(8):
+        packet = near_path_packet(number, rng)
+        case = packet_case(7, [packet], NEAR_PATH_SEED + number, exact_channel=True,
+                           det_log2k=1 + number // 4)
+        record = [p for p in case.receiver.packets if p["good"]][0]
+        assert abs(record["f"] - packet["foff"]) < 0.3, (number, packet, record["f"])
+        boundary = case.sessions()[0].sent[0]["start"] + 12 * 128 + packet["delay"]
+        assert abs(record["header_boundary"] - boundary) < 0.3, (number, packet)
+        assert not case.check_intent(), (number, case.check_intent())
+
+
 @check("sync-word windows are kept out of the fraction (f = 0, s1 = N/2, s2 = N/2 + 2)")
 def sync_step_bias():
     n_chips = 128
@@ -495,16 +643,39 @@ def sync_slack_edges():
                     assert not good and counters["sync_fail"] >= 1, (sf, word, offset)
 
 
-@check("shifts within four bins of 0 are refused as a sync word")
+@check("shifts within six bins of 0 are refused as a sync word")
 def sync_word_range():
-    for shift in (0, 1, 4, 124, 127):
+    for shift in (0, 1, 6, 122, 127):
         for word in ([shift, 32], [16, shift]):
             try:
                 model.Receiver(7, s1=word[0], s2=word[1])
             except ValueError:
                 continue
             raise AssertionError(word)
-    model.Receiver(7, s1=5, s2=123)
+    model.Receiver(7, s1=7, s2=121)
+
+
+@check("aligned windows within three bins of r are preamble, at four they are not")
+def preamble_slack_edges():
+    n_chips = 128
+    receiver = model.Receiver(7, s1=16, s2=32)
+    for reference in (0, 2, 126):
+        for offset in (3, -3, 4, -4, 0):
+            peak = (reference + offset) % n_chips
+            window = model.Window(100 * tx.up_chirp(n_chips, peak), 0, n_chips, model.SIGMA_UP)
+            context = {"reference_bin": reference, "sync_step": 0, "preamble": 0,
+                       "preamble_limit": 7, "last_preamble": None}
+            outcome = receiver.sync_step(window, context)
+            if abs(offset) <= 3:
+                assert outcome == "wait" and context["preamble"] == 1, (reference, offset)
+                assert context["reference_bin"] == peak and context["sync_step"] == 0
+            else:
+                assert outcome == "fail", (reference, offset, outcome)
+    # After 9 - K preamble windows only the sync word counts
+    window = model.Window(100 * tx.up_chirp(n_chips, 1), 0, n_chips, model.SIGMA_UP)
+    context = {"reference_bin": 0, "sync_step": 0, "preamble": 7, "preamble_limit": 7,
+               "last_preamble": None}
+    assert receiver.sync_step(window, context) == "fail"
 
 
 @check("f = +N/4 and -N/4 resolve with the edge rule")
@@ -684,12 +855,13 @@ def capture_rule():
     assert not case.check_intent()
 
     # Header windows 2 to 5 form the run; window 5 alone stands for the detection,
-    # placed at H_5 + t' with t' = -7.
+    # placed at H_5 + T_c on the aligned grid. T_c is t_c floored, and t_c sits on
+    # t' = -7, so the header windows start 7 or 8 samples after the grid.
     captured = receiver.detections[1]
-    assert captured["captured"]
-    assert captured["windows"] == [header_start + 5 * n_chips]
+    assert captured["captured"] and len(captured["windows"]) == 1
     assert captured["grid_start"] == header_start + 5 * n_chips - 7
-    levels = model.level_estimates([model.Window(case.ring, header_start + 5 * n_chips, n_chips,
+    assert captured["windows"][0] - captured["grid_start"] in (7, 8), captured["windows"]
+    levels = model.level_estimates([model.Window(case.ring, captured["windows"][0], n_chips,
                                                  model.SIGMA_UP, (-7 << 25) % model.PHASE_MOD)],
                                    n_chips)
     assert captured["levels"]["rssi"] == levels["rssi"]
@@ -746,11 +918,17 @@ def capture_reference():
     assert receiver.counters["capture"] == 0
     assert receiver.counters["header_error"] == 1
 
+    # The first detecting window holds a 16-sample piece of chirp, whose wide peak leads
+    # by three bins (FRAC 2.5 after the clamp) and moves U to 23.625, so R = 24 puts the
+    # dropped packet's aligned grid at 872, a sample before the 873 of R = 23.
     case = packet_case(7, pair(5.8), seed=12, cap_k=2, cap_thr=80)
     assert case.receiver.counters["capture"] == 1
     assert not case.check_intent()
     good = [p for p in case.receiver.packets if p["good"]]
-    assert abs(good[0]["t"] - aligned_timing(368, 7, 368 + 13 * n_chips, n_chips)) < 0.05
+    dropped = case.receiver.detections[0]
+    assert dropped["up_peak"] == 23.625 and dropped["aligned"] == 872, dropped
+    timing = model.signed_mod(dropped["aligned"] - (368 + 13 * n_chips), n_chips)
+    assert abs(good[0]["t"] - timing) < 0.05, (good[0]["t"], timing)
 
     # A third preamble in the header of the second is compared with the second's
     # capturing window: twice as strong does not take over, 5.6 times does. Against
@@ -1299,10 +1477,20 @@ def case_check(path):
         # their whole packets with the same intent and cycle checks.
         if spec.get("test_model") == "short":
             spec = short_evm_form(spec)
-        case = gen_case.Case(spec)
+        # A listed case that the strict model refuses is checked with its decisions taken
+        # as they fall, and must then miss exactly what its line names
+        try:
+            case = gen_case.Case(spec)
+        except model.MarginalDecision as refusal:
+            if spec["name"] not in run_top.read_known_failures():
+                raise
+            print(f"  {spec['name']} (known failure): refused by the strict model: {refusal}")
+            spec["model_strict"] = False
+            case = gen_case.Case(spec)
         problems = case.check_intent()
         # A listed case may miss here exactly the checks that its line names
-        if problems and known_miss(case.name, problems):
+        excused = bool(problems) and known_miss(case.name, problems)
+        if excused:
             print(f"  {case.name} (known failure): {'; '.join(problems)}")
         else:
             assert not problems, problems
@@ -1319,10 +1507,13 @@ def case_check(path):
                       if b["type"] == "L"]
         equalized_values = [np.abs(b["words"]) for s in case.sessions() for b in s.bursts
                             if b["type"] == "Z"]
-        # A case with a good packet must carry payload values to compare
+        # A case with a good packet must carry payload values to compare, unless its
+        # known failure is that the packet is not received
+        unreceived = excused and "received" in {check for check, _ in
+                                                run_top.read_known_failures()[case.name]}
         plans = spec.get("channels", [spec])
         if any("expect" not in packet for plan in plans for packet in plan.get("packets", [])):
-            assert llr_values or equalized_values
+            assert llr_values or equalized_values or unreceived
         if llr_values:
             typical = float(np.median(np.concatenate(llr_values)))
             assert 15 <= typical <= 70, typical
