@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
-"""Outcomes of noise-free packets over two-path channels in the model, by flavour and sync slack."""
+"""Outcomes of noise-free packets over two-path channels in the model, by flavour."""
 
 import argparse
 import collections
 import concurrent.futures
+import json
 import pathlib
 import sys
 
@@ -43,6 +44,31 @@ def near_paths(count, seed, quarter):
                        "nsym": 2, "taps": [[0, complex(first).real, complex(first).imag],
                                            [2, complex(second).real, complex(second).imag]]})
     return trials
+
+
+def near_paths_case(name, seed, channels, per_channel):
+    """Top-level case of near-path packets drawn as above at any phase, each channel taking
+    per_channel of them in a row"""
+    trials = near_paths(channels * per_channel, seed, False)
+    spec = {"name": name, "build": "default", "max_cycles": 0, "sink_ready_pct": 100,
+            "seed": seed, "sf": 7, "gap": 192, "sync_word": SYNC_WORDS[7], "par_thr": 160,
+            "gain": 256, "llr_shift": 15, "amplitude": 1700000, "exact_channel": True,
+            "tail": 512, "channels": []}
+    for channel in range(channels):
+        packets = []
+        for trial in trials[channel * per_channel:(channel + 1) * per_channel]:
+            packet = {key: trial[key] for key in ("lead_in", "delay", "foff", "nsym", "taps")}
+            packet.update({"mod": "QPSK", "m": 64, "offset_tolerance": 0.3, "erasures": True})
+            packets.append(packet)
+        spec["channels"].append({"channel": channel, "det_log2k": 1 + channel % 2,
+                                 "packets": packets})
+    case = gen_case.Case(spec)
+    problems = case.check_intent()
+    if problems:
+        raise ValueError("; ".join(problems))
+    case.stim_lines()
+    spec["max_cycles"] = -(-case.required_cycles // 100000) * 100000
+    return spec
 
 
 def single_echoes(sf, count, seed):
@@ -94,24 +120,17 @@ def outcome(receiver, bits):
 
 
 def run_trial(arguments):
-    """Outcomes of one packet for each flavour and slack, and whether strict refuses it"""
+    """Outcomes of one packet for each flavour, and whether strict refuses it"""
     trial, seed = arguments
     case = gen_case.Case(spec_of(trial, seed))
     session = case.sessions()[0]
     bits = session.sent[0]["bits"]
     results = {}
-    for slack in (1, model.SYNC_SLACK):
-        for precision in (model.PRECISION_HARDWARE, model.PRECISION_DOUBLE):
-            model_slack = model.SYNC_SLACK
-            model.SYNC_SLACK = slack
-            try:
-                receiver = model.Receiver(trial["sf"], trial["det_log2k"], 160,
-                                          *SYNC_WORDS[trial["sf"]], 15, precision=precision,
-                                          strict=False)
-                receiver.run(session.ring)
-            finally:
-                model.SYNC_SLACK = model_slack
-            results[(precision, slack)] = outcome(receiver, bits)
+    for precision in (model.PRECISION_HARDWARE, model.PRECISION_DOUBLE):
+        receiver = model.Receiver(trial["sf"], trial["det_log2k"], 160, *SYNC_WORDS[trial["sf"]],
+                                  15, precision=precision, strict=False)
+        receiver.run(session.ring)
+        results[precision] = outcome(receiver, bits)
     try:
         strict = model.Receiver(trial["sf"], trial["det_log2k"], 160, *SYNC_WORDS[trial["sf"]],
                                 15)
@@ -130,7 +149,25 @@ def main():
     parser.add_argument("--seed", type=int, default=2700)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--show", action="store_true", help="print every packet's outcomes")
+    parser.add_argument("--write-case", metavar="PATH",
+                        help="write a top-level case of near-path packets on --seed instead")
+    parser.add_argument("--case-size", type=int, nargs=2, default=[4, 4],
+                        metavar=("CHANNELS", "PACKETS"), help="channels and packets of each")
     args = parser.parse_args()
+
+    # The first seed from --seed on whose packets the strict model accepts and receives
+    if args.write_case:
+        path = pathlib.Path(args.write_case)
+        for seed in range(args.seed, args.seed + 100):
+            try:
+                spec = near_paths_case(path.stem, seed, *args.case_size)
+            except (model.MarginalDecision, ValueError) as error:
+                print(f"seed {seed}: {error}")
+                continue
+            path.write_text(json.dumps(spec, indent=2) + "\n")
+            print(f"seed {seed}: written to {path}, max_cycles {spec['max_cycles']}")
+            return 0
+        return 1
 
     groups = [("report channel", report_channel()),
               ("near paths SF7, quarter turn", near_paths(args.near, args.seed, True)),
@@ -147,11 +184,10 @@ def main():
                 if args.show:
                     print(f"  {name}: {trial} {results}")
             print(f"{name}, {len(trials)} packets")
-            for key in sorted(tallies, key=str):
-                label = key if isinstance(key, str) else f"{key[0]}, slack {key[1]}"
+            for key in sorted(tallies):
                 counts = ", ".join(f"{tallies[key][value]} {value}"
                                    for value in OUTCOMES + ("refused",) if tallies[key][value])
-                print(f"  {label}: {counts}")
+                print(f"  {key}: {counts}")
     return 0
 
 
