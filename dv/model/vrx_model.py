@@ -1,6 +1,5 @@
 """Valetudinary-RX reference receiver: exact ingest, float64 receive algorithm."""
 
-import itertools
 import math
 
 import numpy as np
@@ -168,9 +167,10 @@ def fraction_code(fraction):
 
 class Window:
     """One transform, its peak, and FRAC as the record carries it: the leading offset l u
-    plus the three-bin estimate on the leading bin."""
+    plus the three-bin estimate on the leading bin. Search windows (leading False) keep
+    l = 0."""
 
-    def __init__(self, ring, start, length, sigma, nu=0, phi0=0):
+    def __init__(self, ring, start, length, sigma, nu=0, phi0=0, leading=True):
         self.start = start
         self.length = length
         self.product = ring[start:start + length] * generator(length, sigma, nu, phi0)
@@ -179,7 +179,7 @@ class Window:
         self.peak = int(np.argmax(self.power))
         self.peak_power = float(self.power[self.peak])
         self.total = float(self.power.sum())
-        self.direction = {SIGMA_UP: 1, SIGMA_DOWN: -1}.get(sigma, 0)
+        self.direction = {SIGMA_UP: 1, SIGMA_DOWN: -1}.get(sigma, 0) if leading else 0
         self.lead, self.lead_choices = self.leading_offset(self.peak)
         self.lead_bin = (self.peak + self.lead * self.direction) % length
         self.frac_exact, self.frac_code = self.leading_frac(self.lead)
@@ -216,10 +216,9 @@ class Window:
                 raise MarginalDecision(
                     f"{what}: bins {self.peak} and {int(k)} tie within 1% at {self.start}")
 
-    def check_fine_peak(self, what, decided=True):
+    def check_fine_peak(self, what):
         """Fail when the leading offset sits within the margin of its threshold, or when a
-        bin within 1% of the peak power would lead more than one bin away. Without decided
-        the window's own offset may go either way, and the caller follows every choice.
+        bin within 1% of the peak power would lead more than one bin away.
 
         Leading bins next to each other may swap, because the fractional peak is the same
         either way.
@@ -228,7 +227,7 @@ class Window:
             return
         if self.peak_power <= 0:
             raise MarginalDecision(f"{what}: empty window at {self.start}")
-        if decided and len(self.lead_choices) > 1:
+        if len(self.lead_choices) > 1:
             raise MarginalDecision(f"{what}: leading offset {sorted(self.lead_choices)} "
                                    f"within 1% of 4 V_i = 3 V_0 at {self.start}")
         close = np.nonzero(self.power >= (1 - MARGIN) * self.peak_power)[0]
@@ -241,7 +240,7 @@ class Window:
                 raise MarginalDecision(
                     f"{what}: bins {self.peak} and {int(k)} tie within 1% at {self.start} "
                     f"and lead to {self.lead_bin} and {lead_bin % self.length}")
-        self.fine_checked = decided
+        self.fine_checked = True
 
     def error_bounds(self):
         exponent = block_exponent(self.product)
@@ -389,10 +388,7 @@ class Receiver:
         self.exact = precision == PRECISION_DOUBLE
         self.strict = strict
         self.par_thr = par_thr
-        for shift in (s1, s2):
-            if self.within(shift, 0, PREAMBLE_SLACK + SYNC_SLACK):
-                raise ValueError(f"sync word {s1}, {s2}: each shift must lie more than "
-                                 f"{PREAMBLE_SLACK + SYNC_SLACK} bins from 0 modulo N")
+        # A shift within six bins of 0 is taken as written, and the preamble test wins
         self.s1 = s1
         self.s2 = s2
         self.llr_shift = llr_shift
@@ -414,17 +410,12 @@ class Receiver:
     def within(self, a, b, bins):
         return abs(signed_mod(a - b, self.n_chips)) <= bins
 
-    def fine_peak(self, window, lead=None):
-        """Peak bin plus FRAC, exact in 2^-10 bin in the hardware flavour. With lead, the
-        fractional peak that that leading offset would give, unchecked."""
-        if lead is not None:
-            exact, code = window.leading_frac(lead)
-        else:
-            self.check_fine_peak(window, "fractional peak")
-            exact, code = window.frac_exact, window.frac_code
+    def fine_peak(self, window):
+        """Peak bin plus FRAC, exact in 2^-10 bin in the hardware flavour."""
+        self.check_fine_peak(window, "fractional peak")
         if self.exact:
-            return window.peak + exact
-        return window.peak + code / float(1 << FRAC_BITS)
+            return window.peak + window.frac_exact
+        return window.peak + window.frac_code / float(1 << FRAC_BITS)
 
     def check_peak(self, window, label, what):
         if self.strict:
@@ -479,7 +470,7 @@ class Receiver:
             if state == STATE_SEARCH:
                 if position + n_chips > length:
                     break
-                window = Window(ring, position, n_chips, SIGMA_UP)
+                window = Window(ring, position, n_chips, SIGMA_UP, leading=False)
                 if self.par_flag(window):
                     first = run[0].peak if run else None
                     self.check_peak(window, lambda k: first is not None
@@ -607,22 +598,9 @@ class Receiver:
         if self.strict and self.grid_uncertain:
             raise MarginalDecision("the search grid after the last packet may sit a sample "
                                    "apart in the hardware")
-        log2_count = None if self.exact else self.det_log2k
-        up_peak = average_peak(run[0].peak, [self.fine_peak(w, w.lead) for w in run],
-                               self.n_chips, log2_count)
-        # A leading offset near its threshold moves only U, so the offset solution is
-        # checked with every U that the choices give instead of refusing the case.
-        others = set()
-        if self.strict:
-            for window in run:
-                window.check_fine_peak("detecting window", decided=False)
-            choices = [[self.fine_peak(w, lead) for lead in sorted(w.lead_choices)]
-                       for w in run]
-            others = {average_peak(run[0].peak, list(peaks), self.n_chips, log2_count)
-                      for peaks in itertools.product(*choices)} - {up_peak}
-        context = self.acquire(run, position, up_peak, self.k_windows)
-        context["up_alternatives"] = sorted(others)
-        return context
+        up_peak = average_peak(run[0].peak, [self.fine_peak(w) for w in run], self.n_chips,
+                               None if self.exact else self.det_log2k)
+        return self.acquire(run, position, up_peak, self.k_windows)
 
     def acquire(self, windows, grid_start, up_peak, count, captured=False):
         """Align on the up-chirp peak U of the detecting window at grid_start.
@@ -871,41 +849,34 @@ class Receiver:
         u_prime = self.aligned_peak(context)
         f = context["f"]
         t = context["t_prime"] + context["alignment"]
-        # Each alternative is the forced decisions, the move of the aligned grid in samples
-        # and U - R for a packet without an aligned preamble window.
         others = []
-        same = context["u_prime"]
         if self.near(abs(context["s"] - self.n_chips / 2), 1):
-            others.append(({"edge": not context["edge"]}, 0, same))
+            others.append(({"edge": not context["edge"]}, 0))
         if context["edge"]:
             early, _, late = context["down"]
             if abs(late.peak_power - early.peak_power) <= MARGIN * max(late.peak_power,
                                                                       early.peak_power):
-                others.append(({"edge": True, "positive": not context["positive"]}, 0, same))
+                others.append(({"edge": True, "positive": not context["positive"]}, 0))
         # T_c = floor(t_c) may come out one lower just above an integer, one higher just below
         fraction = context["t_coarse"] - math.floor(context["t_coarse"])
         if self.near(fraction, 0) or self.near(fraction, 1):
             step = -1 if fraction < 0.5 else 1
-            others.append(({"floored": context["t_floor"] + step}, 0, same))
+            others.append(({"floored": context["t_floor"] + step}, 0))
         up_peak = context["up_peak"]
         if self.near(up_peak - math.floor(up_peak), 0.5):
             # The other R moves every aligned window by one sample.
             shift = 1 if up_peak - math.floor(up_peak) >= 0.5 else -1
-            others.append(({}, shift, context["u_prime"] + shift))
-        for other in context.get("up_alternatives", []):
-            alignment = int(math.floor(other + 0.5))
-            shift = signed_mod(context["alignment"] - alignment, self.n_chips)
-            if shift or context["last_preamble"] is None:
-                others.append(({}, shift, other - alignment))
-        for forced, shift, moved_prime in others:
+            others.append(({}, shift))
+        for forced, shift in others:
             moved = u_prime
-            last = context["last_preamble"]
-            if last is None:
-                moved = moved_prime
-            elif shift:
-                moved = signed_mod(self.fine_peak(Window(ring, last.start + shift,
-                                                         self.n_chips, SIGMA_UP)),
-                                   self.n_chips)
+            if shift:
+                last = context["last_preamble"]
+                if last is None:
+                    moved = context["u_prime"] + shift
+                else:
+                    moved = signed_mod(self.fine_peak(Window(ring, last.start + shift,
+                                                             self.n_chips, SIGMA_UP)),
+                                       self.n_chips)
             try:
                 f_other, t_other = self.evaluate(ring, a_j + shift, moved, **forced)
             except IndexError:
@@ -914,7 +885,7 @@ class Receiver:
             if abs(f_other - f) > SPREAD_LIMIT or abs(t_other - t) > SPREAD_LIMIT:
                 raise MarginalDecision(
                     f"offset solution at A_j = {a_j} moves to f {f_other:.4f}, t {t_other:.4f} "
-                    f"from {f:.4f}, {t:.4f} with {forced or 'another U'}")
+                    f"from {f:.4f}, {t:.4f} with {forced or 'the other R'}")
 
     def aligned_peak(self, context):
         """U' of the solution: the last aligned preamble window, else U - R."""
