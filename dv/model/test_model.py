@@ -388,6 +388,21 @@ def dechirped_tones(length, sigma, tones):
     return 300 * values * np.conj(model.generator(length, sigma))
 
 
+@check("search windows keep l = 0, where a tenth of a chirp would lead by three bins")
+def leading_search_windows():
+    n_chips = 128
+    ring = np.concatenate([np.zeros(n_chips - 13), 100 * tx.up_chirp(n_chips, 23)])
+    aligned = model.Window(ring, 0, n_chips, model.SIGMA_UP)
+    search = model.Window(ring, 0, n_chips, model.SIGMA_UP, leading=False)
+    assert aligned.lead == 3 and search.lead == 0, (aligned.lead, search.lead)
+    assert search.frac_code == model.fraction_code(model.three_bin_fraction(search.spectrum,
+                                                                            search.peak))
+    # The first detecting window of this packet holds 16 samples of its preamble
+    case = single_packet(7, 7, 368, mod="QPSK", seed=12)
+    detection = case.receiver.detections[0]
+    assert detection["windows"][0] == 256 and detection["up_peak"] == 23.0, detection
+
+
 @check("single noise-free path, every 1/64 of a bin in up and down windows: no leading offset")
 def leading_single_path():
     for length in (128, 1024):
@@ -643,16 +658,21 @@ def sync_slack_edges():
                     assert not good and counters["sync_fail"] >= 1, (sf, word, offset)
 
 
-@check("shifts within six bins of 0 are refused as a sync word")
-def sync_word_range():
-    for shift in (0, 1, 6, 122, 127):
-        for word in ([shift, 32], [16, shift]):
-            try:
-                model.Receiver(7, s1=word[0], s2=word[1])
-            except ValueError:
-                continue
-            raise AssertionError(word)
-    model.Receiver(7, s1=7, s2=121)
+@check("a sync word within six bins of 0 is taken as written, and the preamble test wins")
+def sync_word_near_zero():
+    n_chips = 128
+    receiver = model.Receiver(7, s1=2, s2=125)
+    window = model.Window(100 * tx.up_chirp(n_chips, 2), 0, n_chips, model.SIGMA_UP)
+    context = {"reference_bin": 0, "sync_step": 0, "preamble": 0, "preamble_limit": 7,
+               "last_preamble": None}
+    assert receiver.sync_step(window, context) == "wait" and context["preamble"] == 1
+    assert context["reference_bin"] == 2 and context["sync_step"] == 0
+    # Once the preamble windows are used up the same peak is s1, and s2 follows
+    context = {"reference_bin": 0, "sync_step": 0, "preamble": 7, "preamble_limit": 7,
+               "last_preamble": None}
+    assert receiver.sync_step(window, context) == "wait" and context["sync_step"] == 1
+    window = model.Window(100 * tx.up_chirp(n_chips, 125), 0, n_chips, model.SIGMA_UP)
+    assert receiver.sync_step(window, context) == "down"
 
 
 @check("aligned windows within three bins of r are preamble, at four they are not")
@@ -918,17 +938,11 @@ def capture_reference():
     assert receiver.counters["capture"] == 0
     assert receiver.counters["header_error"] == 1
 
-    # The first detecting window holds a 16-sample piece of chirp, whose wide peak leads
-    # by three bins (FRAC 2.5 after the clamp) and moves U to 23.625, so R = 24 puts the
-    # dropped packet's aligned grid at 872, a sample before the 873 of R = 23.
     case = packet_case(7, pair(5.8), seed=12, cap_k=2, cap_thr=80)
     assert case.receiver.counters["capture"] == 1
     assert not case.check_intent()
     good = [p for p in case.receiver.packets if p["good"]]
-    dropped = case.receiver.detections[0]
-    assert dropped["up_peak"] == 23.625 and dropped["aligned"] == 872, dropped
-    timing = model.signed_mod(dropped["aligned"] - (368 + 13 * n_chips), n_chips)
-    assert abs(good[0]["t"] - timing) < 0.05, (good[0]["t"], timing)
+    assert abs(good[0]["t"] - aligned_timing(368, 7, 368 + 13 * n_chips, n_chips)) < 0.05
 
     # A third preamble in the header of the second is compared with the second's
     # capturing window: twice as strong does not take over, 5.6 times does. Against
