@@ -179,6 +179,7 @@ class Window:
         self.peak = int(np.argmax(self.power))
         self.peak_power = float(self.power[self.peak])
         self.total = float(self.power.sum())
+        self.leading = leading
         self.direction = {SIGMA_UP: 1, SIGMA_DOWN: -1}.get(sigma, 0) if leading else 0
         self.lead, self.lead_choices = self.leading_offset(self.peak)
         self.lead_bin = (self.peak + self.lead * self.direction) % length
@@ -411,8 +412,10 @@ class Receiver:
         return abs(signed_mod(a - b, self.n_chips)) <= bins
 
     def fine_peak(self, window):
-        """Peak bin plus FRAC, exact in 2^-10 bin in the hardware flavour."""
-        self.check_fine_peak(window, "fractional peak")
+        """Peak bin plus FRAC, exact in 2^-10 bin in the hardware flavour. A search window
+        is checked only by the labels of its run."""
+        if window.leading:
+            self.check_fine_peak(window, "fractional peak")
         if self.exact:
             return window.peak + window.frac_exact
         return window.peak + window.frac_code / float(1 << FRAC_BITS)
