@@ -151,7 +151,7 @@ def main():
     parser.add_argument("--show", action="store_true", help="print every packet's outcomes")
     parser.add_argument("--write-case", metavar="PATH",
                         help="write a top-level case of near-path packets on --seed instead")
-    parser.add_argument("--case-size", type=int, nargs=2, default=[4, 4],
+    parser.add_argument("--case-size", type=int, nargs=2, default=[4, 8],
                         metavar=("CHANNELS", "PACKETS"), help="channels and packets of each")
     args = parser.parse_args()
 
