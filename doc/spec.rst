@@ -560,7 +560,8 @@ solution is made after D1:
 
 1. With the fractional peak D1 and ``s = (U' + D1) mod N`` in ``[0, N)``, the
    coarse frequency is ``f_c = s/2`` when ``s/2 <= N/4`` and ``s/2 - N/2``
-   otherwise, ``t_c = U' - f_c`` and ``T_c = floor(t_c)``.
+   otherwise, ``t_c = U' - f_c`` and ``T_c = floor(t_c)`` at SF 7 to 10, or
+   ``floor(t_c + 1/2)`` at SF 11 and 12 (see Header for the reason).
 2. When s is within one bin of N/2, the peaks cannot tell f from ``f - N/2``.
    E2 is transformed, and the window that lies wholly inside the two
    down-chirps holds an unbroken chirp while the other holds only about half
@@ -613,11 +614,16 @@ Header
 Header symbol h starts at ``H_h = A_{j+2+h} - T_c`` and is up-dechirped with the
 coarse frequency offset removed, ``nu = -f_c 2^32 / N``, which is f_c in
 2^-8 bin shifted left by ``24 - SF`` bits, so its fraction is removed as well.
-The leading path then peaks at ``t_c - T_c``, which lies in ``[0, 1)`` bin
-above the symbol's bin 4v, and a path two samples later at up to two bins
-below it. The symbol decision (see Waveform) takes bins ``4v - 2`` to
-``4v + 1``, so both paths give the same value.
-With T_c rounded instead of floored, the later path could fall on ``4v - 3``.
+At SF 7 to 10 the leading path then peaks at ``t_c - T_c``, which lies in
+``[0, 1)`` bin above the symbol's bin 4v, and a path two samples later at up
+to two bins below it. The symbol decision (see Waveform) takes bins
+``4v - 2`` to ``4v + 1``, so both paths give the same value. With T_c rounded
+the later path could fall on ``4v - 3``. At SF 11 and 12 a sample clock
+offset of 20 ppm moves the peaks by up to 0.5 and 1.1 bins between the last
+aligned window and the last header symbol, which would push a floored peak
+past ``4v + 1``, so there T_c is rounded and the leading path peaks within
+half a bin of 4v. A path two samples behind an equal leading one then loses
+about one packet in 15 at the header at SF 12 (``make sync-echo-study``).
 After eight symbols the header is checked. A good header sends the metadata
 burst and moves to TRAINING. A bad header counts a header error and returns
 the channel to SEARCH, starting a fresh grid at ``H_7 + N``.

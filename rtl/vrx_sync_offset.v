@@ -130,8 +130,14 @@ module vrx_sync_offset (
   wire sum_edge = (sum_wide >= half_fine - one_bin) & (sum_wide <= half_fine + one_bin);
   wire sum_low = (sum_wide <= half_fine);
 
-  // t_c = U' - f_c, and T_c = floor(t_c) drops its fraction bits
+  // t_c = U' - f_c. T_c = floor(t_c) drops its fraction bits, but at SF 11 and 12
+  // it is floor(t_c + 1/2), because the sample clock can move the header peaks by
+  // a bin there and they must start centred.
   wire [VAL_W-1:0] time_coarse = up_double - coarse_reg;
+  wire time_centred = (sf > 4'd10);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [VAL_W-1:0] time_biased = time_reg + {{(VAL_W - 11) {1'b0}}, time_centred, 10'd0};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // F_D is the peak taken nearest f_c - (t_c - T_c) - c, modulo N
   wire [VAL_W-1:0] nearest_raw = (peak_double - target_reg) & full_mask;
@@ -229,7 +235,7 @@ module vrx_sync_offset (
       end
 
       O_FLOOR: begin
-        tc_next   = time_reg[ROUND_W+10:11];
+        tc_next   = time_biased[ROUND_W+10:11];
         base_next = coarse_reg - time_reg;
         step_next = O_TARGET;
       end
