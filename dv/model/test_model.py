@@ -575,7 +575,7 @@ def fractional_sweep():
         assert not case.check_intent(), (foff, delay, case.check_intent())
 
 
-@check("T_c is t_c floored, and the header windows start T_c before the aligned grid")
+@check("T_c is t_c floored at SF7, and the header windows start T_c before the aligned grid")
 def coarse_timing_floor():
     n_chips = 128
     fractions = []
@@ -584,11 +584,46 @@ def coarse_timing_floor():
         assert not case.check_intent(), case.check_intent()
         context = case.receiver.final_context
         floored = math.floor(context["t_coarse"])
-        assert context["t_floor"] == floored, (delay, context["t_coarse"])
+        assert context["t_whole"] == floored, (delay, context["t_coarse"])
         assert context["header_window"] == context["d1"].start + 2 * n_chips - floored
         fractions.append(context["t_coarse"] - floored)
     # At least one packet sits where rounding would have taken the next sample
     assert max(fractions) > 0.5, fractions
+
+
+@check("T_c is t_c rounded half up at SF 11 and 12, and the header windows start T_c "
+       "before the aligned grid")
+def coarse_timing_rounded():
+    for sf in (11, 12):
+        n_chips = 1 << sf
+        fractions = []
+        for delay in (0.2, 0.45, 0.7):
+            case = single_packet(sf, 5, 300, seed=62, delay=delay)
+            assert not case.check_intent(), (sf, delay, case.check_intent())
+            context = case.receiver.final_context
+            rounded = math.floor(context["t_coarse"] + 0.5)
+            assert context["t_whole"] == rounded, (sf, delay, context["t_coarse"])
+            assert context["header_window"] == context["d1"].start + 2 * n_chips - rounded
+            fractions.append(context["t_coarse"] - math.floor(context["t_coarse"]))
+        # Both sides of the half, so that one packet differs from the floor
+        assert min(fractions) < 0.5 < max(fractions), (sf, fractions)
+
+
+@check("the other T_c is tried within 2^-8 of an integer at SF 7 to 10 and of a half at "
+       "SF 11 and 12")
+def coarse_timing_boundary():
+    near = model.FINE_MARGIN / 2
+    for sf, boundary in ((7, 0.0), (10, 0.0), (11, 0.5), (12, 0.5)):
+        receiver = model.Receiver(sf)
+        edge = 3 + boundary
+        assert receiver.coarse_whole(edge + near) == 4 - (boundary == 0), sf
+        assert receiver.coarse_other(edge + near) == receiver.coarse_whole(edge + near) - 1
+        assert receiver.coarse_other(edge - near) == receiver.coarse_whole(edge - near) + 1
+        assert receiver.coarse_whole(edge - near) == 3 - (boundary == 0), sf
+        for t_coarse in (edge + 2 * model.FINE_MARGIN, edge - 2 * model.FINE_MARGIN,
+                         edge + 0.5, -edge - 0.5):
+            assert receiver.coarse_other(t_coarse) is None, (sf, t_coarse)
+        assert model.Receiver(sf, strict=False).coarse_other(edge + near) is None
 
 
 def near_path_packet(number, rng):

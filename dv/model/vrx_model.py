@@ -26,6 +26,7 @@ FRAC_BITS = 10
 SOLUTION_BITS = 11
 REPORT_BITS = 8
 FRAC_LIMIT = 1 << (FRAC_BITS - 1)
+FLOOR_MAX_SF = 10
 # A rounding or comparison closer than this to its boundary may go either way in the hardware
 FINE_MARGIN = 2.0 ** -8
 # Alternative decisions may move F or T by this much before the case is refused
@@ -676,12 +677,12 @@ class Receiver:
                              "header_start": context["header_window"],
                              "detection": context["detection"]})
         window = context["capture"][-1]
-        floored = context["t_floor"]
-        up_peak = (self.fine_peak(window) + context["f_coarse"] + floored) % self.n_chips
+        whole = context["t_whole"]
+        up_peak = (self.fine_peak(window) + context["f_coarse"] + whole) % self.n_chips
         # U_c is kept in 2^-10 bin, rounded half up like the U average
         up_peak = math.floor(up_peak * 1024 + 0.5) / 1024 % self.n_chips
         # A_{j+2+h} = H_h + T_c on the dropped packet's aligned grid stands for S_d.
-        return self.acquire([window], position + floored, up_peak, self.cap_k, captured=True)
+        return self.acquire([window], position + whole, up_peak, self.cap_k, captured=True)
 
     def sync_step(self, window, context):
         # Integer peak bins against the reference bin r: 0, then the last preamble window's
@@ -720,6 +721,24 @@ class Receiver:
         """E1 and D1 around the first aligned window A_j after the sync word."""
         return [first - self.n_chips // 4, first]
 
+    def coarse_rounding(self):
+        return 0.0 if self.sf <= FLOOR_MAX_SF else 0.5
+
+    def coarse_whole(self, t_coarse):
+        """T_c: t_c floored at SF 7 to 10, rounded half up at SF 11 and 12."""
+        return int(math.floor(t_coarse + self.coarse_rounding()))
+
+    def coarse_other(self, t_coarse):
+        """The T_c that the hardware may take when t_c lies within FINE_MARGIN of the
+        boundary, one lower just above it and one higher just below, else None."""
+        shifted = t_coarse + self.coarse_rounding()
+        fraction = shifted - math.floor(shifted)
+        if self.near(fraction, 0):
+            return self.coarse_whole(t_coarse) - 1
+        if self.near(fraction, 1):
+            return self.coarse_whole(t_coarse) + 1
+        return None
+
     def coarse(self, u_prime, down_peak):
         """s, whether it sits within one bin of N/2, and f_c away from the edges."""
         n_chips = self.n_chips
@@ -727,17 +746,17 @@ class Receiver:
         f_coarse = s / 2 if s / 2 <= n_chips / 4 else s / 2 - n_chips / 2
         return s, abs(s - n_chips / 2) <= 1, f_coarse
 
-    def fine(self, f_coarse, t_coarse, floored, down_peak, c, header_peak):
+    def fine(self, f_coarse, t_coarse, whole, down_peak, c, header_peak):
         """f and t' from the fine down peak F_D and the padding symbol's peak F_U."""
         n_chips = self.n_chips
-        target = f_coarse - (t_coarse - floored) - c
+        target = f_coarse - (t_coarse - whole) - c
         f_down = down_peak + n_chips * round((target - down_peak) / n_chips)
         f_up = signed_mod(header_peak, n_chips)
         f = (f_up + f_down + f_coarse + c) / 2
         if not self.exact:
             # The sum carries 2^-11, so the halving is shifted back to 2^-11.
             f = math.floor(f * (1 << SOLUTION_BITS)) / float(1 << SOLUTION_BITS)
-        return f, floored + f_up - (f - f_coarse)
+        return f, whole + f_up - (f - f_coarse)
 
     def header_word(self, f_coarse):
         """Header generator frequency from f_c, rounded half up to 2^-8 bin first."""
@@ -755,7 +774,7 @@ class Receiver:
         if edge:
             return first.start + 5 * n_chips // 4
         t_coarse = self.aligned_peak(context) - f_coarse
-        return first.start - int(math.floor(t_coarse)) + n_chips
+        return first.start - self.coarse_whole(t_coarse) + n_chips
 
     def fine_down(self, context):
         """After E2 or DF: f_c, t_c, T_c and the fine down peak with its offset c."""
@@ -772,13 +791,13 @@ class Receiver:
             window = last if positive else early
             context["positive"] = positive
         t_coarse = u_prime - f_coarse
-        floored = int(math.floor(t_coarse))
+        whole = self.coarse_whole(t_coarse)
         if context["edge"]:
-            c = floored + n_chips // 4 if context["positive"] else floored - n_chips // 4
+            c = whole + n_chips // 4 if context["positive"] else whole - n_chips // 4
         self.check_fine_peak(window, "fine down peak")
         context["fine_window"] = window
-        header_window = first.start + 2 * n_chips - floored
-        context.update({"f_coarse": f_coarse, "t_coarse": t_coarse, "t_floor": floored,
+        header_window = first.start + 2 * n_chips - whole
+        context.update({"f_coarse": f_coarse, "t_coarse": t_coarse, "t_whole": whole,
                         "c": c, "fine_down": self.fine_peak(window),
                         "header_window": header_window,
                         "header_nu": self.header_word(f_coarse)})
@@ -787,7 +806,7 @@ class Receiver:
         """At the padding symbol h_p: f, t', T, the header boundary and the OFDM start."""
         n_chips = self.n_chips
         self.check_fine_peak(window, "padding symbol peak")
-        f, t_prime = self.fine(context["f_coarse"], context["t_coarse"], context["t_floor"],
+        f, t_prime = self.fine(context["f_coarse"], context["t_coarse"], context["t_whole"],
                                context["fine_down"], context["c"], self.fine_peak(window))
         t = t_prime + context["alignment"]
         context.update({"f": f, "t_prime": t_prime, "t": signed_mod(t, n_chips),
@@ -813,7 +832,7 @@ class Receiver:
         """First header symbol made only of padding bits, so of value 0."""
         return -(-tx.HEADER_BITS // (self.sf - 2))
 
-    def evaluate(self, ring, a_j, u_prime, edge=None, positive=None, floored=None):
+    def evaluate(self, ring, a_j, u_prime, edge=None, positive=None, whole=None):
         """(f, t') from the windows at A_j taken afresh, with decisions forced where given."""
         n_chips = self.n_chips
 
@@ -832,17 +851,17 @@ class Receiver:
                 positive = late.peak_power > early.peak_power
             f_coarse = s / 2 if positive else s / 2 - n_chips / 2
         t_coarse = u_prime - f_coarse
-        if floored is None:
-            floored = int(math.floor(t_coarse))
+        if whole is None:
+            whole = self.coarse_whole(t_coarse)
         if edge:
             down = late if positive else early
-            c = floored + n_chips // 4 if positive else floored - n_chips // 4
+            c = whole + n_chips // 4 if positive else whole - n_chips // 4
         else:
-            down = window(a_j - floored + n_chips, SIGMA_DOWN)
+            down = window(a_j - whole + n_chips, SIGMA_DOWN)
             c = 0
-        header = window(a_j + (2 + self.padding_symbol()) * n_chips - floored, SIGMA_UP,
+        header = window(a_j + (2 + self.padding_symbol()) * n_chips - whole, SIGMA_UP,
                         self.header_word(f_coarse))
-        return self.fine(f_coarse, t_coarse, floored, self.fine_peak(down), c,
+        return self.fine(f_coarse, t_coarse, whole, self.fine_peak(down), c,
                          self.fine_peak(header))
 
     def check_alternatives(self, context, ring):
@@ -860,11 +879,9 @@ class Receiver:
             if abs(late.peak_power - early.peak_power) <= MARGIN * max(late.peak_power,
                                                                       early.peak_power):
                 others.append(({"edge": True, "positive": not context["positive"]}, 0))
-        # T_c = floor(t_c) may come out one lower just above an integer, one higher just below
-        fraction = context["t_coarse"] - math.floor(context["t_coarse"])
-        if self.near(fraction, 0) or self.near(fraction, 1):
-            step = -1 if fraction < 0.5 else 1
-            others.append(({"floored": context["t_floor"] + step}, 0))
+        other_whole = self.coarse_other(context["t_coarse"])
+        if other_whole is not None:
+            others.append(({"whole": other_whole}, 0))
         up_peak = context["up_peak"]
         if self.near(up_peak - math.floor(up_peak), 0.5):
             # The other R moves every aligned window by one sample.
