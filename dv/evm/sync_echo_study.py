@@ -27,10 +27,12 @@ def report_channel():
              "phase": 0.3, "nsym": 2, "taps": [[0, 0.91, 0.0], [1.292, -0.39, 0.0]]}]
 
 
-def near_paths(count, seed, quarter):
-    """1.0 and 0.9 to 1.0 two samples apart, either order, at SF 7, the later path a quarter
-    turn ahead as in the report or at any phase"""
+def near_paths(count, seed, quarter, sf=7):
+    """1.0 and 0.9 to 1.0 two samples apart, either order, the later path a quarter turn
+    ahead as in the report or at any phase. Lead-ins and offsets are drawn for SF 7 and
+    scaled to N at other SFs, so every SF sees the same paths."""
     rng = np.random.default_rng([seed, int(quarter)])
+    scale = (1 << sf) // 128
     trials = []
     for number in range(count):
         turn = 0.25 if quarter else rng.uniform()
@@ -38,9 +40,10 @@ def near_paths(count, seed, quarter):
         first = 1.0
         if number % 2:
             first, second = second, first
-        trials.append({"sf": 7, "det_log2k": 1 + number // 2 % 2, "gap": 48,
-                       "lead_in": int(rng.integers(100, 400)),
-                       "delay": TIMING_FRACTIONS[number // 4 % 4], "foff": rng.uniform(-20, 20),
+        trials.append({"sf": sf, "det_log2k": 1 + number // 2 % 2, "gap": 48,
+                       "lead_in": int(rng.integers(100 * scale, 400 * scale)),
+                       "delay": TIMING_FRACTIONS[number // 4 % 4],
+                       "foff": rng.uniform(-20, 20) * scale,
                        "nsym": 2, "taps": [[0, complex(first).real, complex(first).imag],
                                            [2, complex(second).real, complex(second).imag]]})
     return trials
@@ -143,7 +146,8 @@ def run_trial(arguments):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--near", type=int, default=200, help="packets over near-equal paths")
+    parser.add_argument("--near", type=int, nargs=2, default=[200, 40], metavar=("SF7", "SF12"),
+                        help="packets over near-equal paths")
     parser.add_argument("--echoes", type=int, nargs=3, default=[200, 100, 40],
                         metavar=("SF7", "SF9", "SF12"), help="packets with a single echo")
     parser.add_argument("--seed", type=int, default=2700)
@@ -170,8 +174,9 @@ def main():
         return 1
 
     groups = [("report channel", report_channel()),
-              ("near paths SF7, quarter turn", near_paths(args.near, args.seed, True)),
-              ("near paths SF7, any phase", near_paths(args.near, args.seed, False))]
+              ("near paths SF7, quarter turn", near_paths(args.near[0], args.seed, True)),
+              ("near paths SF7, any phase", near_paths(args.near[0], args.seed, False)),
+              ("near paths SF12, any phase", near_paths(args.near[1], args.seed, False, 12))]
     for sf, count in zip((7, 9, 12), args.echoes):
         groups.append((f"single echo SF{sf}", single_echoes(sf, count, args.seed)))
     with concurrent.futures.ProcessPoolExecutor(args.jobs) as pool:
