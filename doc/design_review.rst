@@ -947,12 +947,24 @@ RTL was merged. The rows marked open are listed in the README's known issues.
        0.605: 5 symbols wrong; echoes at SF 7 with f in [-32, -30.5]: 8 of
        600 lost, none with T_c rounded)
      - medium
-     - open, with the row above. A prototype of the rules on the project's
-       model, with its own draw,
-       received 200 of 200 such echo packets at SF 7 and 100 of 100 at SF 9
-       with f within 3 bins of B/4, and lost 9 of 200 near-equal packets
-       there with T_c rounded against 1 with the floor, so the floor stays
-     - ``make sync-echo-study`` (edge band in the model)
+     - open at SF 7 to 10, with the row above. A prototype of the rules on
+       the project's model, with its own draw, received 200 of 200 such echo
+       packets at SF 7 and 100 of 100 at SF 9 with f within 3 bins of B/4, and
+       lost 9 of 200 near-equal packets there with T_c rounded against 1 with
+       the floor, so the floor stays at those SFs. At SF 11 and 12 T_c is
+       rounded again (next row)
+     - ``make sync-echo-study``
+   * - found after the review by the model on the ``evm_sf12_*_p20`` cases:
+       at SF 12 and +20 ppm the sample clock moves the header peaks by about
+       0.4 bin before the header and 0.08 bin a symbol during it, so with the
+       floor the peaks of symbols 5 to 7 reach ``4v + 2`` and all nine such
+       cases lost their header
+     - high
+     - T_c is ``floor(t_c + 1/2)`` at SF 11 and 12, where the drift at 20 ppm
+       reaches 0.5 and 1.1 bins; a path two samples behind an equal leading
+       one then loses header decisions there (specification, Header)
+     - ``test-evm`` (``evm_sf12_m64_single_p20``, ``evm_sf12_m256_late_p20``),
+       ``make sync-echo-study`` (near-equal paths at SF 12)
    * - near B/4 a D1 on two near-equal paths sits 1.2 bins high, or l
        differs between U' and D1, so s misses the edge test and f comes out
        about N/2 off (f = 31.989, fraction 0.825, taps 1.0 and

@@ -623,7 +623,8 @@ offset of 20 ppm moves the peaks by up to 0.5 and 1.1 bins between the last
 aligned window and the last header symbol, which would push a floored peak
 past ``4v + 1``, so there T_c is rounded and the leading path peaks within
 half a bin of 4v. A path two samples behind an equal leading one then loses
-about one packet in 15 at the header at SF 12 (``make sync-echo-study``).
+about one packet in 30 at the header at SF 12 (``make sync-echo-study``), all
+of them at a timing fraction near 1/2.
 After eight symbols the header is checked. A good header sends the metadata
 burst and moves to TRAINING. A bad header counts a header error and returns
 the channel to SEARCH, starting a fresh grid at ``H_7 + N``.

@@ -146,7 +146,7 @@ def run_trial(arguments):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--near", type=int, nargs=2, default=[200, 40], metavar=("SF7", "SF12"),
+    parser.add_argument("--near", type=int, nargs=2, default=[200, 400], metavar=("SF7", "SF12"),
                         help="packets over near-equal paths")
     parser.add_argument("--echoes", type=int, nargs=3, default=[200, 100, 40],
                         metavar=("SF7", "SF9", "SF12"), help="packets with a single echo")

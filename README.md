@@ -45,8 +45,10 @@ SRAM macros.
 - Detection by peak-to-average ratio over two or four windows, alignment,
   sync-word check, and a fractional frequency and timing solution over plus
   or minus B/4. The peak unit forms a three-bin complex-ratio fraction with
-  its bias correction, and the solution takes a down window and a header
-  padding symbol that both start on a chirp boundary. Header decode with CRC
+  its bias correction on the leading path, the earliest path within 2.5 dB of
+  the strongest two or three samples before it, so that up and down windows
+  over two near-equal paths give the same path. The solution takes a down
+  window and a header padding symbol that both start on a chirp boundary. Header decode with CRC
   and field checks, and capture of a stronger preamble during the header.
 - Channel estimate from the two training symbols, transformed twice: the
   phase between the first pair gives the residual frequency, which is removed
@@ -148,8 +150,9 @@ same deadlines in ticks. The test plan names them.
 | Packets detected at the model's 90% point, 64 trials | SF7 59 at -5.5 dB, SF8 58 at -8.9 dB, both equal to the model's count and inside its counts at -0.5 and +0.5 dB | within 0.5 dB of the model | `test-frac` |
 | Post-equalization EVM at +-20 ppm, multipath within the prefix, 1,024 symbols, SF7, exact channel | -42.4 to -43.7 dB at M = 64 (6-sample spread, both tap orders), -42.2 to -43.5 dB at M = 128 (13 samples), -41.0 and -41.5 dB at M = 256 (20 samples), -40.4 and -40.7 dB at M = 256 (27 samples), -40.8 dB with a 0.02-bin residual | -35 dB or better | `evm-full` |
 | Post-equalization EVM, the same cases cut to 32 symbols, and across a slip and a repeat | -41.3 to -44.0 dB, and -45.7 and -46.1 dB | -35 dB or better | `test-evm` |
-| Clean packets received over a single echo of 0.3 to 0.5 at 0.5 to 3 samples, model | SF7 198 of 200, SF9 99 of 100, SF12 40 of 40 | every packet | `sync-echo-study` |
-| Clean packets received over two near-equal paths two samples apart, SF7, model | 72 of 200 (53 lost at the sync word, 34 at the header CRC, 41 with wrong LLR signs) | every packet | `sync-echo-study` |
+| Clean packets received over a single echo of 0.3 to 0.5 at 0.5 to 3 samples, model | SF7 200 of 200, SF9 100 of 100, SF12 40 of 40 | every packet | `sync-echo-study` |
+| Clean packets received over two near-equal paths two samples apart, model | SF7 400 of 400 (two draws of 200), SF12 386 of 400 (14 lost at the header, all at a timing fraction of 0.5) | every packet | `sync-echo-study` |
+| Packets received over two near-equal paths two samples apart at the port, SF7, four channels | 32 of 32, LLRs as the model's | every packet | `test-top` (`near_paths_sf7_set`) |
 | Wrong window moves at 5 dB SNR in the model, 12 packets of 1,024 symbols, M = 64 to 256, +-20 ppm | 0.098% of symbols (the former single-reading rule 7.07%) | none set | `slip-study` |
 | OFDM payload symbol with tracking, hand-off cycles | 1,393 at M = 64, 5,274 at M = 256 | 10,800 at M = 64 (eight 500 kHz channels) | `test-ofdm` |
 | Least slack of any chain of a packet against the ring when its window is offered, eight channels at MAX_SF 12 | 1,858 samples (header), against a demand bound of 100 | not below the demand bound | `chain-bound` |
@@ -204,45 +207,51 @@ weakness found by a test, a probe or a review, with its reason.
   samples is mapped to the nearer bin, so e can be half a sample short of the
   earliest path, which the window placement's budget does not count (design
   review).
-- The sync word is tested where its peaks fall, with three bins of slack. A
-  strong echo further than about two samples can move a sync-word peak
-  further (0.9 six samples behind moved one by 7 bins), and the preamble
-  windows after detection are still tested within one bin of r, which loses
-  21 to 26% of packets over two near-equal paths two samples apart in the
-  review's model. A test of the magnitude at the expected bins is not built
-  (design review).
+- The sync word and the preamble windows are tested where their peaks fall,
+  with three bins of slack. A strong echo further than about three samples
+  can move a peak further (0.9 six samples behind moved a sync-word peak by
+  7 bins), and near B/4 two near-equal paths two samples apart can move one
+  by four bins (2 of 1,000 such packets in the design review's model). A test
+  of the power at the expected bins is not built (design review).
+- The header symbols are decided from the timing of the last aligned preamble
+  window, whose chirp boundary biases U', and the wrap of a shifted header
+  chirp spreads its peak by about a bin at timing fractions near 1/2. Over two
+  near-equal paths two samples apart the design review's model loses 1.0 to
+  1.4 % of packets at the header at SF 7 over f, 4.5 to 9 % with f within
+  1.5 bins of B/4, and single echoes about 0.1 %. At SF 11 and 12, where T_c
+  is rounded so that a 20 ppm sample clock keeps the peaks inside their bins,
+  the model loses 14 of 400 such packets at SF 12, all at a timing fraction of
+  1/2 (`make sync-echo-study`). Deciding every symbol after the known-zero
+  symbol h_p, from its leading peak, would remove both and is not built.
+- Near B/4, two near-equal paths can move D1 or the leading offsets of U' and
+  D1 apart, so that s misses the edge test and f comes out about N/2 off (6
+  of 3,200 packets per tap order with f in [30, 32] bins at SF 7 in the
+  design review's model, and the 0.91/0.39 channel of the sync-word case also
+  before the leading path). A wider edge test with E1 and E2 compared over
+  three bins is not built (design review).
+- A second path near 3/4 of the strongest, two or three samples earlier, can
+  pass the leading test in one window and fail it in another, so f can come
+  out off by half the path distance (5 of 60 packets with 0.7 to 0.9 at two
+  samples in a model prototype of the rules). A path more than three samples
+  earlier than a stronger one is not taken as leading, so its up and down
+  peaks can still fall on different paths (design review of the sync-word
+  slack).
 - At 5 dB SNR the noise on the training symbols biases the reference of the
   drift readings by up to 0.26 sample, and the filtered slip decision follows
   the readings, so a window may sit 0.90 sample from its training position,
   beyond the 0.7 sample that the window placement budgets (`make slip-study`).
-- `near_paths_sf7_mirror` (`make test-top-full`) fails its intent. A windowed
-  magnitude of the fine down window on channel 2 sits within 1% of a
-  comparison of the earliest-path map, so the model takes that channel's
-  decisions as they fall (`model_strict`), and the hardware may decide that
-  comparison the other way, which has not been run. The model receives every
-  packet but puts f 0.038 and 0.048 bin off at f + 0.25 and f + 0.5 bin, with
-  1 and 12 equalized symbols off their sent points. Its line in
-  `dv/tests/known_failures.txt` names those misses.
-- `near_paths_sf7` (`make test-top-full`) fails on an equalized value that
-  differs from the model's by more than the testbench's tolerance of
-  16 + |z|/128 (channel 3, symbol 1, subcarrier 41: 1318 against 1270 within
-  25.9). The value may sit near the null that the two paths leave in the
-  band, where the rounding of the training transform and of H, which the
-  tolerance does not count, is largest, but that has not been checked. Both
-  cases ran in `make test` before, as known
-  failures of their intent, and moved out of it when they failed otherwise.
-- With the three-bin sync-word slack the model still loses about a quarter
-  of the packets over two near-equal paths two samples apart at SF7 at the
-  sync word, nearly all on an aligned preamble window two or three bins from
-  r, about one in six at the header CRC, and one in nine to one in five comes out
-  with LLRs of the wrong sign (`make sync-echo-study`).
+- `near_paths_sf7_mirror` fails its intent on one equalized symbol of
+  channel 1, which lies off its sent point in the model. The case samples two
+  near-equal paths through the sinc resampler at a timing fraction of 0.25,
+  where the equalized values stray up to 0.63 from their points against at
+  most 0.09 over the exact channel, so the resampler's smear of the symbol
+  boundaries is the likely cause. Its line in `dv/tests/known_failures.txt`
+  names that miss.
 - The SF, M and spread matrix of EVM cases has not been run whole
   (`evm-full`). `test-evm` runs the SF7 and SF10 cases and one SF12 case per
   M on 32-symbol packets. Whole SF12 packets are expected to miss -35 dB
   through the drift over the header (above). `make path-sweep` (0 of 390
   single-path packets with a bit set) is a model study outside CI.
-- Two near-equal paths two samples apart can put f a whole bin off, beyond
-  the range of FINE (design review).
 - A path map from Hann-windowed bins, re-timing at the last header symbol
   and windows placed from the measured earliest and latest paths were
   drafted and run in the model, where they met -35 dB at SF7, SF10 and SF12
