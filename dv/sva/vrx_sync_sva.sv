@@ -64,6 +64,10 @@ module vrx_sync_sva #(
   localparam int CHECK_STEP = 2;
   localparam int STORE_STEP = 11;
   localparam int EVENT_SYMBOL = 4;
+  localparam int BIN = 1024;
+  localparam int HALF_BIN = 512;
+  localparam int DF_STEP_BELOW = 27;
+  localparam int DF_STEP_ABOVE = 28;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -83,6 +87,23 @@ module vrx_sync_sva #(
   assert property (m_ctl_valid && !m_ctl_ready |=> m_ctl_valid && $stable(
       {m_ctl_data, m_ctl_last, m_ctl_ch, m_ctl_type}
   ));
+
+  // FRAC is l u plus an estimate within half a bin, with l = 0, 2 or 3 and u =
+  // +1 for an up-dechirp and -1 for a down-dechirp. Search windows keep l = 0.
+  wire signed [`VRX_PK_FRAC_W-1:0] pk_frac = pk_record[`VRX_PK_FRAC];
+  wire signed [`VRX_PK_FRAC_W:0] pk_lead = (pk_record[`VRX_PK_MODE] == `VRX_MODE_DOWN) ?
+      -pk_frac : pk_frac;
+  a_frac_legal :
+  assert property (pk_valid |-> (pk_lead >= -HALF_BIN && pk_lead <= HALF_BIN) ||
+      (pk_record[`VRX_PK_TYPE] != `VRX_TYPE_SEARCH && pk_lead >= 2 * BIN - HALF_BIN &&
+       pk_lead <= 3 * BIN + HALF_BIN))
+  else
+    $error(
+        "vrx_sync: peak record of type %0d mode %0d with FRAC %0d",
+        pk_record[`VRX_PK_TYPE],
+        pk_record[`VRX_PK_MODE],
+        pk_frac
+    );
 
   // Jobs only for active channels that are not being cancelled
   a_job_channel :
@@ -314,7 +335,9 @@ module vrx_sync_sva #(
             );
         end
         // E1 and D1 follow the sync word at 3N/4 and N/4. The third down window
-        // is E2 at 5N/4 or DF at N - T_c, and |T_c| stays within N/4 + 2.
+        // is E2 at 5N/4 or DF at N - T_c. U' can lie 3.5 bins beyond a reference
+        // bin that up to eight preamble windows have moved by 3 bins each, so
+        // T_c, U' - f_c floored or rounded, lies in [-N/4 - 28, N/4 + 27].
         if (seen[job_ch] && outstanding_gen[job_ch] == job_desc[`VRX_JOB_GEN]) begin
           longint step, n;
           logic down, last_down;
@@ -326,7 +349,7 @@ module vrx_sync_sva #(
             a_down_step :
             assert (((down_count[job_ch] == 0) ? step == 3 * n / 4 :
                      (down_count[job_ch] == 1) ? step == n / 4 :
-                     (step >= 3 * n / 4 - 2 && step <= 5 * n / 4 + 2)) &&
+                     (step >= 3 * n / 4 - DF_STEP_BELOW && step <= 5 * n / 4 + DF_STEP_ABOVE)) &&
                     down_count[job_ch] < 3 &&
                     (down_count[job_ch] != 0 || (last_type[job_ch] == `VRX_TYPE_SYNC &&
                                                  last_mode[job_ch] == `VRX_MODE_UP)))

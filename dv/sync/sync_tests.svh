@@ -42,6 +42,27 @@ endtask
 
 localparam longint N7 = 128;
 localparam int SYNC_SLACK_EDGES[2] = '{3, -3};
+localparam int PREAMBLE_MOVES[4] = '{2, -2, 3, -3};
+localparam int TIME_SFS[3] = '{7, 10, 11};
+
+// Window start of a job as the design wrote it, counted from INDEX_START
+task automatic expect_start(input int job, input longint start);
+  if (!got_start[0].exists(job)) fail($sformatf("job %0d was not written", job));
+  else if (got_start[0][job] != start)
+    fail($sformatf("job %0d starts at %0d, expected %0d", job, got_start[0][job], start));
+endtask
+
+task automatic expect_kind(input int job, input int kind);
+  if (!got_kind[0].exists(job)) fail($sformatf("job %0d was not written", job));
+  else if (got_kind[0][job] != kind)
+    fail($sformatf("job %0d has type %0d, expected %0d", job, got_kind[0][job], kind));
+endtask
+
+// F and T of the packet status, in 2^-8 bin and sample
+task automatic expect_report(input longint f_q8, input longint t_q8);
+  if (got_freq[0] != f_q8 || got_time[0] != t_q8)
+    fail($sformatf("F %0d and T %0d, expected %0d and %0d", got_freq[0], got_time[0], f_q8, t_q8));
+endtask
 
 // Slip count in channel 0's context. Its field is not rewritten until the next
 // E1, so it still holds the packet's count while the search runs after it.
@@ -333,8 +354,9 @@ task automatic run_tests();
   if (r_t[0] != -64 * 256) fail($sformatf("T = %0d, expected -64 x 256", r_t[0]));
   done("time_offset_half_n");
 
-  // D1 and DF (jobs 14 and 15) one bin high: f_c = 5.5, and F_D one bin high
-  // gives f = 5.5, which keeps its half bin
+  // D1 and DF (jobs 14 and 15) one bin high: f_c = 5.5 and t_c = -5.5, which
+  // floors to T_c = -6, and F_D one bin high gives f = 5.5, which keeps its
+  // half bin
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
   ov_delta[14] = 1;
@@ -746,7 +768,8 @@ task automatic run_tests();
   go();
   done("frac_offsets_k4_sf8");
 
-  // A timing fraction of exactly one half puts t' half way, and round(t') goes up
+  // A timing fraction of exactly one half puts t_c = 11.5 and t' half way, and
+  // T_c = floor(t_c) goes down to 11
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, -12, 1, 0, 2);
   sc[0].f_frac = 512;
@@ -824,8 +847,8 @@ task automatic run_tests();
   if (!r_edge[0] || r_positive[0]) fail("E1 did not win the sign");
   done("edge_sign_e1_stronger");
 
-  // Off the edges DF follows D1 at A_j - T_c + N, here with t_c = 37 + 0.4 -
-  // (-20 + 0.3), and F_D = f - (t' - T_c) is taken near -20, not at bin 108
+  // Off the edges DF follows D1 at A_j - T_c + N, here with t_c = 19.6 and
+  // T_c = 19, and F_D = f - (t' - T_c) is taken near -20, not at bin 108
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, -20, 1, 0, 2);
   sc[0].f_frac = 307;
@@ -928,7 +951,7 @@ task automatic run_tests();
   go();
   done("abort_e1_restarts_search");
 
-  // Capture while the dropped packet has fractional offsets: U_c = b + f + round(t')
+  // Capture while the dropped packet has fractional offsets: U_c = b + f_c + T_c
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
   sc[0].f_frac = 300;
@@ -1415,6 +1438,212 @@ task automatic run_tests();
       go();
       expect_at_least("sync failures", got_ev_sync_fail[0], 1);
       done($sformatf("sync_s%0d_%s4_refused", job - 10, side));
+    end
+  end
+
+  // The cases below run last as well, so that the draws above stay as they were
+
+  // The last aligned preamble window (job 10) two or three bins from r = 0 is
+  // still preamble and becomes r. Below r its FRAC puts the leading path back
+  // on bin 0. Above r it keeps FRAC 0, or -1/2 at three bins so that the header
+  // windows stay on their bins. Both sync-word windows sit three bins beyond
+  // s + r on the far side, which passes only from the moved r. In every case
+  // the fine solution gives back f = 5 and T = -37.
+  foreach (PREAMBLE_MOVES[i]) begin
+    int move;
+    longint t_c_integer;
+    real u_prime;
+    string side;
+    move = PREAMBLE_MOVES[i];
+    side = (move > 0) ? "plus" : "minus";
+    u_prime = (move < 0) ? 0.0 : (move == 3) ? 2.5 : 2.0;
+    t_c_integer = (move < 0) ? -5 : -4;
+
+    begin_test();
+    packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+    ov_bin[10]  = move;
+    ov_frac[10] = (move < 0) ? -1024 * move : (move == 3) ? -512 : 0;
+    ov_bin[11]  = 16 + move + ((move > 0) ? 3 : -3);
+    ov_bin[12]  = 32 + move + ((move > 0) ? 3 : -3);
+    go();
+    if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
+    if (r_ref[0] != pmod(move, N7))
+      fail($sformatf("r = %0d, expected %0d", r_ref[0], pmod(move, N7)));
+    if (r_u_prime[0] != u_prime) fail($sformatf("U' = %f, expected %f", r_u_prime[0], u_prime));
+    if (r_tc_integer[0] != t_c_integer)
+      fail($sformatf("T_c = %0d, expected %0d", r_tc_integer[0], t_c_integer));
+    expect_start(15, 1696 - t_c_integer + N7);
+    expect_start(16, 1952 - t_c_integer);
+    expect_report(5 * 256, -37 * 256);
+    done($sformatf("preamble_r_%s%0d_accepted", side, (move > 0) ? move : -move));
+  end
+
+  // Four bins from r the window is tested as the sync word. With s1 = 16 it
+  // fails there and the search restarts on the next aligned window. With s1 =
+  // 7 (or -7) it passes as s1, and job 11, which holds the real s1 chirp, then
+  // fails as s2.
+  for (int sign = -1; sign <= 1; sign += 2) begin
+    string side;
+    side = (sign > 0) ? "plus" : "minus";
+
+    begin_test();
+    packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+    ov_bin[10] = 4 * sign;
+    want_packets[0] = 0;
+    want_ends[0] = 0;
+    go();
+    expect_at_least("sync failures", got_ev_sync_fail[0], 1);
+    expect_kind(11, `VRX_TYPE_SEARCH);
+    expect_start(11, 672 + 6 * N7);
+    done($sformatf("preamble_r_%s4_fails_as_sync_word", side));
+
+    begin_test();
+    packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+    sc[0].s1 = int'(pmod(7 * sign, N7));
+    sc[0].s1_tx = sc[0].s1;
+    ov_bin[10] = 4 * sign;
+    want_packets[0] = 0;
+    want_ends[0] = 0;
+    go();
+    expect_at_least("sync failures", got_ev_sync_fail[0], 1);
+    expect_kind(11, `VRX_TYPE_SYNC);
+    expect_kind(12, `VRX_TYPE_SEARCH);
+    done($sformatf("preamble_r_%s4_taken_as_s1", side));
+  end
+
+  // A shift nearer 0 than seven bins is taken as written, and the preamble
+  // test comes first. With s1 = 2 the s1 window becomes the seventh preamble
+  // window and r = 2, so the s2 window fails as s1 and the search restarts.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  sc[0].s1 = 2;
+  sc[0].s1_tx = 2;
+  want_packets[0] = 0;
+  want_ends[0] = 0;
+  go();
+  expect_at_least("sync failures", got_ev_sync_fail[0], 1);
+  expect_kind(12, `VRX_TYPE_SYNC);
+  expect_kind(13, `VRX_TYPE_SEARCH);
+  done("sync_shift_near_zero_is_preamble");
+
+  // After a preamble window at r + 3 the first sync-word window three bins
+  // below s1 + r, at s1 itself, still passes, and s2 sits three bins above s2 + r
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  ov_bin[10]  = 3;
+  ov_frac[10] = -512;
+  ov_bin[11]  = 16;
+  ov_bin[12]  = 32 + 6;
+  go();
+  if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
+  if (r_ref[0] != 3) fail($sformatf("r = %0d, expected 3", r_ref[0]));
+  done("sync_s1_minus3_after_preamble_plus3");
+
+  // Leading offsets in FRAC carry through the offset solution. The last
+  // aligned window and h_p (jobs 10 and 22) give BIN 126 with FRAC +3000, D1
+  // and DF (jobs 14 and 15) BIN 40 with FRAC -2150. In 2^-10 bin, U' = 952
+  // and D1 = 38810, so s = 39762, f_c = 39762/2048 and t_c = -37858/2048, which
+  // floors to T_c = -19 (rounding gives -18). DF then starts at A_j + 147 =
+  // 1843 and H_0 at A_{j+2} + 19 = 1971. F_D = 37 + 922/1024 is taken near
+  // f_c - (t_c - T_c) = 18 + 922/1024, and F_U = 952/1024. In 2^-11,
+  // f = floor((1904 + 77620 + 39762) / 2) = 59643, so F = 7455 (7455.375).
+  // t' = -38912 + 1904 - (59643 - 39762) = -56889, and with R = 96 T rounds
+  // from 17464.875 to 17465, which reduces to -15303. The training window
+  // follows Q_0 = A_{j+2} - floor(t') = 1980 at 1980 + 8N + 8 - 1 = 3011.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  ov_bin[10] = 126;
+  ov_frac[10] = 3000;
+  ov_bin[14] = 40;
+  ov_frac[14] = -2150;
+  ov_bin[15] = 40;
+  ov_frac[15] = -2150;
+  ov_bin[22] = 126;
+  ov_frac[22] = 3000;
+  ov_early[15] = 0;
+  sc[0].truth_geometry = 0;
+  go();
+  if (r_u_prime[0] != 952.0 / 1024.0) fail($sformatf("U' = %f, expected 952/1024", r_u_prime[0]));
+  if (r_fc[0] != 39762.0 / 2048.0) fail($sformatf("f_c = %f, expected 39762/2048", r_fc[0]));
+  if (r_tc_integer[0] != -19) fail($sformatf("T_c = %0d, expected -19", r_tc_integer[0]));
+  if (r_f[0] != 7455 || r_t[0] != -15303)
+    fail($sformatf("reference F %0d and T %0d, expected 7455 and -15303", r_f[0], r_t[0]));
+  expect_start(15, 1843);
+  expect_start(16, 1971);
+  expect_start(24, 3011);
+  expect_report(7455, -15303);
+  done("leading_frac_offset_solution");
+
+  // Search windows keep l = 0, so the offsets of a run stay within 1.5 bins.
+  // With K = 4, window 3 at BIN 96 and windows 4 to 6 at BIN 95, all with FRAC
+  // -512, give d = -512 and three times -1536. U = 96 - 5120/4096 = 94.75 and
+  // R = 95, so A_0 = 768 + N + 33 lies one sample later than in the clean
+  // packet, and the solution still gives f = 5 and T = -37.
+  begin_test();
+  packet(0, 7, 2, 3 * N7 + 37, 5, 1, 0, 2);
+  ov_bin[3] = 96;
+  for (int j = 4; j <= 6; j++) ov_bin[j] = 95;
+  for (int j = 3; j <= 6; j++) ov_frac[j] = -512;
+  go();
+  if (r_u[0] != 94.75) fail($sformatf("U = %f, expected 94.75", r_u[0]));
+  expect_start(7, 929);
+  expect_start(15, 1829);
+  expect_start(16, 1957);
+  expect_report(5 * 256, -37 * 256);
+  done("search_mean_k4_frac_limits");
+
+  // The capturing windows (jobs 18 and 19) peak three bins below the stronger
+  // preamble, with FRAC carrying the leading path back up by 3072. The run
+  // goes on because both BINs agree, and U_c = 64 as without the offset, so
+  // the next aligned window starts at A_{j+5} + N + 64 = 2528.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  sc[0].cap_lead = sc[0].lead + 14 * N7 + 50;
+  sc[0].cap_f = -9;
+  sc[0].cap_amp = sc[0].amp * 16;
+  sc[0].budget = 74;
+  ov_delta[18] = -3;
+  ov_delta[19] = -3;
+  ov_frac_add[18] = 3072;
+  ov_frac_add[19] = 3072;
+  go();
+  if (got_ev_capture[0] != 1) fail($sformatf("%0d captures, expected 1", got_ev_capture[0]));
+  if (r_u[0] != 64.0) fail($sformatf("U_c = %f, expected 64", r_u[0]));
+  expect_start(20, 2528);
+  done("capture_leading_frac");
+
+  // T_c on either side of an integer, for the same packet at SF 7, 10 and 11.
+  // D1 two 2^-10 high gives t_c = -5 - 1/1024, which floors to T_c = -6 at SF
+  // 7 and 10 and rounds to -5 at SF 11. Two 2^-10 low gives t_c = -5 + 1/1024
+  // and T_c = -5 at every SF. With A_j = 13N + 32, DF starts at 14N + 32 - T_c
+  // and H_0 at 15N + 32 - T_c, and the first training window follows Q_0 =
+  // 15N + 32 - floor(t'), with t' = -5 + 1/2048 and -5 - 1/2048. All report
+  // F = 5 and T = -37.
+  foreach (TIME_SFS[i]) begin
+    int sf;
+    sf = TIME_SFS[i];
+    for (int side = 0; side <= 1; side++) begin
+      longint n, t_c_integer;
+      string name;
+      n = longint'(1) << sf;
+      t_c_integer = (side == 0 && sf <= 10) ? -6 : -5;
+      name = $sformatf("t_c_just_%s_integer_sf%0d", (side == 0) ? "below" : "above", sf);
+      if (sf > MAX_SF) begin
+        $display("SKIP %s: needs MAX_SF %0d, run in the default build", name, sf);
+        continue;
+      end
+      begin_test();
+      packet(0, sf, 1, 3 * n + 37, 5, 1, 0, 2);
+      ov_frac[14]  = (side == 0) ? 2 : -2;
+      ov_early[15] = 0;
+      go();
+      if (r_tc_integer[0] != t_c_integer)
+        fail($sformatf("T_c = %0d, expected %0d", r_tc_integer[0], t_c_integer));
+      expect_start(15, 14 * n + 32 - t_c_integer);
+      expect_start(16, 15 * n + 32 - t_c_integer);
+      expect_start(24, 23 * n + 44 + side);
+      expect_report(5 * 256, -37 * 256);
+      done(name);
     end
   end
 endtask

@@ -12,6 +12,7 @@ module tb_sync;
   localparam longint RING_LEN = 3 << (RING_LOG2 - 1);
   localparam longint INDEX_MOD = 64'hC000_0000;
   localparam int WATCHDOG = 400000;
+  localparam int FRAC_W = `VRX_PK_FRAC_W;
 
   localparam int ST_IDLE = 0;
   localparam int ST_SEARCH = 1;
@@ -386,7 +387,7 @@ module tb_sync;
   real r_fc[NC];
   real r_fc_captured[NC];
   real r_tc[NC];
-  longint r_tcr[NC];
+  longint r_tc_integer[NC];
   real r_c[NC];
   real r_fd[NC];
   real r_fu[NC];
@@ -459,6 +460,11 @@ module tb_sync;
   int got_credits;
   int got_bursts[NC];
   int jobs_seen[NC];
+  // Window starts as written, by job number and counted from INDEX_START
+  longint got_start[NC][int];
+  int got_kind[NC][int];
+  longint got_freq[NC];
+  longint got_time[NC];
 
   function automatic int n_of(input int ch);
     return 1 << r_sf(ch);
@@ -615,6 +621,11 @@ module tb_sync;
     return (26 + sf - 3) / (sf - 2);
   endfunction
 
+  // T_c is floored at SF 7 to 10 and rounded half up at SF 11 and 12
+  function automatic longint coarse_time(input int ch, input real t_c);
+    return (r_sf(ch) <= 10) ? longint'($floor(t_c)) : round_half_up(t_c);
+  endfunction
+
   // Offset solution at header symbol h_p, whose fractional peak is p. f is
   // halved with the floor to 2^-11, and F, T and OFFSET are rounded half up.
   function automatic void fine_solution(input int ch, input real p);
@@ -624,7 +635,7 @@ module tb_sync;
     r_fu[ch] = rsmod(p, real'(n));
     r_f_fine[ch] = real'(floor_div(longint'((r_fu[ch] + r_fd[ch] + r_fc[ch] + r_c[ch]) * 2048.0), 2)) /
         2048.0;
-    r_t_prime[ch] = real'(r_tcr[ch]) + r_fu[ch] - (r_f_fine[ch] - r_fc[ch]);
+    r_t_prime[ch] = real'(r_tc_integer[ch]) + r_fu[ch] - (r_f_fine[ch] - r_fc[ch]);
     t = r_t_prime[ch] + real'(r_grid_r[ch]);
     r_f[ch] = round_half_up(r_f_fine[ch] * 256.0);
     t_q8 = round_half_up(t * 256.0);
@@ -692,7 +703,10 @@ module tb_sync;
       end
       // Integer peaks against the reference bin r, which follows the aligned preamble
       ST_ALIGN, ST_SYNC: begin
-        if (r_state[ch] == ST_ALIGN && r_count[ch] < r_limit[ch] && within_one(bin - r_ref[ch], n)) begin
+        bit preamble;
+        preamble = r_state[ch] == ST_ALIGN && r_count[ch] < r_limit[ch] &&
+            within_three(bin - r_ref[ch], n);
+        if (preamble) begin
           r_count[ch]++;
           r_ref[ch] = bin;
           r_u_prime[ch] = rsmod(p, real'(n));
@@ -728,8 +742,8 @@ module tb_sync;
           end else begin
             r_fc[ch] = (r_s[ch] / 2.0 <= real'(n) / 4.0) ? r_s[ch] / 2.0 : r_s[ch] / 2.0 - real'(n) / 2.0;
             r_tc[ch] = r_u_prime[ch] - r_fc[ch];
-            r_tcr[ch] = round_half_up(r_tc[ch]);
-            expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_DOWN, s + n - r_tcr[ch], 0, 0, 0, 0);
+            r_tc_integer[ch] = coarse_time(ch, r_tc[ch]);
+            expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_DOWN, s + n - r_tc_integer[ch], 0, 0, 0, 0);
           end
         end else begin
           real fine_peak, target;
@@ -740,19 +754,19 @@ module tb_sync;
             r_positive[ch] = power > r_e1_pow[ch];
             r_fc[ch] = r_positive[ch] ? r_s[ch] / 2.0 : r_s[ch] / 2.0 - real'(n) / 2.0;
             r_tc[ch] = r_u_prime[ch] - r_fc[ch];
-            r_tcr[ch] = round_half_up(r_tc[ch]);
-            r_c[ch] = real'(r_tcr[ch]) + (r_positive[ch] ? real'(n) / 4.0 : -real'(n) / 4.0);
+            r_tc_integer[ch] = coarse_time(ch, r_tc[ch]);
+            r_c[ch] = real'(r_tc_integer[ch]) + (r_positive[ch] ? real'(n) / 4.0 : -real'(n) / 4.0);
             if (!r_positive[ch]) fine_peak = r_e1_peak[ch];
           end
           // The map comes from the window that gives F_D
           if (!r_edge[ch] || r_positive[ch]) r_early[ch] = early;
-          target = r_fc[ch] - (r_tc[ch] - real'(r_tcr[ch])) - r_c[ch];
+          target = r_fc[ch] - (r_tc[ch] - real'(r_tc_integer[ch])) - r_c[ch];
           r_fd[ch] = target + rsmod(fine_peak - target, real'(n));
           r_state[ch] = ST_HEADER;
           r_count[ch] = 0;
           r_cap_run[ch] = 0;
           r_hdr[ch] = '0;
-          expect_job(ch, `VRX_TYPE_HEADER, `VRX_MODE_UP, r_a_j[ch] + 2 * n - r_tcr[ch],
+          expect_job(ch, `VRX_TYPE_HEADER, `VRX_MODE_UP, r_a_j[ch] + 2 * n - r_tc_integer[ch],
                      freq_word(round_half_up(r_fc[ch] * 256.0), r_sf(ch)), 0, 0, 5);
         end
       end
@@ -775,7 +789,7 @@ module tb_sync;
             r_ev_capture[ch]++;
             r_credits += 5;
             r_reserved[ch] = 0;
-            u_c = rmod(real'(round_half_up((p + r_fc[ch] + real'(r_tcr[ch])) * 1024.0)) / 1024.0,
+            u_c = rmod(real'(round_half_up((p + r_fc[ch] + real'(r_tc_integer[ch])) * 1024.0)) / 1024.0,
                        real'(n));
             r_fc_captured[ch] = r_fc[ch];
             r_u[ch] = u_c;
@@ -786,7 +800,7 @@ module tb_sync;
             r_sum_p[ch] = real'(peak) * scale;
             r_rssi[ch] = 10.0 * $log10(r_sum_t[ch] / (real'(n) * real'(n)));
             r_snr[ch] = 10.0 * $log10(r_sum_p[ch] / (r_sum_t[ch] - r_sum_p[ch]));
-            a_h = s + r_tcr[ch];
+            a_h = s + r_tc_integer[ch];
             r_detect_start[ch] = a_h;
             r_pre_peak[ch] = peak;
             r_pre_exp[ch] = e;
@@ -959,6 +973,15 @@ module tb_sync;
     longint peak;
     longint total;
   } peak_t;
+
+  // FRAC is l u plus an estimate within half a bin, l = 0, 2 or 3 and u = +1 for
+  // an up-dechirp, and search windows keep l = 0
+  function automatic bit frac_legal(input int frac, input bit [`VRX_JOB_W-1:0] d);
+    int lead;
+    lead = (d[`VRX_JOB_MODE] == `VRX_MODE_DOWN) ? -frac : frac;
+    if (lead >= -512 && lead <= 512) return 1;
+    return d[`VRX_JOB_TYPE] != `VRX_TYPE_SEARCH && lead >= 1536 && lead <= 3584;
+  endfunction
 
   // Content of symbol k of a packet: 0 none, 1 up-chirp, 2 down-chirp, with its shift
   function automatic void symbol_content(input int ch, input longint k, input int sf,
@@ -1147,6 +1170,9 @@ module tb_sync;
                      second_desc[ch][`VRX_JOB_FREQ], exp_job[ch][`VRX_JOB_FREQ],
                      second_desc[ch][`VRX_JOB_TYPE], exp_job[ch][`VRX_JOB_TYPE]));
     end
+    got_start[ch][jobs_seen[ch]] = smod(longint'(second_desc[ch][`VRX_JOB_START]) - INDEX_START,
+                                        INDEX_MOD);
+    got_kind[ch][jobs_seen[ch]] = int'(second_desc[ch][`VRX_JOB_TYPE]);
     held_second[ch] = 0;
     held_is_second[ch] = 1;
     held[ch] = 1;
@@ -1191,6 +1217,11 @@ module tb_sync;
                        job_desc[`VRX_JOB_LOG2N], exp_job[ch][`VRX_JOB_LOG2N]));
       end
       if (held[ch]) fail($sformatf("ch%0d second job while one is held", ch));
+      if (ch < NC) begin
+        got_start[ch][jobs_seen[ch]] =
+            smod(longint'(job_desc[`VRX_JOB_START]) - INDEX_START, INDEX_MOD);
+        got_kind[ch][jobs_seen[ch]] = int'(job_desc[`VRX_JOB_TYPE]);
+      end
       if (job_pair !== pair_expected(ch))
         fail($sformatf("ch%0d job %0d written with job_pair %0b", ch, jobs_seen[ch], job_pair));
       held_second[ch] = job_pair;
@@ -1227,7 +1258,7 @@ module tb_sync;
     rec[`VRX_PK_LOG2N] = d[`VRX_JOB_LOG2N];
     rec[`VRX_PK_EXP] = 4'(p.e);
     rec[`VRX_PK_BIN] = 12'(p.bin);
-    rec[`VRX_PK_FRAC] = 11'(p.frac);
+    rec[`VRX_PK_FRAC] = FRAC_W'(p.frac);
     rec[`VRX_PK_PAR] = p.par;
     rec[`VRX_PK_EARLY] = p.early;
     rec[`VRX_PK_P_PEAK] = 32'(p.peak);
@@ -1380,7 +1411,9 @@ module tb_sync;
       end
     end else begin
       peak_t p;
+      int env_frac;
       p = env_peak(ch, d, start);
+      env_frac = p.frac;
       if (ov_par.exists(key)) p.par = ov_par[key][0];
       if (ov_delta.exists(key)) p.bin = p.bin + ov_delta[key];
       if (ov_bin.exists(key)) p.bin = ov_bin[key];
@@ -1397,6 +1430,12 @@ module tb_sync;
       end
       if (ov_peak.exists(key)) p.peak = ov_peak[key];
       if (ov_early.exists(key)) p.early = 31'(ov_early[key]);
+      // An override meant for another window, once the jobs have gone their own
+      // way, is not sent. The bound checker would stop the whole run on it.
+      if (!frac_legal(p.frac, d)) begin
+        fail($sformatf("ch%0d job %0d cannot carry FRAC %0d", ch, held_number[ch], p.frac));
+        p.frac = env_frac;
+      end
       p.bin = int'(pmod(p.bin, 1 << int'(d[`VRX_JOB_LOG2N])));
       set_capture(ch, start + (1 << int'(d[`VRX_JOB_LOG2N])));
       send_peak(ch, gen, p, d);
@@ -1734,6 +1773,8 @@ module tb_sync;
         fail("more than one event pulse in a cycle");
       if (credit_release_valid) got_credits += int'(credit_release_count);
       if (st_valid && st_ch < NC) begin
+        got_freq[st_ch] = longint'($signed(st_freq));
+        got_time[st_ch] = longint'($signed(st_time));
         if (st_header !== r_hdr[st_ch][25:0] || $signed(st_freq) != r_f[st_ch] ||
             $signed(st_time) != r_t[st_ch])
           fail($sformatf("ch%0d header status %h %0d %0d", st_ch, st_header, $signed(st_freq),
@@ -1880,6 +1921,10 @@ module tb_sync;
       got_ev_overrun[c] = 0;
       got_ev_packet_end[c] = 0;
       got_bursts[c] = 0;
+      got_start[c].delete();
+      got_kind[c].delete();
+      got_freq[c] = 0;
+      got_time[c] = 0;
     end
     repeat (5) @(posedge clk);
     @(negedge clk);
