@@ -54,7 +54,12 @@ Unit tests
        solution at and near plus and minus B/4, header checks, metadata fields,
        OFDM window positions, aborts, credits, disable and pending re-enable,
        capture, clamping of mode fields, sync-word peaks three bins either
-       side of s1 + r and s2 + r (passed) and four (a sync failure), and
+       side of s1 + r and s2 + r (passed) and four (a sync failure), aligned
+       windows two and three bins from r taken as preamble and four bins
+       from r tested as the sync word, a shift within six bins of 0 taken as
+       written, FRAC with leading offsets on U', D1, DF, h_p and a capture
+       against hand-worked window starts, F and T, t_c just below and above
+       an integer at SF 7, 10 and 11 (floored, then rounded), and
        paired jobs: E1 with D1 and both
        training pairs in one transfer with the second window checked against
        the reference, cancels between the windows, aborts of either window,
@@ -89,7 +94,14 @@ Unit tests
        mantissas with the block exponent of the transform. Synthetic spectra
        add peaks at bins 0 to 3, L - 1, L - 2, L - 33 and L - 34 for L = 64,
        128 and 4096, with paths and ties on bins 0, 1 and L - 1 and full-scale
-       windows followed by small ones, where EARLY must equal the model's map
+       windows followed by small ones, where EARLY must equal the model's map.
+       The leading offset, the bin its fraction is taken on and the shifted
+       map are checked on every window against the testbench's own rendering,
+       with two paths 2, 3 and 4 bins above and below the strongest at
+       ``4 V_i - 3 V_0`` of +1, 0 and -1, peaks at bins 0, 1, L - 2 and L - 1,
+       each such window also sent as a search window and as a rotation (l
+       must be 0), single tones swept in fraction (l must be 0), and the
+       record's latency after the last bin against 100 cycles
    * - ``test-ofdm``
      - vrx_ofdm, vrx_recip
      - channel estimate and LLRs for every modulation and M against the
@@ -306,7 +318,7 @@ ring overwrites D1 before the FFT can start it. The SF12 packet cases use 64.
        SF12 channel's search windows, so one of the two waits for the other's
        transform, and the SF7 search jobs, whose deadlines are later, wait
        behind both
-   * - ``near_paths_sf7``, ``near_paths_sf7_mirror`` (full)
+   * - ``near_paths_sf7``, ``near_paths_sf7_mirror``
      - two near-equal paths two samples apart at SF7 (1.0 at delay 0 and
        0.9j at delay 2, and the mirror 0.9j at delay 0 and 1.0 at delay 2), on
        four channels with f fractions and timing fractions of (0, 0), (0.25,
@@ -317,8 +329,14 @@ ring overwrites D1 before the FFT can start it. The SF12 packet cases use 64.
        only against the model (2^-6 bin) and the algorithm's error on a single
        path. Capture mode is used because the null that the two paths leave
        in the band takes some LLRs to zero, which the intent check would
-       count as bit errors. Both run outside CI while they fail (README known
-       issues)
+       count as bit errors. The mirror misses its intent on one equalized
+       symbol in the model (README known issues)
+   * - ``near_paths_sf7_set``
+     - eight packets on each of four channels over 1.0 and 0.9 to 1.0 two
+       samples apart, either order, at timing fractions 0 to 0.75, SF7,
+       M = 64, QPSK, drawn by ``make sync-echo-study`` on the first seed whose
+       packets the strict model accepts. Every packet must be received with
+       its LLRs, zero LLRs at the channel's null counting as erasures
    * - ``sync_echo_report``
      - one SF7 packet at K = 2 over 0.91 at delay 0 and -0.39 at 1.292
        samples, 341.513 samples after the enable, with f = 5.176, a carrier
