@@ -164,7 +164,7 @@ same deadlines in ticks. The test plan names them.
 | Worst setup slack at the slow corner, 600 MHz, before placement | +106.6 ps (into the multiplier of vrx_ingest from its step register) | not negative | `synth` |
 | Gate-level reset from X in Icarus, small build netlist | every control output known after reset, ID register read back | every control output known | `gate-reset` |
 | Packet received end to end on the small build's netlist, LLRs against the model | not measured (the testbench build did not finish) | LLRs match the model | `gate-test` |
-| Layout of each unit at the small build: routed nets, router DRC, setup and hold slack at WC and BC | vrx_sched (5,163 cells): every net routed, 0 DRC, setup +179.1 ps at WC, hold +19.4 ps at WC and +22.8 ps at BC; vrx_regs failed hold in clock tree synthesis; the other units not finished | every net routed, 0 DRC, no negative slack | `pnr` (`pnr-vrx_sched`) |
+| Layout of each unit at the small build: routed nets, router DRC, setup and hold slack at WC and BC | vrx_ingest (7,924 cells), vrx_peak (18,914), vrx_fft (13,573) and vrx_sched (5,163): every net routed, 0 DRC, no negative setup or hold slack at WC or BC (`syn/layout.rst`); vrx_regs failed hold in clock tree synthesis; vrx_sync and vrx_ofdm not finished | every net routed, 0 DRC, no negative slack | `pnr` (`pnr-vrx_ingest`, `pnr-vrx_peak`, `pnr-vrx_fft`, `pnr-vrx_sched`) |
 | `make lint elab test formal coverage mutants` from a clean clone, 8-core machine | 60 minutes of wall time beside one layout, every target passed (coverage 99.9% of lines, 99.5% of branches, 32 of 32 mutants) | about half an hour | `.ci/run` |
 
 The detection figures carry their 95% Clopper-Pearson intervals in the test
@@ -300,21 +300,19 @@ weakness found by a test, a probe or a review, with its reason.
 - Timing of the whole block comes from synthesis before placement with an
   ideal clock, and `make pnr` has not passed. It lays each unit out at the
   small build (NUM_CHANNELS 1, MAX_SF 8), because even the small top is
-  114,418 cells. Only `make pnr-vrx_sched` has finished, and it passes (every
-  net routed, 0 DRC, no negative slack at WC or BC, `syn/layout.rst`). On the
+  114,418 cells. `make pnr-vrx_ingest`, `make pnr-vrx_peak`, `make pnr-vrx_fft`
+  and `make pnr-vrx_sched` have finished, and they pass (every net routed,
+  0 DRC, no negative slack at WC or BC, `syn/layout.rst`). On the
   RTL before a paired job retired on its later record, which left vrx_regs as
   it was, `make pnr-vrx_regs` (9,607 cells) failed in clock tree synthesis
   115 minutes after its start: 958 endpoints missed hold by up to 182.8 ps,
   all at the write data of the control FIFO's macros, and the hold repair
   stopped at -55.8 ps on the flow's limit of buffers. After detailed
   placement, with an ideal clock, its worst setup slack was +325.0 ps and its
-  worst hold slack +5.7 ps. `make pnr-vrx_ingest` was started on this
-  release's RTL and had not finished when it was made, and vrx_peak is
-  queued behind it. On an earlier version of the RTL, vrx_sync (31,631
+  worst hold slack +5.7 ps. On an earlier version of the RTL, vrx_sync (31,631
   cells) reached global route with +126.8 ps of setup slack and no hold
   violation at either corner on estimated parasitics before it was stopped,
-  and vrx_ofdm was stopped in global placement. vrx_fft has never been
-  started.
+  and vrx_ofdm was stopped in global placement.
 - `make gate-test`, the packet `small_m256` on the small build's netlist
   against the model, has not finished. Its Verilator build makes 156 MB of
   C++. On the shared machine two compile jobs finished 61 of 156 object
