@@ -158,14 +158,14 @@ same deadlines in ticks. The test plan names them.
 | Least slack of any chain of a packet against the ring when its window is offered, eight channels at MAX_SF 12 | 1,858 samples (header), against a demand bound of 100 | not below the demand bound | `chain-bound` |
 | SRAM of the asap7 macros in the netlist, beside the logical bits of the RAM wrappers | 2,277,376 bits in 34 macros, over the target (96,427 um^2 by the platform's LEF sizes, logical 1,235,776 bits) | at most 1,250,000 bits | `synth` |
 | General multipliers | 4 | 4 | `synth` |
-| Standard cells after synthesis (plus 34 macros) | 203,431 | | `synth` |
+| Standard cells after synthesis (plus 34 macros) | 210,029 | | `synth` |
 | Cells after synthesis, small build (NUM_CHANNELS 1, MAX_SF 8) | 114,418 (plus 12 macros) | | `gate-synth` |
-| Cells with the hierarchy kept | 159,754, of which the context store 16,626 | | `synth` |
-| Worst setup slack at the slow corner, 600 MHz, before placement | +106.6 ps (into the multiplier of vrx_ingest from its step register) | not negative | `synth` |
+| Cells with the hierarchy kept | 162,171, of which the context store 16,672 | | `synth` |
+| Worst setup slack at the slow corner, 600 MHz, before placement | +295.5 ps (into the multiplier of vrx_ingest from its step register) | not negative | `synth` |
 | Gate-level reset from X in Icarus, small build netlist | every control output known after reset, ID register read back | every control output known | `gate-reset` |
 | Packet received end to end on the small build's netlist, LLRs against the model | not measured (the testbench build did not finish) | LLRs match the model | `gate-test` |
 | Layout of each unit at the small build: routed nets, router DRC, setup and hold slack at WC and BC | vrx_ingest (7,924 cells), vrx_peak (18,914), vrx_fft (13,573) and vrx_sched (5,163): every net routed, 0 DRC, no negative setup or hold slack at WC or BC (`syn/layout.rst`); vrx_regs failed hold in clock tree synthesis; vrx_sync and vrx_ofdm not finished | every net routed, 0 DRC, no negative slack | `pnr` (`pnr-vrx_ingest`, `pnr-vrx_peak`, `pnr-vrx_fft`, `pnr-vrx_sched`) |
-| `make lint elab test formal coverage mutants` from a clean clone, 8-core machine | 60 minutes of wall time beside one layout, every target passed (coverage 99.9% of lines, 99.5% of branches, 32 of 32 mutants) | about half an hour | `.ci/run` |
+| `make lint elab test formal coverage mutants` from a clean clone, 8-core machine | 49 minutes of wall time beside a `make synth`, every target passed (coverage 99.9% of lines, 99.5% of branches, 32 of 32 mutants) | about half an hour | `.ci/run` |
 
 The detection figures carry their 95% Clopper-Pearson intervals in the test
 plan. A figure marked `test-top-full`, `frac-full` or `evm-full` is run
@@ -328,13 +328,13 @@ weakness found by a test, a probe or a review, with its reason.
   were measured on the previous release's RTL, before the paired jobs, the
   output-merge turns and the 2^-24-turn tracking, and have not been rerun.
   `test-frac` and `test-evm` run in CI on this RTL.
-- `.ci/run` (`lint elab test formal coverage mutants`) took 60 minutes of
+- `.ci/run` (`lint elab test formal coverage mutants`) took 49 minutes of
   wall time from a clean clone of this release on the 8-core machine, beside
-  one layout at nice 10, against the aim of half an hour. Its longest parts
-  are the top-level, fractional and EVM cases with coverage (39 to 47
-  minutes of wall time each, side by side) and the mutants (42 minutes on
-  four jobs beside them). It has not been timed on an idle machine or on two
-  cores, where it would take several times as long.
+  a `make synth`, against the aim of half an hour. Its longest parts are the
+  top-level, fractional and EVM cases with coverage (32 to 35 minutes of wall
+  time each, side by side) and the mutants (33 minutes on four jobs beside
+  them). It has not been timed on an idle machine or on two cores, where it
+  would take several times as long.
 - A mutant whose copy fails to compile inside its test's own build (after
   the runner's lint of the copy has passed, for example when the compiler
   runs out of memory) counts as killed, because the runner sees only the
