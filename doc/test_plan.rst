@@ -96,12 +96,24 @@ Unit tests
        128 and 4096, with paths and ties on bins 0, 1 and L - 1 and full-scale
        windows followed by small ones, where EARLY must equal the model's map.
        The leading offset, the bin its fraction is taken on and the shifted
-       map are checked on every window against the testbench's own rendering,
-       with two paths 2, 3 and 4 bins above and below the strongest at
-       ``4 V_i - 3 V_0`` of +1, 0 and -1, peaks at bins 0, 1, L - 2 and L - 1,
-       each such window also sent as a search window and as a rotation (l
-       must be 0), single tones swept in fraction (l must be 0), and the
-       record's latency after the last bin against 100 cycles
+       map are checked on every window against the testbench's own rendering.
+       Two-path windows from ``gen_peak.py`` put the second path 2, 3 and 4
+       bins above and below the strongest at ``4 V_i - 3 V_0`` of +1, 0 and
+       -1, with peaks at bins 0, 1, L - 2 and L - 1 for L = 64 and 128 and at
+       0 and L - 1 for L = 4096. Every window with l = 2 or 3 is sent again as
+       a search window and as a rotation, where l must be 0, and single tones
+       swept in fraction must give l = 0 as well. Further windows with l = 3
+       put the second path half a bin out, so that the estimate at q is
+       clamped and FRAC must equal the generator's +3584 (up) or -3584
+       (down). Down windows with l = 2 and 3 carry a path 33 to 32 + l bins
+       below k or a path between ``|Y[q]|/8`` and ``|Y[k]|/8``, so that a map
+       counted from q or tested against ``|Y[q]|`` gives another EARLY. Up
+       windows with the far path must still give EARLY = 0. The testbench counts l = 2 and 3 in
+       each direction, q across the wrap, shifted maps with a bit set, search
+       windows and rotations that keep l = 0 with a passing path, FRAC of
+       +3584 and -3584, and maps that either mistaken rule would change, and
+       it fails when any count is zero. The record's latency after the last
+       bin is checked against 100 cycles
    * - ``test-ofdm``
      - vrx_ofdm, vrx_recip
      - channel estimate and LLRs for every modulation and M against the

@@ -86,6 +86,24 @@ LEAD_ON_BIN = (0.0, 0.0)
 LEAD_TRIES = 40
 DIRECTIONS = {"U": 1, "D": -1}
 
+# Offset 3 with the second path half a bin out, so the estimate at q is clamped and FRAC
+# reaches +-3584. The margin keeps the datapath's error from pulling it inside 1/2 bin.
+CLAMP_FRACTIONS = ((0.3, 0.5), (0.2, 0.5), (0.3, 0.55), (0.4, 0.48))
+CLAMP_RATIOS = tuple(0.8 + 0.02 * step for step in range(40))
+CLAMP_MARGIN = 8
+CLAMP_LENGTHS = (64, 128, 4096)
+CLAMP_TRIES = 8
+
+# Down and up windows whose map tells the rule apart from a map counted from q or tested
+# against |Y[q]|. Far paths sit 33 to 32 + l bins below k, where the shifted map is clear.
+# A path near 0.11 of the strongest lies between |Y[q]|/8 and |Y[k]|/8 for V_l near 0.8 V_0.
+MAP_LENGTHS = (64, 128)
+MAP_PEAKS = (0, 40)
+MAP_FRACTIONS = (0.1, -0.15)
+FAR_LEVEL = 0.3
+THRESHOLD_BACK = 12
+THRESHOLD_LEVELS = tuple(0.08 + 0.002 * step for step in range(31))
+
 # A full-scale window and then a small one with bits at bins 1 and L-1, so that no
 # stale level of the first can pass in the second
 SMALL = ("small", 3, {1: 320, 2: 256, 4: 256}, {3: 1024}, {2, 4})
@@ -190,16 +208,40 @@ def leading_offset(real, imag, peak, direction):
     return 0
 
 
-def integer_map(real, imag, peak):
+def integer_map(real, imag, peak, origin=None, reference=None):
+    """The map of the bins below origin tested against the level of reference, both the
+    peak unless given. The other two only render mistaken designs."""
+    origin = peak if origin is None else origin
+    reference = peak if reference is None else reference
     levels = [level_at(real, imag, m) for m in range(len(real))]
     length = len(real)
     bits = 0
     for back in range(track.EARLY_FIRST, track.EARLY_LAST + 1):
-        level = levels[(peak - back) % length]
-        if (8 * level > levels[peak] and level >= levels[(peak - back + 1) % length]
-                and level > levels[(peak - back - 1) % length]):
+        level = levels[(origin - back) % length]
+        if (8 * level > levels[reference % length]
+                and level >= levels[(origin - back + 1) % length]
+                and level > levels[(origin - back - 1) % length]):
             bits |= 1 << (back - track.EARLY_FIRST)
     return bits
+
+
+def estimate_at(real, imag, q):
+    """The specification's fractional estimate on bin q in double precision (2^-10 bin),
+    before the rounding and the clamp."""
+    length = len(real)
+    values = real.astype(np.float64) + 1j * imag.astype(np.float64)
+    a, b, c = values[(q - 1) % length], values[q % length], values[(q + 1) % length]
+    numerator, divisor = a - c, 2 * b - a - c
+    if abs(divisor) == 0:
+        return 0.0
+    ratio = (numerator * np.conj(divisor)).real / abs(divisor) ** 2
+    log_length = length.bit_length() - 1
+    return 1024 * (ratio + 13 * ratio * 2.0 ** -(2 * log_length + 2))
+
+
+def record_frac(real, imag, peak, direction, lead):
+    estimate = estimate_at(real, imag, peak + lead * direction)
+    return 1024 * lead * direction + max(-512, min(512, math.floor(estimate + 0.5)))
 
 
 def single_peak(real, imag):
@@ -208,14 +250,15 @@ def single_peak(real, imag):
     return peak if np.count_nonzero(power == power[peak]) == 1 else -1
 
 
-def block(name, kind, mode, expect, lead, real, imag, peak=-1):
+def block(name, kind, mode, expect, lead, real, imag, peak=-1, frac=None):
     log_length = len(real).bit_length() - 1
-    lines = [f"W {log_length} {kind} {mode} {expect} {peak} {lead} {name}"]
+    fields = f"{lead} {frac}" if kind == "C" else f"{lead}"
+    lines = [f"W {log_length} {kind} {mode} {expect} {peak} {fields} {name}"]
     lines += [f"{((int(q) & 0xFFFF) << 16) | (int(i) & 0xFFFF):08x}" for i, q in zip(real, imag)]
     return lines
 
 
-def two_paths(length, peak, others, fractions, phases):
+def two_paths(length, peak, others, fractions, phases, weak=LEAD_WEAK):
     """Mantissas of a strongest path near bin peak, further paths near the bins of others
     as (bin, ratio to the strongest), and the weak paths below, rounded from the exact
     transform."""
@@ -223,7 +266,7 @@ def two_paths(length, peak, others, fractions, phases):
     paths = [(peak + fractions[0], 1.0, phases[0])]
     paths += [(other + fractions[1], ratio, phases[1] * (index + 1))
               for index, (other, ratio) in enumerate(others)]
-    paths += [(peak - back, amplitude, phases[2] * back) for back, amplitude in LEAD_WEAK]
+    paths += [(peak - back, amplitude, phases[2] * back) for back, amplitude in weak]
     signal = sum(amplitude * np.exp(1j * (2 * np.pi * position * n / length + phase))
                  for position, amplitude, phase in paths)
     spectrum = np.fft.fft(signal) * (LEAD_PEAK / length)
@@ -313,6 +356,116 @@ def leading_windows(problems):
     return cases
 
 
+def clamped_windows(problems):
+    """Offset 3 in each direction with the estimate at q beyond 1/2 bin, at peaks that put
+    q on either side of the wrap."""
+    cases = []
+    for length in CLAMP_LENGTHS:
+        for mode, direction in DIRECTIONS.items():
+            for peak in (0, 5, length - 1):
+                name = f"clamp_{mode}_k{peak}_L{length}"
+                other = (peak + 3 * direction) % length
+                rng = np.random.default_rng(7000 + length + 10 * peak + direction)
+                found = None
+                for fractions in CLAMP_FRACTIONS:
+                    for _ in range(CLAMP_TRIES):
+                        phases = rng.uniform(0, 2 * np.pi, 3)
+                        for ratio in CLAMP_RATIOS:
+                            real, imag = two_paths(length, peak, [(other, ratio)],
+                                                   (direction * fractions[0],
+                                                    direction * fractions[1]), phases)
+                            if (single_peak(real, imag) == peak
+                                    and leading_offset(real, imag, peak, direction) == 3
+                                    and direction * estimate_at(real, imag, other)
+                                    >= 512 + CLAMP_MARGIN
+                                    and max(np.abs(real).max(), np.abs(imag).max())
+                                    <= MANTISSA_LIMIT):
+                                found = real, imag
+                                break
+                        if found:
+                            break
+                    if found:
+                        break
+                if found is None:
+                    problems.append(f"{name}: no spectrum gives a clamped estimate at q")
+                    continue
+                cases.append((name, mode, peak) + found)
+    return cases
+
+
+def lead_near(length, mode, lead, peak, weak, rng):
+    """A second path lead bins from the peak in the window's direction at V_l near 0.8 V_0,
+    or None."""
+    direction = DIRECTIONS[mode]
+    other = (peak + lead * direction) % length
+    fractions = (MAP_FRACTIONS[0], MAP_FRACTIONS[1])
+    for _ in range(LEAD_TRIES):
+        phases = rng.uniform(0, 2 * np.pi, 3)
+        low, high = 0.5, 1.2
+        for _ in range(30):
+            middle = (low + high) / 2
+            real, imag = two_paths(length, peak, [(other, middle)], fractions, phases, weak)
+            if 5 * level_at(real, imag, other) > 4 * level_at(real, imag, peak):
+                high = middle
+            else:
+                low = middle
+        real, imag = two_paths(length, peak, [(other, high)], fractions, phases, weak)
+        if (single_peak(real, imag) == peak and leading_offset(real, imag, peak, direction) == lead
+                and max(np.abs(real).max(), np.abs(imag).max()) <= MANTISSA_LIMIT):
+            return real, imag, phases, high
+    return None
+
+
+def map_windows(problems):
+    """Far paths in both directions and a path between the two thresholds in down windows.
+    Each down window must give a map that the mistaken rule does not."""
+    cases = []
+    for length in MAP_LENGTHS:
+        for peak in MAP_PEAKS:
+            for mode, direction in DIRECTIONS.items():
+                for lead in (2, 3):
+                    for back in range(33, 33 + lead):
+                        name = f"far_{mode}_l{lead}_i{back}_k{peak}_L{length}"
+                        rng = np.random.default_rng(9000 + length + 10 * peak + 100 * back + lead)
+                        found = lead_near(length, mode, lead, peak,
+                                          LEAD_WEAK + ((back, FAR_LEVEL),), rng)
+                        if found is None:
+                            problems.append(f"{name}: no spectrum gives the offset")
+                            continue
+                        real, imag = found[:2]
+                        origin = peak + lead * direction
+                        if mode == "D" and (integer_map(real, imag, peak, origin)
+                                            == integer_map(real, imag, peak) >> lead):
+                            problems.append(f"{name}: a map counted from q agrees")
+                        cases.append((name, mode, peak, real, imag, lead))
+
+                if mode == "U":
+                    continue
+                for lead in (2, 3):
+                    name = f"threshold_D_l{lead}_k{peak}_L{length}"
+                    rng = np.random.default_rng(9500 + length + 10 * peak + lead)
+                    found = lead_near(length, mode, lead, peak, LEAD_WEAK, rng)
+                    chosen = None
+                    if found is not None:
+                        phases, ratio = found[2:]
+                        other = (peak - lead) % length
+                        for level in THRESHOLD_LEVELS:
+                            weak = LEAD_WEAK + ((THRESHOLD_BACK, level),)
+                            real, imag = two_paths(length, peak, [(other, ratio)], MAP_FRACTIONS,
+                                                   phases, weak)
+                            wrong = integer_map(real, imag, peak, reference=other) >> lead
+                            if (single_peak(real, imag) == peak
+                                    and leading_offset(real, imag, peak, direction) == lead
+                                    and wrong != integer_map(real, imag, peak) >> lead):
+                                chosen = real, imag
+                                break
+                    if chosen is None:
+                        problems.append(f"{name}: no path lies between the two thresholds")
+                        continue
+                    cases.append((name, mode, peak) + chosen + (lead,))
+    return cases
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("out", help="file of windows for tb_peak")
@@ -385,10 +538,21 @@ def main():
 
     # Leading windows carry the shifted map of this rendering, zero for up windows
     leads = {0: 0, 2: 0, 3: 0}
-    for name, mode, peak, real, imag, lead in leading_windows(problems):
+    for name, mode, peak, real, imag, lead in leading_windows(problems) + map_windows(problems):
         early = integer_map(real, imag, peak) >> lead if mode == "D" else 0
         lines += block(name, "L", mode, early, lead, real, imag, peak)
         leads[lead] += 1
+        count += 1
+
+    # Clamped windows also carry this rendering's FRAC
+    for name, mode, peak, real, imag in clamped_windows(problems):
+        direction = DIRECTIONS[mode]
+        early = integer_map(real, imag, peak) >> 3 if mode == "D" else 0
+        frac = record_frac(real, imag, peak, direction, 3)
+        if frac != 3584 * direction:
+            problems.append(f"{name}: FRAC {frac} in the generator")
+        lines += block(name, "C", mode, early, 3, real, imag, peak, frac)
+        leads[3] += 1
         count += 1
 
     for problem in problems:

@@ -43,6 +43,10 @@ module tb_peak;
   int lead_count[3][4];
   int exempt_jobs = 0, exempt_passing = 0, no_lead_checked = 0, lead_windows = 0;
   int search_shifted = 0;
+  // Cases that the leading-path checks rely on, each of which must be reached
+  int lead_wrapped = 0, early_shifted = 0, search_kept = 0, rotation_kept = 0;
+  int frac_top = 0, frac_bottom = 0, early_from_q_differs = 0, early_threshold_q_differs = 0;
+  int clamp_windows = 0;
   int latency_lead_max = 0;
   // Operand mode and type of the next job, random when negative
   int job_mode = -1, job_type = -1;
@@ -236,21 +240,27 @@ module tb_peak;
     return estimate > a ? estimate : a;
   endfunction
 
-  function automatic logic [30:0] early_reference(int l, int k);
+  // The map of the bins below origin against the level of reference. Both are k in the
+  // rule, and the other choices render two mistaken designs that the windows must tell apart.
+  function automatic logic [30:0] early_map(int l, int origin, int reference);
     int L;
     longint peak;
     logic [30:0] map;
     L = 1 << l;
-    peak = windowed_magnitude(l, k);
+    peak = windowed_magnitude(l, reference);
     map = '0;
     for (int i = 2; i <= 32; i++) begin
       longint level, nearer, farther;
-      level = windowed_magnitude(l, (k - i + 2 * L) % L);
-      nearer = windowed_magnitude(l, (k - i + 1 + 2 * L) % L);
-      farther = windowed_magnitude(l, (k - i - 1 + 2 * L) % L);
+      level = windowed_magnitude(l, (origin - i + 2 * L) % L);
+      nearer = windowed_magnitude(l, (origin - i + 1 + 2 * L) % L);
+      farther = windowed_magnitude(l, (origin - i - 1 + 2 * L) % L);
       map[i-2] = 8 * level > peak && level >= nearer && level > farther;
     end
     return map;
+  endfunction
+
+  function automatic logic [30:0] early_reference(int l, int k);
+    return early_map(l, k, k);
   endfunction
 
   // Leading offset: 3 when 4 |Y[k + 3u]| > 3 |Y[k]|, else 2 when 4 |Y[k + 2u]| > 3 |Y[k]|
@@ -399,11 +409,18 @@ module tb_peak;
         reference_lead = 0;
         exempt_jobs++;
         if (passing != 0) exempt_passing++;
+        if (passing != 0 && mode == `VRX_MODE_ROTATE) rotation_kept++;
+        else if (passing != 0) search_kept++;
       end else begin
+        int q;
         reference_lead = passing;
         lead_count[mode][reference_lead]++;
+        q = kb + reference_lead * reference_direction;
+        if (reference_lead != 0 && (q < 0 || q >= L)) lead_wrapped++;
       end
     end
+    if (got_frac == 3584) frac_top++;
+    if (got_frac == -3584) frac_bottom++;
 
     // EARLY of down windows against the reference shifted by the offset, zero for up windows
     if (res_desc[`VRX_JOB_MODE] == `VRX_MODE_DOWN) begin
@@ -411,6 +428,14 @@ module tb_peak;
       map = early_reference(l, kb) >> reference_lead;
       early_checked++;
       if (map != 0) early_set++;
+      if (reference_lead != 0) begin
+        int q;
+        q = (kb - reference_lead + L) % L;
+        if (map != 0) early_shifted++;
+        if (early_map(l, q, kb) != map) early_from_q_differs++;
+        if (early_reference(l, kb) >> reference_lead != early_map(l, kb, q) >> reference_lead)
+          early_threshold_q_differs++;
+      end
 
       // A search window whose map is shifted by the offset that FRAC leaves out is counted
       // apart, so that the make target can hold it to the list of known failures.
@@ -680,11 +705,11 @@ module tb_peak;
 
     // Windows from the file. Model windows of a single path must leave EARLY clear, and
     // two paths must give the e of the file at M = 64. Corners carry the model's map before
-    // the shift, leading windows the generator's own shifted map, and every window the
-    // generator's leading offset.
+    // the shift, leading windows the generator's own shifted map, clamped windows also its
+    // FRAC, and every window the generator's leading offset.
     begin
       string path, kind, mode, name;
-      int fd, fields, l, expected, expected_bin, lead;
+      int fd, fields, l, expected, expected_bin, lead, expected_frac;
       logic [31:0] word;
       if (!$value$plusargs("early_windows=%s", path)) $fatal(1, "no +early_windows file");
       fd = $fopen(path, "r");
@@ -693,9 +718,11 @@ module tb_peak;
         if ($fscanf(fd, " %s", kind) != 1) $fatal(1, "%s ends without END", path);
         if (kind == "END") break;
         if (kind != "W") $fatal(1, "%s: unreadable window header", path);
-        fields =
-            $fscanf(fd, " %d %s %s %d %d %d %s", l, kind, mode, expected, expected_bin, lead, name);
-        if (fields != 7 || (kind != "S" && kind != "E" && kind != "M" && kind != "L") ||
+        fields = $fscanf(fd, " %d %s %s %d %d %d", l, kind, mode, expected, expected_bin, lead);
+        if (kind == "C") fields += $fscanf(fd, " %d", expected_frac);
+        fields += $fscanf(fd, " %s", name);
+        if (fields != ((kind == "C") ? 8 : 7) ||
+            (kind != "S" && kind != "E" && kind != "M" && kind != "L" && kind != "C") ||
             (mode != "U" && mode != "D") || (lead != 0 && lead != 2 && lead != 3))
           $fatal(1, "%s: unreadable window header", path);
         for (int n = 0; n < (1 << l); n++) begin
@@ -738,7 +765,7 @@ module tb_peak;
           end
         end
 
-        if (kind == "L") begin
+        if (kind == "L" || kind == "C") begin
           int got;
           got = int'($signed(pk_record[`VRX_PK_FRAC]));
           lead_windows++;
@@ -752,10 +779,17 @@ module tb_peak;
             $display("ERROR %s: FRAC %0d, generator's leading offset %0d", name, got,
                      lead * reference_direction);
           end
+          if (kind == "C") begin
+            clamp_windows++;
+            if (got != expected_frac) begin
+              errors++;
+              $display("ERROR %s: FRAC %0d, generator %0d", name, got, expected_frac);
+            end
+          end
         end
 
         // The same window as a search window and as a rotation must keep offset 0
-        if (kind == "L" && lead != 0) begin
+        if ((kind == "L" || kind == "C") && lead != 0) begin
           job_type = `VRX_TYPE_SEARCH;
           run_job($urandom_range(0, NC - 1), l, 0, 0.0, expected_bin, {name, " as search"});
           check_no_lead({name, " as search"});
@@ -768,10 +802,33 @@ module tb_peak;
       $fclose(fd);
       job_mode = -1;
       job_type = -1;
-      if (early_windows == 0 || early_corners == 0 || lead_windows == 0) begin
+      if (early_windows == 0 || early_corners == 0 || lead_windows == 0 || clamp_windows == 0)
+      begin
         errors++;
-        $display("ERROR %s holds %0d windows, %0d of them corners and %0d leading", path,
-                 early_windows, early_corners, lead_windows);
+        $display("ERROR %s holds %0d windows, %0d of them corners, %0d leading and %0d clamped",
+                 path, early_windows, early_corners, lead_windows, clamp_windows);
+      end
+    end
+
+    // Every case below must have been reached, or the checks on it prove nothing
+    begin
+      string names[12] = '{"up windows with l = 2", "up windows with l = 3",
+                           "down windows with l = 2", "down windows with l = 3",
+                           "leading bins across the wrap", "shifted maps with a bit set",
+                           "search windows with a passing path", "rotations with a passing path",
+                           "FRAC = +3584", "FRAC = -3584", "maps that differ when counted from q",
+                           "maps that differ with the threshold from |Y[q]|"};
+      int counts[12];
+      counts = '{lead_count[`VRX_MODE_UP][2], lead_count[`VRX_MODE_UP][3],
+                 lead_count[`VRX_MODE_DOWN][2], lead_count[`VRX_MODE_DOWN][3], lead_wrapped,
+                 early_shifted, search_kept, rotation_kept, frac_top, frac_bottom,
+                 early_from_q_differs, early_threshold_q_differs};
+      foreach (counts[c]) begin
+        $display("peak: %0d %s", counts[c], names[c]);
+        if (counts[c] == 0) begin
+          errors++;
+          $display("ERROR never reached: %s", names[c]);
+        end
       end
     end
 
