@@ -295,11 +295,7 @@ weakness found by a test, a probe or a review, with its reason.
   and input rate with a sink that never held the output, and no case of
   `make test` runs so.
 - A reading of the leading-path tests found stimulus they lack. In
-  `test-peak` the cover points of the leading path in the peak checker are
-  not counted by any target, no directed window reaches FRAC = +-3584, and no
-  down window has a weak path 33 to 35 bins below the peak, so a map counted
-  from q rather than from k would pass the directed windows. In `test-sync`
-  the preamble test against an r moved beyond three bins, T_c at exactly half
+  `test-sync` the preamble test against an r moved beyond three bins, T_c at exactly half
   a sample at SF 11 and 12, sync-word shifts of exactly six bins and FRAC of
   +-3584 are not driven (the model checks the first). In `test-model` a
   listed known-failure case that the strict model refuses is passed if the
