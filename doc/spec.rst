@@ -350,12 +350,13 @@ residual comes from the ratio of the Dirichlet kernel to its first-order form.
 Expanding ``sin(pi x / L)`` to third order in the kernel gives the correction
 ``delta = r tan(pi/L) / (pi/L) = r (1 + pi^2 / (3 L^2))``, which leaves at most
 ``2.6e-5`` bin. The unit applies the second form with the constant written as
-``13/4``, ``FRAC = r + (13 r) 2^-(2 l + 2)`` with ``l = log2 L``, at 2^-16 bin
+``13/4``, ``delta = r + (13 r) 2^-(2 m + 2)`` with ``m = log2 L``, at 2^-16 bin
 before rounding. The result is rounded half up to the record's resolution of
-2^-10 bin and clamped to ``[-1/2, 1/2]``.
+2^-10 bin and clamped to ``[-1/2, 1/2]``. FRAC in the record is this estimate
+plus the leading offset (Leading path).
 
 Two cases are defined apart from the formula. When ``|d|^2`` is zero (a null
-spectrum, or noise that cancels exactly) FRAC is 0. When the tone sits exactly
+spectrum, or noise that cancels exactly) the estimate is 0. When the tone sits exactly
 half-way between two bins, ``|b| = |c|`` and the lower index wins the peak, so
 the estimate is ``+1/2`` from bin k. Neighbours of zero magnitude need no
 special case because the ratio is formed from the complex values.
@@ -387,8 +388,9 @@ bins above the peak of an up-dechirped window and i bins below the peak of a
 down-dechirped one, so we look in the direction ``u = +1`` for an up-dechirp
 and ``u = -1`` for a down-dechirp.
 
-Search windows are left out and keep ``l = 0``. Their grid is not aligned, so
-the first window of a packet can hold a tenth of a chirp and a later one a
+Search windows and plain rotations (``u = 0``) are left out and keep ``l = 0``.
+A plain rotation has no direction to look in. A search window's grid is not
+aligned, so the first window of a packet can hold a tenth of a chirp and a later one a
 chirp boundary near its middle, and either can spread a single path past the
 test. The aligned windows take over from U in any case (Sync word).
 

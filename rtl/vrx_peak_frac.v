@@ -312,7 +312,7 @@ module vrx_peak_frac #(
       ratio_reg <= ratio_rounded[RATIO_W+RFRAC_W-1:RFRAC_W];
   end
 
-  // Correction r + 13 r 2^-(2 l + 2)
+  // Correction r + 13 r 2^-(2 log2 L + 2)
   assign ratio_wide = {{(TERM_W - RATIO_W) {ratio_reg[RATIO_W-1]}}, ratio_reg};
   assign correction_shift = {log2n, 1'b0} + 5'd2;
   assign correction = term_reg >>> correction_shift;

@@ -85,8 +85,8 @@ module vrx_sync_detect (
   wire [BIN_W-1:0] bin_masked = rec_bin & n_mask;
   wire [PEAK_W-1:0] peak_mask = {n_mask, {FRAC_BITS{1'b1}}};
 
-  // Offset d of a run window from b0, its bin step of -1, 0 or +1 plus FRAC,
-  // which holds the leading offset and the fraction
+  // Offset d of a run window from b0, its bin step of -1, 0 or +1 plus FRAC
+  // (search windows carry no leading offset)
   wire [SUM_W-1:0] frac_wide = {{(SUM_W - FRAC_W) {rec_frac[FRAC_W-1]}}, rec_frac};
   wire run_below = (diff_a_reg == n_mask);
   wire run_beside = (diff_a_reg != {BIN_W{1'b0}});
