@@ -56,10 +56,13 @@ Unit tests
        capture, clamping of mode fields, sync-word peaks three bins either
        side of s1 + r and s2 + r (passed) and four (a sync failure), aligned
        windows two and three bins from r taken as preamble and four bins
-       from r tested as the sync word, a shift within six bins of 0 taken as
-       written, FRAC with leading offsets on U', D1, DF, h_p and a capture
-       against hand-worked window starts, F and T, t_c just below and above
-       an integer at SF 7, 10 and 11 (floored, then rounded), and
+       from r tested as the sync word, two preamble windows that move r to 3
+       and then 6, a shift within six bins of 0 taken as written, also at
+       exactly plus and minus six, FRAC with leading offsets on U', D1, DF,
+       h_p and a capture, and FRAC at +3584 up and -3584 down, against
+       hand-worked window starts, F and T, t_c just below and above
+       an integer at SF 7, 10 and 11 (floored, then rounded), t_c = -5.5
+       at SF 11 and 12 (rounded up to T_c = -5), and
        paired jobs: E1 with D1 and both
        training pairs in one transfer with the second window checked against
        the reference, cancels between the windows, aborts of either window,

@@ -624,6 +624,13 @@ def coarse_timing_boundary():
                          edge + 0.5, -edge - 0.5):
             assert receiver.coarse_other(t_coarse) is None, (sf, t_coarse)
         assert model.Receiver(sf, strict=False).coarse_other(edge + near) is None
+    # Exact halves: up at SF 11 and 12, down (the floor) at SF 7 and 10
+    for sf in (11, 12):
+        receiver = model.Receiver(sf)
+        assert receiver.coarse_whole(3.5) == 4, sf
+        assert receiver.coarse_whole(-3.5) == -3, sf
+    for sf in (7, 10):
+        assert model.Receiver(sf).coarse_whole(-2.5) == -3, sf
 
 
 def near_path_packet(number, rng):
@@ -708,6 +715,14 @@ def sync_word_near_zero():
     assert receiver.sync_step(window, context) == "wait" and context["sync_step"] == 1
     window = model.Window(100 * tx.up_chirp(n_chips, 125), 0, n_chips, model.SIGMA_UP)
     assert receiver.sync_step(window, context) == "down"
+    # At exactly six bins the window three bins from r on the same side is preamble
+    for s1, peak in ((6, 3), (122, 125)):
+        receiver = model.Receiver(7, s1=s1, s2=32)
+        window = model.Window(100 * tx.up_chirp(n_chips, peak), 0, n_chips, model.SIGMA_UP)
+        context = {"reference_bin": 0, "sync_step": 0, "preamble": 0, "preamble_limit": 7,
+                   "last_preamble": None}
+        assert receiver.sync_step(window, context) == "wait" and context["preamble"] == 1, s1
+        assert context["reference_bin"] == peak and context["sync_step"] == 0, s1
 
 
 @check("aligned windows within three bins of r are preamble, at four they are not")
@@ -1528,6 +1543,7 @@ def case_check(path):
             spec = short_evm_form(spec)
         # A listed case that the strict model refuses is checked with its decisions taken
         # as they fall, and must then miss exactly what its line names
+        refused = False
         try:
             case = gen_case.Case(spec)
         except model.MarginalDecision as refusal:
@@ -1536,9 +1552,12 @@ def case_check(path):
             print(f"  {spec['name']} (known failure): refused by the strict model: {refusal}")
             spec["model_strict"] = False
             case = gen_case.Case(spec)
+            refused = True
         problems = case.check_intent()
         # A listed case may miss here exactly the checks that its line names
         excused = bool(problems) and known_miss(case.name, problems)
+        if refused:
+            assert excused, f"refused by the strict model, then missed {problems or 'nothing'}"
         if excused:
             print(f"  {case.name} (known failure): {'; '.join(problems)}")
         else:

@@ -1646,4 +1646,108 @@ task automatic run_tests();
       done(name);
     end
   end
+
+  // Both aligned preamble windows move, job 9 to bin 3 and job 10 to bin 6,
+  // which lies within three bins of r = 3 only. The sync word then peaks at
+  // s1 + 6 and s2 + 6.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  ov_bin[9] = 3;
+  ov_bin[10] = 6;
+  ov_bin[11] = 16 + 6;
+  ov_bin[12] = 32 + 6;
+  sc[0].truth_geometry = 0;
+  want_packets[0] = -1;
+  want_ends[0] = -1;
+  sc[0].budget = 20;
+  go();
+  if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
+  if (r_ref[0] != 6) fail($sformatf("r = %0d, expected 6", r_ref[0]));
+  expect_kind(13, `VRX_TYPE_SYNC);
+  done("sync_reference_follows_two_moves");
+
+  // t_c = -5.5 exactly at SF 11 and 12, as in offset_odd_down_sum_half_bin,
+  // rounds half up to T_c = -5. DF then starts at 14N + 37 and H_0 at
+  // 15N + 37. F_D = 6 and F_U = -1/2 give f = 5.5 and t' = -5.5, so T reads
+  // -37.5 and Q_0 = 15N + 38 puts the first training window at 23N + 45.
+  for (int sf = 11; sf <= 12; sf++) begin
+    longint n;
+    string name;
+    n = longint'(1) << sf;
+    name = $sformatf("offset_odd_down_sum_half_bin_sf%0d", sf);
+    if (sf > MAX_SF) begin
+      $display("SKIP %s: needs MAX_SF %0d, run in the default build", name, sf);
+      continue;
+    end
+    begin_test();
+    packet(0, sf, 1, 3 * n + 37, 5, 1, 0, 2);
+    ov_delta[14] = 1;
+    ov_delta[15] = 1;
+    ov_early[15] = 0;
+    sc[0].truth_geometry = 0;
+    go();
+    if (r_tc_integer[0] != -5) fail($sformatf("T_c = %0d, expected -5", r_tc_integer[0]));
+    if (r_f[0] != 1408) fail($sformatf("F = %0d, expected 5.5 x 256", r_f[0]));
+    expect_start(15, 14 * n + 37);
+    expect_start(16, 15 * n + 37);
+    expect_start(24, 23 * n + 45);
+    expect_report(1408, -9600);
+    done(name);
+  end
+
+  // Shifts of exactly six bins are taken as written, so the s1 window three
+  // bins from r on the same side is still preamble and becomes r. The s2
+  // window then fails as s1.
+  for (int sign = -1; sign <= 1; sign += 2) begin
+    string side;
+    side = (sign > 0) ? "plus" : "minus";
+
+    begin_test();
+    packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+    sc[0].s1 = int'(pmod(6 * sign, N7));
+    sc[0].s1_tx = sc[0].s1;
+    ov_bin[11] = int'(pmod(3 * sign, N7));
+    want_packets[0] = 0;
+    want_ends[0] = 0;
+    go();
+    expect_at_least("sync failures", got_ev_sync_fail[0], 1);
+    expect_kind(12, `VRX_TYPE_SYNC);
+    expect_kind(13, `VRX_TYPE_SEARCH);
+    done($sformatf("sync_shift_%s6_is_preamble", side));
+  end
+
+  // FRAC at its limits: +3584 on the up windows and -3584 on the down ones.
+  // Job 10 at BIN 125 gives U' = 1/2 and r = 125, so the sync word sits at
+  // 13 and 29. D1 and DF at BIN 41 give 37.5, so s = 38, f_c = 19 and
+  // t_c = -18.5, which floors to T_c = -19. DF starts at A_j + 147 = 1843 and
+  // H_0 at A_{j+2} + 19 = 1971. F_D = 37.5 is taken near 18.5, and h_p at
+  // BIN 126 (header value 0) gives F_U = 1.5. Then f = (1.5 + 37.5 + 19) / 2
+  // = 29, so F = 7424, and t' = -19 + 1.5 - 10 = -27.5. With R = 96, t = 68.5
+  // reduces to T = -59.5 (-15232), and Q_0 = 1952 + 28 = 1980 puts the
+  // training window at 3011.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  ov_bin[10] = 125;
+  ov_frac[10] = 3584;
+  ov_bin[11] = 13;
+  ov_bin[12] = 29;
+  ov_bin[14] = 41;
+  ov_frac[14] = -3584;
+  ov_bin[15] = 41;
+  ov_frac[15] = -3584;
+  ov_bin[22] = 126;
+  ov_frac[22] = 3584;
+  ov_early[15] = 0;
+  sc[0].truth_geometry = 0;
+  go();
+  if (r_u_prime[0] != 0.5) fail($sformatf("U' = %f, expected 1/2", r_u_prime[0]));
+  if (r_fc[0] != 19.0) fail($sformatf("f_c = %f, expected 19", r_fc[0]));
+  if (r_tc_integer[0] != -19) fail($sformatf("T_c = %0d, expected -19", r_tc_integer[0]));
+  if (r_f[0] != 7424 || r_t[0] != -15232)
+    fail($sformatf("reference F %0d and T %0d, expected 7424 and -15232", r_f[0], r_t[0]));
+  expect_start(15, 1843);
+  expect_start(16, 1971);
+  expect_start(24, 3011);
+  expect_report(7424, -15232);
+  done("leading_frac_limits_offset_solution");
 endtask

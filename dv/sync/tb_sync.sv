@@ -781,9 +781,8 @@ module tb_sync;
             r_cap_bin[ch] = bin;
           end
           if (r_cap_run[ch] == sc[ch].cap_k) begin
-            // U_c = b + f_c + T_c on the aligned grid, which starts T_c after H_h. The
-            // specification leaves its resolution open, and the design rounds it half up
-            // to the 2^-10 bin of U' as it does U.
+            // U_c = b + f_c + T_c on the aligned grid, which starts T_c after H_h, rounded
+            // half up to 2^-10 bin like the average of U
             real u_c;
             longint a_h;
             r_ev_capture[ch]++;
