@@ -294,13 +294,6 @@ weakness found by a test, a probe or a review, with its reason.
 - The chain assertions of the `vrx_top` checker act only at the nominal tick
   and input rate with a sink that never held the output, and no case of
   `make test` runs so.
-- A reading of the leading-path tests found stimulus they lack. In
-  `test-sync` the preamble test against an r moved beyond three bins, T_c at exactly half
-  a sample at SF 11 and 12, sync-word shifts of exactly six bins and FRAC of
-  +-3584 are not driven (the model checks the first). In `test-model` a
-  listed known-failure case that the strict model refuses is passed if the
-  lenient model finds no fault, rather than required to miss what its line
-  names.
 - The OFDM unit case `track_skew` places its windows with its own back-off of
   2 samples and a 30-sample spread at M = 256, which the block no longer
   serves with its back-off of 4. It checks the tracking arithmetic only.
