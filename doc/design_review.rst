@@ -219,7 +219,7 @@ Nothing was run for that reading.
        limit cycle of the ingest pipeline is not tested
    * - ring-write stalls lengthen the load, so L/2 understates them
      - low
-     - T_max uses ceil(4L/7) stalls, B_start is 1,878,096 cycles
+     - T_max uses ceil(4L/7) stalls, B_start is 1,878,352 cycles
      - scheduler checker constant
 
 Review of the fractional offset solution and pilot tracking
@@ -436,9 +436,11 @@ The row on the slip decision was closed afterwards by the filtered drift.
    * - two near-equal paths two samples apart: the up and down peaks lock to
        different paths and f is off by a whole bin, beyond the range of FINE
      - medium
-     - open: take both peaks from the same path (see also the review of the
-       sync-word slack)
-     - ``near_paths_sf7`` and ``near_paths_sf7_mirror``, known failures
+     - fixed: the fraction is taken on the leading path (review of the
+       leading path below)
+     - ``near_paths_sf7``, ``near_paths_sf7_mirror`` and
+       ``near_paths_sf7_set`` in ``test-top`` (the mirror's known failure is
+       one equalized symbol)
    * - MAX_SF 9 with eight channels: each retransform job is queued only
        after the previous record, and the start bound alone does not show
        that the chain meets the ring
@@ -839,8 +841,8 @@ issues.
        sync word, so the packet is lost (21 to 26% of packets with 0.9 to 1.0
        at two samples)
      - high
-     - open: the same magnitude test for the preamble windows
-     - open; ``make sync-echo-study`` counts these losses in the model
+     - fixed: the preamble test allows the sync word's three bins
+     - the ``preamble_r_*`` cases of ``test-sync``, ``make sync-echo-study``
    * - taps 0.7 six samples early and 1.0: the window puts a quarter of the
        early path into the bin beside it, which passes 1/8, so e = 7 in 62% of
        trials and the M = 64 window sits at the edge of its ISI-free range
@@ -905,10 +907,9 @@ Review of the leading path, the preamble slack and the floored T_c
 
 The fractional peak was moved to the leading path, the preamble test of the
 aligned windows got the sync word's three bins, and T_c became
-``floor(t_c)``. The changed specification was read against the requirements
-by a reviewer with no part in it, who modelled closed-form chirps with
-delayed paths in NumPy and applied the rules' integer formulas to 16-bit
-mantissas. The first row's exclusion of search windows followed before the
+``floor(t_c)``. The changed specification was checked against the requirements
+with closed-form chirps over delayed paths in NumPy, with the rules' integer
+formulas applied to 16-bit mantissas. The first row's exclusion of search windows followed before the
 RTL was merged. The rows marked open are listed in the README's known issues.
 
 .. list-table::
@@ -990,10 +991,12 @@ RTL was merged. The rows marked open are listed in the README's known issues.
        against 0.0655)
      - low
      - the specification states the rate at that SNR
-     - ``frac-full`` RMS runs against the model
+     - not run on this RTL (the ``frac-full`` RMS figures predate the
+       leading path)
    * - sync-word shifts of 5 and 6, legal before, have no stated outcome;
        with S1 = 5 near-equal packets fail the sync stage in 218 of 1,500
      - low
      - the register table says that such a shift is taken as written and
        that the preamble test comes first
-     - none; no test sets a shift within six bins of 0
+     - ``sync_shift_near_zero_is_preamble``, ``sync_shift_plus6_is_preamble``
+       and ``sync_shift_minus6_is_preamble`` in ``test-sync``

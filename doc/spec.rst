@@ -319,7 +319,7 @@ occupancy.
 Peak search
 -----------
 
-For CSS jobs the peak unit reads every bin once, in order, and forms
+For CSS jobs the peak unit reads every bin in order, and forms
 ``P[k] = mant_I^2 + mant_Q^2``. It reports the peak bin (the lowest index on a
 tie), ``P`` at the peak and its two neighbours ``k - 1`` and ``k + 1`` modulo L,
 the total ``T = sum P``, the exponent e, and the PAR flag. The flag is set when
@@ -334,7 +334,8 @@ leading path is found (Leading path, below). While the bins stream past, the
 unit also keeps the complex mantissas of the
 running peak and of its two neighbours, so the three values
 ``a = X[k-1]``, ``b = X[k]`` and ``c = X[k+1]`` (indices modulo L) are known when
-the last bin has been read, without a second pass over the FFT RAM. The bin
+the last bin has been read, without a second pass over the FFT RAM (only the
+three bins of the leading-path test are read again). The bin
 after the running peak is taken when it arrives, and for a peak at bin L - 1
 the right neighbour is bin 0, which the unit keeps from the start of the
 read-out. Bin 0 as the peak takes bin L - 1 as its left neighbour.
@@ -420,8 +421,10 @@ Only offsets 2 and 3 are tested. Bin ``k + u`` lies in the main lobe of a
 fractional peak, and a path further away is left to the earliest-path map,
 because every bin added to the test is one more chance for noise to pass it.
 The window's leakage two bins or more from a single path stays about 22 dB
-below it, so a single noise-free path in an aligned or later window never
-gives a leading offset. Noise can. At the lowest SNR of the RMS target, about
+below it, so a single noise-free path in a window of an unshifted chirp
+never gives a leading offset. The wrap of a shifted chirp can (l = 2 in the
+second sync-word window of about 1 in 40 single-path packets at timing
+fractions near 1/2 in the model), and that window's fraction is not used. Noise can. At the lowest SNR of the RMS target, about
 half a decibel above the 90 % detection point, a clean single-path window
 gives a leading offset in about one window in 10^4, which puts f a bin or so
 off in a few packets in 10^4 without a measurable change of the RMS error. A
@@ -1376,11 +1379,11 @@ bound the time at which records come back:
      - 128
      - 128
    * - jobs 2 with 3
-     - 2,374
+     - 2,373
      - 199
      - 84
    * - payload windows
-     - 2,926
+     - 2,925
      - 512
      - 422
 

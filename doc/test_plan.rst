@@ -349,7 +349,7 @@ ring overwrites D1 before the FFT can start it. The SF12 packet cases use 64.
    * - ``near_paths_sf7_set``
      - eight packets on each of four channels over 1.0 and 0.9 to 1.0 two
        samples apart, either order, at timing fractions 0 to 0.75, SF7,
-       M = 64, QPSK, drawn by ``make sync-echo-study`` on the first seed whose
+       M = 64, QPSK, drawn by ``dv/evm/sync_echo_study.py --write-case`` on the first seed whose
        packets the strict model accepts. Every packet must be received with
        its LLRs, zero LLRs at the channel's null counting as erasures
    * - ``sync_echo_report``

@@ -127,7 +127,7 @@ reciprocal leaves after 55 cycles, not counting its wait for the reciprocal.
 Once the peak bin k is final, vrx_peak reads ``X[k+2u]``, ``X[k+3u]`` and
 ``X[k+4u]`` once more, one a cycle, and releases the buffer 15 cycles after the
 last bin of the stream. vrx_peak_early windows them with the same
-functions as the stream and tests ``V_2`` and ``V_3`` against ``3 V_0`` in a
+functions as the stream and tests ``4 V_2`` and ``4 V_3`` against ``3 V_0`` in a
 short pipeline, and when l is not 0 the three bins around the leading bin
 replace the peak and its neighbours before vrx_peak_frac starts. Every CSS job
 does the reads, so the hold time of the buffer does not depend on the window's

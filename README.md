@@ -151,7 +151,7 @@ same deadlines in ticks. The test plan names them.
 | Post-equalization EVM at +-20 ppm, multipath within the prefix, 1,024 symbols, SF7, exact channel | -42.4 to -43.7 dB at M = 64 (6-sample spread, both tap orders), -42.2 to -43.5 dB at M = 128 (13 samples), -41.0 and -41.5 dB at M = 256 (20 samples), -40.4 and -40.7 dB at M = 256 (27 samples), -40.8 dB with a 0.02-bin residual | -35 dB or better | `evm-full` |
 | Post-equalization EVM, the same cases cut to 32 symbols, and across a slip and a repeat | -41.3 to -44.0 dB, and -45.7 and -46.1 dB | -35 dB or better | `test-evm` |
 | Clean packets received over a single echo of 0.3 to 0.5 at 0.5 to 3 samples, model | SF7 200 of 200, SF9 100 of 100, SF12 40 of 40 | every packet | `sync-echo-study` |
-| Clean packets received over two near-equal paths two samples apart, model | SF7 400 of 400 (two draws of 200), SF12 386 of 400 (14 lost at the header, all at a timing fraction of 0.5) | every packet | `sync-echo-study` |
+| Clean packets received over two near-equal paths two samples apart, f within +-20 bins, model | SF7 400 of 400 (two draws of 200), SF12 386 of 400 (14 lost at the header, all at a timing fraction of 0.5) | every packet | `sync-echo-study` |
 | Packets received over two near-equal paths two samples apart at the port, SF7, four channels | 32 of 32, LLRs as the model's | every packet | `test-top` (`near_paths_sf7_set`) |
 | Wrong window moves at 5 dB SNR in the model, 12 packets of 1,024 symbols, M = 64 to 256, +-20 ppm | 0.098% of symbols (the former single-reading rule 7.07%) | none set | `slip-study` |
 | OFDM payload symbol with tracking, hand-off cycles | 1,393 at M = 64, 5,274 at M = 256 | 10,800 at M = 64 (eight 500 kHz channels) | `test-ofdm` |
@@ -171,7 +171,9 @@ The detection figures carry their 95% Clopper-Pearson intervals in the test
 plan. A figure marked `test-top-full`, `frac-full` or `evm-full` is run
 outside CI. The figures of `test-top-full`, `frac-full` and `evm-full` come
 from the previous release's RTL (see Known issues). The synthesis figures come
-from `make synth` on this release's RTL. The `gate-synth` and `gate-reset`
+from `make synth` on this release's RTL, and the `.ci/run` figures from this
+release before the last unit-test cases of the leading path and some comment
+changes were added. The `gate-synth` and `gate-reset`
 figures come from the RTL before the filtered slip decision of vrx_sync.
 
 ## Known issues
@@ -226,13 +228,11 @@ weakness found by a test, a probe or a review, with its reason.
 - Near B/4, two near-equal paths can move D1 or the leading offsets of U' and
   D1 apart, so that s misses the edge test and f comes out about N/2 off (6
   of 3,200 packets per tap order with f in [30, 32] bins at SF 7 in the
-  design review's model, and the 0.91/0.39 channel of the sync-word case also
-  before the leading path). A wider edge test with E1 and E2 compared over
+  design review's model). A wider edge test with E1 and E2 compared over
   three bins is not built (design review).
 - A second path near 3/4 of the strongest, two or three samples earlier, can
   pass the leading test in one window and fail it in another, so f can come
-  out off by half the path distance (5 of 60 packets with 0.7 to 0.9 at two
-  samples in a model prototype of the rules). A path more than three samples
+  out off by half the path distance. No target counts how often. A path more than three samples
   earlier than a stronger one is not taken as leading, so its up and down
   peaks can still fall on different paths (design review of the sync-word
   slack).
@@ -245,8 +245,8 @@ weakness found by a test, a probe or a review, with its reason.
   near-equal paths through the sinc resampler at a timing fraction of 0.25,
   where the equalized values stray up to 0.63 from their points against at
   most 0.09 over the exact channel, so the resampler's smear of the symbol
-  boundaries is the likely cause. Its line in `dv/tests/known_failures.txt`
-  names that miss.
+  boundaries is the likely cause (`test-top`). Its line in
+  `dv/tests/known_failures.txt` names that miss.
 - The SF, M and spread matrix of EVM cases has not been run whole
   (`evm-full`). `test-evm` runs the SF7 and SF10 cases and one SF12 case per
   M on 32-symbol packets. Whole SF12 packets are expected to miss -35 dB
