@@ -79,8 +79,8 @@ Each header symbol carries ``SF - 2`` bits. The 8 (SF - 2)-bit header word H is
 sent least significant bit first: symbol h carries the word
 ``w_h = H[(SF-2) h + SF - 3 : (SF-2) h]``. The transmitter sends the symbol value
 ``v_h = G^-1(w_h)``, the inverse Gray code (bit i of v is the XOR of bits i and
-above of w), at cyclic shift ``4 v_h``. The receiver rounds the peak bin to the
-nearest multiple of four, ``v = ((bin + 2) >> 2) mod 2^(SF-2)``, and takes
+above of w), at cyclic shift ``4 v_h``. The receiver decides v from the power
+of the bins around each multiple of four (Receive algorithm, Header) and takes
 ``w = v ^ (v >> 1)``. A one-step error in v therefore flips exactly one bit.
 
 .. list-table::
@@ -335,7 +335,7 @@ unit also keeps the complex mantissas of the
 running peak and of its two neighbours, so the three values
 ``a = X[k-1]``, ``b = X[k]`` and ``c = X[k+1]`` (indices modulo L) are known when
 the last bin has been read, without a second pass over the FFT RAM (only the
-three bins of the leading-path test are read again). The bin
+bins of the leading-path test are read again). The bin
 after the running peak is taken when it arrives, and for a peak at bin L - 1
 the right neighbour is bin 0, which the unit keeps from the start of the
 read-out. Bin 0 as the peak takes bin L - 1 as its left neighbour.
@@ -380,14 +380,18 @@ Leading path
 
 Two paths of nearly equal strength a few samples apart give two peaks as many
 bins apart, and which one is the larger depends on the phase between the paths,
-which changes from window to window. When an up window and a down window peak
-on different paths, f comes out off by half their distance, and a header window
-timed from the later path puts the earlier one outside the bins of its symbol.
-The fraction is therefore taken on the leading path, the earliest path within
-2.5 dB of the strongest. A path i samples earlier than the strongest sits i
-bins above the peak of an up-dechirped window and i bins below the peak of a
-down-dechirped one, so we look in the direction ``u = +1`` for an up-dechirp
-and ``u = -1`` for a down-dechirp.
+which changes from window to window. A strong echo further behind does the
+same, because the first path loses up to 3.9 dB between two bins and more
+where a phase step falls inside the window, so an echo of 0.8 that sits on a
+whole bin can be the strongest bin. When an up window and a down window peak
+on different paths, f comes out off by half their distance, and a window timed
+from the later path puts the earlier one outside its bins. The fraction is
+therefore taken on the leading path, the earliest path within 2.5 dB of the strongest. A path i samples earlier than the
+strongest sits i bins above the peak of an up-dechirped window and i bins below
+the peak of a down-dechirped one, so we look in the direction ``u = +1`` for an
+up-dechirp and ``u = -1`` for a down-dechirp, up to 28 bins from the peak. That
+reach covers the largest spread that the OFDM windows serve (27 samples at
+M = 256, see OFDM windows) and a fraction.
 
 Search windows and plain rotations (``u = 0``) are left out and keep ``l = 0``.
 A plain rotation has no direction to look in. A search window's grid is not
@@ -395,43 +399,45 @@ aligned, so the first window of a packet can hold a tenth of a chirp and a later
 chirp boundary near its middle, and either can spread a single path past the
 test. The aligned windows take over from U in any case (Sync word).
 
-For every other CSS window, after the last bin the unit reads ``X[k + 2u]``, ``X[k + 3u]`` and
-``X[k + 4u]`` (indices modulo L) once more and forms the windowed magnitudes
-``V_i = |Y[k + i u]|`` for i = 0, 2 and 3, by the formulas of the earliest-path
-map (Earliest path, below). The leading offset is
-
-- ``l = 3`` when ``4 V_3 > 3 V_0``,
-- otherwise ``l = 2`` when ``4 V_2 > 3 V_0``,
-- otherwise ``l = 0``,
-
-with the products formed exactly. The leading bin is ``q = k + l u`` modulo L,
+For every other CSS window, after the last bin the unit reads ``X[k + i u]`` for
+i = 2 to 29 (indices modulo L) once more and forms the windowed magnitudes
+``V_i = |Y[k + i u]|`` for i = 0 and i = 2 to 28, by the formulas of the
+earliest-path map (Earliest path, below). The leading offset l is the largest
+i from 2 to 28 with ``4 V_i > 3 V_0``, with the products formed exactly, or 0
+when there is none. The leading bin is ``q = k + l u`` modulo L,
 the fractional estimate uses ``a = X[q-1]``, ``b = X[q]`` and ``c = X[q+1]``,
 and the record's FRAC is ``l u`` plus that estimate. ``BIN + FRAC`` is thus the
-fractional peak of the leading path, and FRAC lies in ``[-3.5, 3.5]`` bins
-(13 bits, 2^-10 bin). BIN stays the strongest bin, because every integer test
-below asks where the energy of a window is.
+fractional peak of the leading path, and FRAC lies in ``[-28.5, 28.5]`` bins
+(16 bits, 2^-10 bin). BIN stays the strongest bin.
 
 For example, with taps 1.0 at delay 0 and 0.95 at two samples and the
 strongest peak of a down window on the later path at bin 40, ``V_2`` of bin 38
 is about 0.95 of ``V_0``, so l = 2 and the fraction is taken around bin 38. An
 up window of the same packet that peaks on the earlier path finds nothing
-above it and keeps l = 0, so both give the earlier path.
+above it and keeps l = 0, so both give the earlier path. With taps 1.0 and 0.75
+at 20 samples and the first path half-way between two bins, the echo can be
+the strongest bin of a rectangular window, but the windowed magnitude, which
+loses at most 1.4 dB between two bins, still ranks the first path above it, so
+l = 20.
 
-Only offsets 2 and 3 are tested. Bin ``k + u`` lies in the main lobe of a
-fractional peak, and a path further away is left to the earliest-path map,
-because every bin added to the test is one more chance for noise to pass it.
-The window's leakage two bins or more from a single path stays about 22 dB
-below it, so a single noise-free path in a window of an unshifted chirp
-never gives a leading offset. The wrap of a shifted chirp can (l = 2 in the
-second sync-word window of about 1 in 40 single-path packets at timing
-fractions near 1/2 in the model), and that window's fraction is not used. Noise can. At the lowest SNR of the RMS target, about
-half a decibel above the 90 % detection point, a clean single-path window
-gives a leading offset in about one window in 10^4, which puts f a bin or so
-off in a few packets in 10^4 without a measurable change of the RMS error. A
-second path near 3/4 of the strongest can pass in one window and fail in
-another, so f can still come out off by half the path distance for such
-channels. A path more than three samples earlier than a stronger one is not
-taken as leading.
+Two near-equal paths two or three samples apart swap places from window to
+window, so a path somewhat weaker than the strongest must still lead, and the
+same margin carries the first path over the phase steps that split it in the
+aligned and sync-word windows. Bin ``k + u`` lies in the main lobe of a
+fractional peak and is not tested. The window's leakage two bins or
+more from a single path stays about 22 dB below it, so a single noise-free
+path in a window of an unshifted chirp never gives a leading offset. The wrap
+of a shifted chirp can (l = 2 in the second sync-word window of about 1 in 40
+single-path packets at timing fractions near 1/2 in the model), and that
+window's fraction is not used. Noise can, and every bin tested is one more
+chance. At the 90 % detection point of SF 7 a clean single-path aligned window
+gives a leading offset of 2 or 3 in about one window in 250 and a larger one
+in about one in 200 in the model. The sync-word tests (Sync word) and the
+header decision (Header) do not rest on the leading offset alone, but an
+offset in DF or in header symbol h_p moves f by half of it, which the model
+shows for about one packet in 300 at that SNR. A second path near 3/4 of the strongest, two or three samples earlier,
+can pass in one window and fail in another, so f can still come out off by
+half the path distance for such channels.
 
 Receive algorithm
 -----------------
@@ -485,41 +491,57 @@ bins, so an aligned window can peak a bin away from 0.
 Sync word
 ~~~~~~~~~
 
-Aligned windows ``A_m = A_0 + m N`` are up-dechirped. The tests compare integer
-peak bins with a reference bin r, which is 0 at the start of the aligned grid
-and then the peak bin of the last aligned window accepted as preamble. A
-window whose peak is within three bins of r modulo N is still preamble, and at
-most ``9 - K`` such windows may follow detection. The first window that is not
-preamble must peak at ``s1 + r`` and the next at ``s2 + r``, each within three
-bins modulo N. Once ``9 - K`` preamble windows have followed detection, the next
-window is checked as the sync word only. Taking r from the aligned windows
-instead of from U keeps the search windows' bias out of the test, which
-otherwise fails about one noise-free packet in a hundred at K = 2.
+Aligned windows ``A_m = A_0 + m N`` are up-dechirped. Each is tested by its
+leading bin ``Q = floor(BIN + FRAC + 1/2)`` modulo N, the nearest bin to the
+leading path's fractional peak, and, where Q fails, by its strongest bin BIN.
+The tests compare with a reference bin r, which is 0 at the start of the
+aligned grid and then the Q of the last aligned window accepted as preamble by
+its Q. A window is still preamble when its bin lies within three bins of r
+modulo N, and at most ``9 - K`` such windows may follow detection. The first
+window that is not preamble must lie at ``s1 + r`` and the next at
+``s2 + r``, each within three bins modulo N. For each window the tests are
+made in this order: preamble by Q, the expected sync-word shift by Q, then
+the same two by BIN. Once ``9 - K`` preamble windows have followed detection,
+the next window is checked as the sync word only. Taking r from the aligned
+windows instead of from U keeps the search windows' bias out of the test,
+which otherwise fails about one noise-free packet in a hundred at K = 2.
 
-The preamble and the sync word get three bins of slack because of multipath.
-An echo d samples behind the first path adds a second tone d bins away, with a
-phase against the first that depends on the chirp's cyclic shift. The integer
-peak of a shifted chirp can therefore sit on the other path, or between the
-two, from the preamble window that set r. Two near-equal paths two samples
-apart do the same to the preamble windows themselves: the first aligned window
-can peak two bins from r = 0, and the window that holds the first samples of
-the sync word on the later path can peak two or three bins from the last. For example, with taps 0.91 and 0.39 e^(j pi)
-1.3 samples apart at SF 7, a second sync-word window peaked two bins below
-``s2 + r``. Single echoes of 0.3 to 0.5 at up to 3 samples and two near-equal
-paths two samples apart give offsets of up to three bins in double-precision
-studies, and rarely four. A stronger echo further away moves the peak further,
-up to its delay plus one bin, which the slack does not cover. The slack also
-raises the chance that a false detection passes both sync-word windows from
-``(3/N)^2`` to ``(7/N)^2``.
+Q carries the tests over multipath. An echo d samples behind the first path
+adds a second tone d bins below it, with a phase against the first that
+depends on the chirp's cyclic shift, and a shifted chirp's wrap puts a phase
+step into the window that can split the first path into two lobes a bin
+either side. The strongest bin can therefore sit on the echo in one window and
+on the first path in the next, while Q stays on the first path. For example,
+with taps 1.0 and 0.73 at 4.5 samples, the second sync-word window of a packet
+peaked at ``s2 + r - 5`` and took ``s2 + r`` as its Q. BIN is kept as the
+fallback because noise can pass the leading test at a far bin (Leading path),
+which moves Q but not BIN. Three bins of slack remain for two near-equal paths
+two samples apart, which move the leading peak of the window that holds the
+first samples of the sync word by two or three bins, and for the bias of the
+search windows. The slack raises the chance that a false detection passes both
+sync-word windows from ``(3/N)^2`` to about ``(14/N)^2``, because each window
+has two bins that may pass.
 
-The fractional peak of the last aligned window accepted as preamble, as a
-signed offset from 0 modulo N, replaces U' for the offset solution. When no
-aligned preamble window was seen, U' stays ``U - R``.
-Aligned windows do not use the PAR flag. Anything else counts a sync
-failure and returns the channel to SEARCH with a fresh grid that starts at the
-next window start on the aligned grid. s1 and s2 must lie more than six bins
-from 0 modulo N, so that the preamble test and the sync-word test never accept
-the same bin.
+The first aligned window after a detection or a capture has a wider preamble
+test. The search windows keep l = 0, so U can follow an echo that was the
+strongest path there, and the leading path then sits up to 28 bins above 0 on
+the aligned grid. The first window is preamble when its Q lies from three bins
+below r to 31 above it and either its BIN lies within three bins of r or its
+Q does not lie within three bins of ``s1 + r``. It is then the first window
+that sets r and U'. A first window that is neither is tested like any other.
+With a sync word near 0 and an echo whose delay is near s1, a detection late
+in the preamble whose first aligned window holds the first sync-word chirp
+with the echo strongest at r is taken as preamble and the packet fails the
+sync word, which the default sync word makes rare (s1 = 16, s2 = 32).
+
+The fractional peak of the last aligned window accepted as preamble by its Q,
+as a signed offset from 0 modulo N, replaces U' for the offset solution. When
+no such window was seen, U' stays ``U - R``. A window accepted by its BIN
+alone changes neither r nor U'. Aligned windows do not use the PAR flag.
+Anything else counts a sync failure and returns the channel to SEARCH with a
+fresh grid that starts at the next window start on the aligned grid. s1 and s2
+must lie more than six bins from 0 modulo N, so that the preamble test and the
+sync-word test never accept the same bin.
 
 Offset solution
 ~~~~~~~~~~~~~~~
@@ -586,19 +608,19 @@ boundary, with ``c = 0`` for DF, ``T_c - N/4`` for E1 and ``T_c + N/4`` for E2, 
 ``F_D = f - (t' - T_c) - c``. It is taken as the value nearest
 ``f_c - (t_c - T_c) - c`` modulo N.
 
-Header windows start at ``H_h = A_{j+2+h} - T_c`` and remove f_c, so header
-symbol h_p gives ``F_U = (f - f_c) + (t' - T_c)``, taken as the value nearest 0
-modulo N. Then
+Header windows start at ``H_h = A_{j+2+h} - T_c`` and remove ``g = U' - T_c``
+(Header), so header symbol h_p gives ``F_U = (f + t' - T_c) - g``, taken as the
+value nearest 0 modulo N. Then
 
-``f = (F_U + F_D + f_c + c) / 2`` and ``t' = T_c + F_U - (f - f_c)``.
+``f = (F_U + g + F_D + c) / 2`` and ``t' = T_c + F_U + g - f``.
 
 For the report, ``t = t' + R``, the timing on the grid of the detecting
 windows, which keeps the search windows' bias out of T.
 
 Peak powers compare mantissa and exponent together. The average of U is
-rounded half up to 2^-10 bin, and so is U_c of a capture. The header windows
-remove f_c rounded half up to 2^-8 bin, while the solution uses f_c at
-2^-11, which leaves at most 2^-10 bin in f. The halving in f is an arithmetic
+rounded half up to 2^-10 bin, and so is U_c of a capture. g is rounded half
+up to 2^-8 bin, and the solution uses the same rounded g that the header
+windows removed. The halving in f is an arithmetic
 shift, so f is rounded toward minus infinity to 2^-11. f, t' and t carry 2^-11 bin and sample
 internally. For the report F and T are rounded half up to 2^-8 (Q11.8) first,
 and T is then reduced into ``[-N/2, N/2)``. OFFSET is rounded half up from
@@ -616,20 +638,37 @@ this algorithm, within 2^-6 bin or sample.
 Header
 ~~~~~~
 
-Header symbol h starts at ``H_h = A_{j+2+h} - T_c`` and is up-dechirped with the
-coarse frequency offset removed, ``nu = -f_c 2^32 / N``, which is f_c in
-2^-8 bin shifted left by ``24 - SF`` bits, so its fraction is removed as well.
-At SF 7 to 10 the leading path then peaks at ``t_c - T_c``, which lies in
-``[0, 1)`` bin above the symbol's bin 4v, and a path two samples later at up
-to two bins below it. The symbol decision (see Waveform) takes bins
-``4v - 2`` to ``4v + 1``, so both paths give the same value. With T_c rounded
-the later path could fall on ``4v - 3``. At SF 11 and 12 a sample clock
-offset of 20 ppm moves the peaks by up to 0.5 and 1.1 bins between the last
-aligned window and the last header symbol, which would push a floored peak
-past ``4v + 1``, so there T_c is rounded and the leading path peaks within
-half a bin of 4v. A path two samples behind an equal leading one then loses
-about one packet in 30 at the header at SF 12 (``make sync-echo-study``), all
-of them at a timing fraction near 1/2.
+Header symbol h starts at ``H_h = A_{j+2+h} - T_c`` and is up-dechirped with
+``g = U' - T_c`` removed, ``nu = -g 2^32 / N``, which is g rounded half up to
+2^-8 bin and shifted left by ``24 - SF`` bits. The up-chirp peak of the
+leading path is ``f + t'``, which U' measures, and the window starts T_c
+samples early, so the leading path of a symbol of value v peaks near bin 4v
+whatever the split of U' between f and t' and whatever the timing fraction.
+What remains is the error of U', which a chirp boundary inside the aligned
+windows and two paths less than a sample apart can make more than a bin, and
+at SF 11 and 12 the drift of a 20 ppm sample clock over the header, up to 0.5
+and 1.1 bins.
+
+The wrap of a shifted header chirp puts a phase step into the window that can
+split the leading path into two lobes about a bin either side, and an echo on
+a whole bin can then be the strongest bin of the window. The symbol is
+therefore decided from groups of bins, not from one bin. For header windows
+the peak unit also forms, for v = 0 to ``N/4 - 1``,
+
+``S_v = P[4v-2] + P[4v-1] + P[4v] + P[4v+1] + P[4v+2]``
+
+(indices modulo N), and the record carries the v of the largest ``S_v``, the
+lowest v on a tie, as GROUP. The symbol value is GROUP. Neighbouring groups
+share a bin, so a peak two bins from 4v adds to both of its groups and the
+one that holds the rest of the leading path wins. The group holds both lobes
+of a split peak, a later path two samples behind the leading one, and an
+error of U' of up to 1.5 bins either way. An echo of up to 0.8 of the leading
+path, which falls into other groups, has at most 0.64 of its energy. T_c is
+floored at SF 7 to 10 and rounded at SF 11 and 12, which keeps the header
+windows within about a sample of the symbol boundaries while the sample clock
+drifts over the header. Over single echoes of 0.5 to 0.8 within the spread
+that the OFDM windows serve, and over two near-equal paths two samples apart,
+the model receives every noise-free packet (``make sync-echo-study``).
 After eight symbols the header is checked. A good header sends the metadata
 burst and moves to TRAINING. A bad header counts a header error and returns
 the channel to SEARCH, starting a fresh grid at ``H_7 + N``.
@@ -642,10 +681,10 @@ preamble of its packet. The reference is the P_PEAK and exponent of the last
 detecting window (after a capture, of the last capturing window). A header
 window with peak power P and exponent e is stronger when
 ``16 P 4^e > CAP_THR P_ref 4^e_ref``, with CAP_THR in Q8.4, compared exactly.
-A run of stronger windows starts at a stronger window with peak bin ``b_c`` and
-goes on while each following header window is stronger and peaks within one
-bin of ``b_c`` modulo N. A window that is not stronger ends the run, and a
-stronger one at another bin starts a new run. When a run reaches CAP_K windows,
+A run of stronger windows starts at a stronger window with leading bin ``b_c``
+(Q, see Sync word) and goes on while each following header window is stronger
+and has its Q within one bin of ``b_c`` modulo N. A window that is not stronger
+ends the run, and a stronger one at another bin starts a new run. When a run reaches CAP_K windows,
 a stronger preamble has arrived. The packet is dropped and counted in
 CH_CAPTURE, and because no metadata has been sent it gets no end status. The 5
 reserved beats are returned. The check of a header window comes before its
@@ -659,9 +698,8 @@ processed and are not sampled at the enable.
 
 The capturing window takes the place of a detecting window. With the capturing
 window at ``H_h`` and fractional peak b, the new up-chirp peak on the aligned
-grid is ``U_c = (b + f_c + T_c) mod N``, because the header window removed f_c
-and starts ``T_c`` samples before ``A_{j+2+h}``. With integer offsets
-(``t' = -f``) this is b. The window ``A_{j+2+h} = H_h + T_c`` acts as ``S_d``
+grid is ``U_c = (b + g + T_c) mod N``, because the header window removed g
+and starts ``T_c`` samples before ``A_{j+2+h}``. The window ``A_{j+2+h} = H_h + T_c`` acts as ``S_d``
 and ``U_c`` as U, so with ``R_c = round(U_c)`` (half up) the channel moves to
 ALIGN with the aligned grid starting at ``A_{j+2+h} + N + ((N - R_c) mod N)`` and
 ``U' = U_c - R_c``. At most ``9 - CAP_K`` preamble windows may then
@@ -714,8 +752,7 @@ the range for that spread.
 Earliest path
 ~~~~~~~~~~~~~
 
-Q_0 follows the leading path, which is the strongest unless a path within
-2.5 dB of it lies two or three samples earlier. That is wrong for a channel
+Q_0 follows the leading path (Leading path). That is wrong for a channel
 whose earliest path is weaker still. With taps 0.7 at delay 0 and 1.0 at delay 6 at M = 64, a
 window placed from the strong path takes 5 to 6 samples of the weak path's
 next symbol, which leaves about -13 dB of intersymbol interference. A path i samples earlier than
@@ -757,9 +794,11 @@ peak.
 
 The map above counts from the peak bin k, while t' follows the leading bin
 ``q = k - l``. The record therefore carries the map shifted down by l bits
-(l = 0, 2 or 3, see Leading path), so that bit ``i - 2`` of EARLY stands for
-bin ``q - i``, still tested against ``|Y[k]|``. The top l bits are zero. A
-path up to 29 bins below q is still mapped, which covers the largest e below.
+(l from 0 to 28, see Leading path), so that bit ``i - 2`` of EARLY stands for
+bin ``q - i``, still tested against ``|Y[k]|``. The top l bits are zero. The
+map reaches ``30 - l`` bins below q, which covers the largest e below for l up
+to 3. With a larger l, a third path earlier than the leading one and further
+than ``30 - l`` samples from it is not mapped.
 
 vrx_sync keeps the map of the fine down window in the channel context (31
 bits). That is the window whose fractional peak gives F_D: DF away from the
@@ -1258,7 +1297,7 @@ windows are longer in time and the work per window is the same.
 
 A CSS job of ``L = 2^l`` points holds the FFT for at most
 ``T_CSS(L) = 2L (l + 2) + 24 l + 80 + ceil(4L / 7)`` cycles from dispatch to
-the release of the buffer, including its read-out, the three bins that the peak
+the release of the buffer, including its read-out, the 28 bins that the peak
 unit reads again for the leading path and the ring-write stalls of its load. An OFDM job of M points holds it for at most
 ``T_OFDM(M) = 2M (m + 1) + 24 m + 64 + ceil(4M / 7) + 32 M``, because the
 hand-off to vrx_ofdm takes at most 32M cycles (an odd training job at M = 256

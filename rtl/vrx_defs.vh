@@ -93,7 +93,7 @@
 `define VRX_MOD_QAM16 2'd2
 
 // Peak record
-`define VRX_PK_W 214
+`define VRX_PK_W 227
 `define VRX_PK_CH 2:0
 `define VRX_PK_GEN 3
 `define VRX_PK_TYPE 6:4
@@ -106,10 +106,12 @@
 `define VRX_PK_P_LEFT 93:62
 `define VRX_PK_P_RIGHT 125:94
 `define VRX_PK_TOTAL 169:126
-`define VRX_PK_FRAC 182:170
-`define VRX_PK_FRAC_W 13
-`define VRX_PK_EARLY 213:183
+`define VRX_PK_FRAC 185:170
+`define VRX_PK_FRAC_W 16
+`define VRX_PK_EARLY 216:186
 `define VRX_PK_EARLY_W 31
+`define VRX_PK_GROUP 226:217
+`define VRX_PK_GROUP_W 10
 
 // Shared reciprocal
 `define VRX_RECIP_IN_W 31

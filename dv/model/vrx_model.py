@@ -267,8 +267,15 @@ def average_peak(first, fine_peaks, n_chips, log2_count=None):
     return (first + rounded / float(1 << FRAC_BITS)) % n_chips
 
 
-def header_value(peak, sf):
-    return ((peak + 2) >> 2) % (1 << (sf - 2))
+def header_group(power, margin=0.0):
+    """GROUP of a header window: the v of the largest S_v = P[4v-2] + ... + P[4v+2]
+    (indices modulo N), the lowest v on a tie. Also returns every v whose sum comes within
+    a relative margin of the largest."""
+    power = np.asarray(power, dtype=np.float64)
+    sums = sum(np.roll(power, 2 - offset)[::4] for offset in range(5))
+    group = int(np.argmax(sums))
+    close = {int(v) for v in np.nonzero(sums >= (1 - margin) * sums[group])[0]}
+    return group, close | {group}
 
 
 def round_half_away(x):

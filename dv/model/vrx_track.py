@@ -18,9 +18,9 @@ SLOPE_WRAP_MARGIN = 0.05
 EARLIEST_PATH_FACTOR = 8
 EARLY_FIRST = 2
 EARLY_LAST = 32
-# A path two or three bins toward earlier timing leads when 4 V_i > 3 V_0 (2.5 dB),
-# tested at the farther offset first
-LEADING_OFFSETS = (3, 2)
+# A path 2 to 28 bins toward earlier timing leads when 4 V_i > 3 V_0 (2.5 dB), the
+# farthest one that passes
+LEADING_OFFSETS = tuple(range(28, 1, -1))
 LEADING_NUMERATOR = 4
 LEADING_DENOMINATOR = 3
 # FINE matches within two LSB of arg Z
@@ -261,26 +261,25 @@ def early_map(spectrum, peak, margin=0.0, lead=0):
 
 
 def leading_offset(spectrum, peak, direction, margin=0.0):
-    """l of a window with peak k: 3 when 4 |Y[k + 3u]| > 3 |Y[k]|, else 2 when
-    4 |Y[k + 2u]| > 3 |Y[k]|, else 0, on the magnitude estimate of the windowed bins. u is +1
-    for an up-dechirped window and -1 for a down-dechirped one.
+    """l of a window with peak k: the largest i from 2 to 28 with 4 |Y[k + i u]| > 3 |Y[k]|,
+    else 0, on the magnitude estimate of the windowed bins. u is +1 for an up-dechirped
+    window and -1 for a down-dechirped one.
 
     Also returns every l that a relative error of margin in the magnitudes could give.
     """
     length = len(spectrum)
     magnitude = magnitude_estimate(windowed_bins(np.asarray(spectrum, dtype=np.complex128)))
     limit = LEADING_DENOMINATOR * magnitude[peak]
+    values = [LEADING_NUMERATOR * magnitude[(peak + lead * direction) % length]
+              for lead in LEADING_OFFSETS]
 
-    def offset(slacks):
-        for lead, slack in zip(LEADING_OFFSETS, slacks):
-            value = magnitude[(peak + lead * direction) % length]
-            if LEADING_NUMERATOR * value > limit * (1 - slack):
+    def offset(slack):
+        for lead, value in zip(LEADING_OFFSETS, values):
+            if value > limit * (1 + slack):
                 return lead
         return 0
 
-    choices = {offset((first, second)) for first in (-margin, margin)
-               for second in (-margin, margin)}
-    return offset((0.0, 0.0)), choices
+    return offset(0.0), {offset(-margin), offset(margin)}
 
 
 def earliest_limit(m):
