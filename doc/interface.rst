@@ -337,7 +337,7 @@ Channel registers, at ``0x400 + 0x80 c``:
      - [11:0] S1, [27:16] S2, in bins modulo N, each more than six bins
        from 0 (specification, Sync word). A shift closer to 0 is taken as
        written, and because the preamble test comes first, a sync-word window
-       that peaks within three bins of r counts as preamble.
+       whose leading bin lies within three bins of r counts as preamble.
    * - 0x08
      - CH_THRESHOLD
      - RW
