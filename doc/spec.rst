@@ -491,56 +491,71 @@ bins, so an aligned window can peak a bin away from 0.
 Sync word
 ~~~~~~~~~
 
-Aligned windows ``A_m = A_0 + m N`` are up-dechirped. Each is tested by its
-leading bin ``Q = floor(BIN + FRAC + 1/2)`` modulo N, the nearest bin to the
-leading path's fractional peak, and, where Q fails, by its strongest bin BIN.
-The tests compare with a reference bin r, which is 0 at the start of the
-aligned grid and then the Q of the last aligned window accepted as preamble by
-its Q. A window is still preamble when its bin lies within three bins of r
-modulo N, and at most ``9 - K`` such windows may follow detection. The first
-window that is not preamble must lie at ``s1 + r`` and the next at
-``s2 + r``, each within three bins modulo N. For each window the tests are
-made in this order: preamble by Q, the expected sync-word shift by Q, then
-the same two by BIN. Once ``9 - K`` preamble windows have followed detection,
-the next window is checked as the sync word only. Taking r from the aligned
-windows instead of from U keeps the search windows' bias out of the test,
-which otherwise fails about one noise-free packet in a hundred at K = 2.
+Aligned windows ``A_m = A_0 + m N`` are up-dechirped. Each is tested twice:
+by its leading bin ``Q = floor(BIN + FRAC + 1/2)`` modulo N, the nearest bin
+to the leading path's fractional peak, against a reference bin r, and by its
+strongest bin BIN against 0, the bin of the path that U followed. r is 0 at
+the start of the aligned grid and then the Q of the last window accepted as
+preamble by its Q. A window is still preamble when Q lies within three bins
+of r, or BIN within three bins of 0, modulo N, and at most ``9 - K`` such
+windows may follow detection. The first window that is not preamble must
+have Q within three bins of ``s1 + r`` or BIN within three bins of s1, and the
+next Q within three of ``s2 + r`` or BIN within three of s2. The tests are made
+in this order: preamble by Q, sync word by Q, preamble by BIN, sync word by
+BIN. Once ``9 - K`` preamble windows have followed detection, the next window
+is checked as the sync word only. Taking r from the aligned windows instead of
+from U keeps the search windows' bias out of the test, which otherwise fails
+about one noise-free packet in a hundred at K = 2.
 
-Q carries the tests over multipath. An echo d samples behind the first path
-adds a second tone d bins below it, with a phase against the first that
-depends on the chirp's cyclic shift, and a shifted chirp's wrap puts a phase
-step into the window that can split the first path into two lobes a bin
+The two tests carry the sync word over multipath. An echo d samples behind the
+first path adds a second tone d bins below it, with a phase against the first
+that depends on the chirp's cyclic shift, and a shifted chirp's wrap puts a
+phase step into the window that can split the first path into two lobes a bin
 either side. The strongest bin can therefore sit on the echo in one window and
-on the first path in the next, while Q stays on the first path. For example,
-with taps 1.0 and 0.73 at 4.5 samples, the second sync-word window of a packet
-peaked at ``s2 + r - 5`` and took ``s2 + r`` as its Q. BIN is kept as the
-fallback because noise can pass the leading test at a far bin (Leading path),
-which moves Q but not BIN. Three bins of slack remain for two near-equal paths
-two samples apart, which move the leading peak of the window that holds the
-first samples of the sync word by two or three bins, and for the bias of the
-search windows. The slack raises the chance that a false detection passes both
-sync-word windows from ``(3/N)^2`` to about ``(14/N)^2``, because each window
-has two bins that may pass.
+on the first path in the next. Q follows the first path as long as it passes
+the leading test, and BIN then stays on the path that the grid was aligned to,
+whichever of the two that was. For example, with taps 1.0 and 0.73 at 4.5
+samples, the second sync-word window of a packet peaked at ``s2 + r - 5`` and
+took ``s2 + r`` as its Q, and with taps 1.0 and 0.8 at 9.5 samples and the grid
+aligned on the echo, the first path split in the second sync-word window, Q
+fell back to the echo at s2 and BIN passed. BIN also guards against noise,
+which can pass the leading test at a far bin (Leading path) and move Q but not
+BIN. The sync-word test by Q comes before the preamble test by BIN, because
+with an echo whose delay is near s1 the echo of the first sync-word chirp lies
+near bin 0. A noise offset that puts Q within three bins of ``s1 + r`` in a
+preamble window therefore ends the preamble early, which at the 90 %
+detection point of SF 7 costs about one packet in 300 in the model. Three bins of slack
+remain for two near-equal paths two samples apart, which move the leading
+peak of the window that holds the first samples of the sync word by two or
+three bins, and for the bias of the search windows. The slack raises the
+chance that a false detection passes both sync-word windows from
+``(3/N)^2`` to about ``(14/N)^2``, because each window has two bins that may
+pass.
 
-The first aligned window after a detection or a capture has a wider preamble
-test. The search windows keep l = 0, so U can follow an echo that was the
-strongest path there, and the leading path then sits up to 28 bins above 0 on
-the aligned grid. The first window is preamble when its Q lies from three bins
-below r to 31 above it and either its BIN lies within three bins of r or its
-Q does not lie within three bins of ``s1 + r``. It is then the first window
-that sets r and U'. A first window that is neither is tested like any other.
-With a sync word near 0 and an echo whose delay is near s1, a detection late
-in the preamble whose first aligned window holds the first sync-word chirp
-with the echo strongest at r is taken as preamble and the packet fails the
-sync word, which the default sync word makes rare (s1 = 16, s2 = 32).
+The first aligned window after a detection or a capture is preamble when its
+Q lies from three bins below r to 31 above it. The search windows keep
+l = 0, so U can follow an echo that was the strongest path there, and the
+leading path then sits up to 28 bins above 0 on the aligned grid. A detection
+late in the preamble can instead make the first aligned window the first
+sync-word chirp, whose Q lies within that range when s1 does, as with the
+default sync word (s1 = 16). So a first window whose Q lies within three bins
+of ``s1 + r`` while its BIN lies more than three bins from 0 is taken as the
+first sync-word window for now, and its Q is kept. The next window then
+decides: when it passes the sync-word test for s2, the channel goes on to the
+down-chirps, and otherwise, when its Q lies within three bins of the kept Q,
+both windows count as preamble and the second sets r and U'. Anything else is
+a sync failure. With the default sync word, an echo whose delay lies within
+three samples of s1, a grid aligned on that echo and only one aligned
+preamble window before the sync word, the second window is taken for s2 and
+the packet is lost.
 
-The fractional peak of the last aligned window accepted as preamble by its Q,
-as a signed offset from 0 modulo N, replaces U' for the offset solution. When
-no such window was seen, U' stays ``U - R``. A window accepted by its BIN
-alone changes neither r nor U'. Aligned windows do not use the PAR flag.
-Anything else counts a sync failure and returns the channel to SEARCH with a
-fresh grid that starts at the next window start on the aligned grid. s1 and s2
-must lie more than six bins from 0 modulo N, so that the preamble test and the
+The fractional peak of the last window accepted as preamble by its Q, as a
+signed offset from 0 modulo N, replaces U' for the offset solution. When no
+such window was seen, U' stays ``U - R``. A window accepted by its BIN alone
+changes neither r nor U'. Aligned windows do not use the PAR flag. Anything
+else counts a sync failure and returns the channel to SEARCH with a fresh grid
+that starts at the next window start on the aligned grid. s1 and s2 must lie
+more than six bins from 0 modulo N, so that the preamble test and the
 sync-word test never accept the same bin.
 
 Offset solution
@@ -655,20 +670,18 @@ a whole bin can then be the strongest bin of the window. The symbol is
 therefore decided from groups of bins, not from one bin. For header windows
 the peak unit also forms, for v = 0 to ``N/4 - 1``,
 
-``S_v = P[4v-2] + P[4v-1] + P[4v] + P[4v+1] + P[4v+2]``
+``S_v = P[4v-3] + P[4v-2] + P[4v-1] + P[4v] + P[4v+1] + P[4v+2]``
 
 (indices modulo N), and the record carries the v of the largest ``S_v``, the
 lowest v on a tie, as GROUP. The symbol value is GROUP. Neighbouring groups
-share a bin, so a peak two bins from 4v adds to both of its groups and the
-one that holds the rest of the leading path wins. The group holds both lobes
-of a split peak, a later path two samples behind the leading one, and an
-error of U' of up to 1.5 bins either way. An echo of up to 0.8 of the leading
-path, which falls into other groups, has at most 0.64 of its energy. T_c is
-floored at SF 7 to 10 and rounded at SF 11 and 12, which keeps the header
-windows within about a sample of the symbol boundaries while the sample clock
-drifts over the header. Over single echoes of 0.5 to 0.8 within the spread
-that the OFDM windows serve, and over two near-equal paths two samples apart,
-the model receives every noise-free packet (``make sync-echo-study``).
+share two bins. The group holds both lobes of a split leading path, those of
+a later path two samples behind it, whose lower lobe reaches ``4v - 3``, and
+an error of U' of up to about 1.5 bins either way. An echo of up to 0.8 of the
+leading path, which falls mostly into other groups, has at most 0.64 of its
+energy. T_c is floored at SF 7 to 10 and rounded at SF 11 and 12, which keeps
+the header windows within about a sample of the symbol boundaries while the
+sample clock drifts over the header.
+
 After eight symbols the header is checked. A good header sends the metadata
 burst and moves to TRAINING. A bad header counts a header error and returns
 the channel to SEARCH, starting a fresh grid at ``H_7 + N``.
@@ -689,10 +702,11 @@ a stronger preamble has arrived. The packet is dropped and counted in
 CH_CAPTURE, and because no metadata has been sent it gets no end status. The 5
 reserved beats are returned. The check of a header window comes before its
 word is used, so a capture on the eighth window wins over the header check.
-CAP_K 0 turns capture off. A CAP_THR below 72 (4.5) acts as 72, because on a
-clean channel the packet's own aligned header windows of value 0 reach up to
-3.25 times a reference that a peak between bins, fractional timing and an
-offset near B/4 have weakened (``test-model``). A capture does not count as a
+CAP_K 0 turns capture off. A CAP_THR below 88 (5.5) acts as 88, because on a
+clean channel the packet's own header windows of value 0, which sit on a bin
+centre once g is removed, reach up to 4.5 times a reference that a peak
+between bins, fractional timing and an offset near B/4 have weakened
+(``test-model``). A capture does not count as a
 detection in CH_DETECT. CAP_K and CAP_THR are read when a header record is
 processed and are not sampled at the enable.
 
