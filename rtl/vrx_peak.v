@@ -1,11 +1,12 @@
 // Peak search over one CSS transform held in the FFT buffer. We read every bin
 // once and square it on our one multiplier for the peak bin k, its neighbours, the
 // total and the PAR test, while vrx_peak_early maps the earliest path of a
-// down-dechirped window. Then we read X[k+2u], X[k+3u] and X[k+4u] once more (u = -1
-// for a down-dechirp, +1 otherwise) and release the buffer, and vrx_peak_early
-// finds the leading offset l from them. vrx_peak_frac takes the fraction on the
-// leading bin k + l u, and the record carries l u plus that fraction as FRAC and
-// the map counted from the leading bin. Search windows keep l = 0.
+// down-dechirped window and vrx_peak_group sums the five-bin groups of a header
+// window. Then we read X[k+2u] to X[k+29u] once more, one a cycle (u = -1 for a
+// down-dechirp, +1 otherwise), and release the buffer, and vrx_peak_early finds the
+// leading offset l from them. vrx_peak_frac takes the fraction on the leading bin
+// k + l u, and the record carries l u plus that fraction as FRAC and the map counted
+// from the leading bin. Search windows and rotations keep l = 0.
 `include "vrx_defs.vh"
 
 module vrx_peak #(
@@ -54,10 +55,12 @@ module vrx_peak #(
   localparam BIN_POINT = 10;
   localparam ESTIMATE_W = BIN_POINT + 1;
   localparam OFFSET_W = FRAC_W - BIN_POINT;
-  // The words captured are bins 0 to L - 1, then the three bins read once more, the
-  // last of them word L + 2
-  localparam [BIN_W-1:0] LEAD_LAST = 2;
-  localparam [1:0] LEAD_READS = 2'd3;
+  // The words captured are bins 0 to L - 1, then the 28 bins read once more, the last
+  // of them word L + 27
+  localparam LEAD_W = 5;
+  localparam [BIN_W-1:0] LEAD_LAST = 27;
+  localparam [LEAD_W-1:0] LEAD_READS = 5'd28;
+  localparam GROUP_W = `VRX_PK_GROUP_W;
 
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_READ = 4'd1;
@@ -93,8 +96,8 @@ module vrx_peak #(
   reg                          done_pulse_next;
   reg                          pk_valid_reg;
   reg                          pk_valid_next;
-  reg     [               1:0] lead_count_reg;
-  reg     [               1:0] lead_count_next;
+  reg     [        LEAD_W-1:0] lead_count_reg;
+  reg     [        LEAD_W-1:0] lead_count_next;
 
   // Valid pipeline of the power stream
   reg                          read_d1_reg;
@@ -162,8 +165,8 @@ module vrx_peak #(
   reg     [        WORD_W-1:0] first_word_next;
   reg     [        WORD_W-1:0] last_word_reg;
   reg     [        WORD_W-1:0] last_word_next;
-  // X[k+4u], X[k+3u], X[k+2u] from the top, as read once more
-  reg     [      3*WORD_W-1:0] far_word_reg;
+  // The last bin read once more
+  reg     [        WORD_W-1:0] far_word_reg;
 
   // PAR test
   reg     [               5:0] total_msb_reg;
@@ -201,8 +204,9 @@ module vrx_peak #(
   wire                         early_done;
   wire    [       EARLY_W-1:0] early;
   wire                         lead_done;
-  wire    [               1:0] lead;
+  wire    [        LEAD_W-1:0] lead;
   wire                         lead_on;
+  wire    [       GROUP_W-1:0] group;
   // Leading path: the reads, the bins around the leading bin, and l u
   wire                         lead_issue;
   wire    [            AW-1:0] lead_step;
@@ -218,7 +222,7 @@ module vrx_peak #(
   assign total = {total_high_reg, total_low_reg};
   assign total_shifted = total >> (total_msb_reg - MANT_W);
   assign rd_issue = (state_reg == ST_READ) & ~read_phase_reg;
-  assign lead_issue = (lead_count_reg != 2'd0);
+  assign lead_issue = (lead_count_reg != {LEAD_W{1'b0}});
   assign rd_en = rd_issue | lead_issue;
   assign rd_addr = read_addr_reg[`VRX_FFT_AW-1:0];
   assign capture_last = lead_d2_reg & (capture_count_reg == job_release_reg);
@@ -233,10 +237,7 @@ module vrx_peak #(
   // Search windows keep l = 0, because a partial chirp or a chirp boundary near
   // the middle of their unaligned window can spread a single path past the test
   assign lead_on = (job_type_reg != `VRX_TYPE_SEARCH) & (job_mode_reg != `VRX_MODE_ROTATE);
-  assign lead_load = (state_reg == ST_LEAD) & lead_done & lead[1];
-  // From X[k+u] to X[k+3u] for l = 2 and from X[k+2u] to X[k+4u] for l = 3
-  assign lead_words = lead[0] ? far_word_reg :
-      {far_word_reg[2*WORD_W-1:0], early_down ? left_word_reg : right_word_reg};
+  assign lead_load = (state_reg == ST_LEAD) & lead_done & (lead != {LEAD_W{1'b0}});
 
   // Threshold of the job's channel
   always @* begin
@@ -330,7 +331,7 @@ module vrx_peak #(
       wait_count_reg <= 2'd0;
       pk_valid_reg <= 1'b0;
       done_pulse_reg <= 1'b0;
-      lead_count_reg <= 2'd0;
+      lead_count_reg <= {LEAD_W{1'b0}};
     end else begin
       state_reg <= state_next;
       read_addr_reg <= read_addr_next;
@@ -439,7 +440,7 @@ module vrx_peak #(
       sample_i_reg <= rd_data[15:0];
       sample_q_reg <= rd_data[31:16];
     end
-    if (lead_d2_reg) far_word_reg <= {rd_data, far_word_reg[3*WORD_W-1:WORD_W]};
+    if (lead_d2_reg) far_word_reg <= rd_data;
     if (product_i_reg) square_i_reg <= mult_p[POWER_W-1:0];
     if (product_q_reg) power_reg <= square_i_reg + mult_p[POWER_W-1:0];
   end
@@ -526,8 +527,8 @@ module vrx_peak #(
     end
 
     // The fraction is taken on X[q-1], X[q], X[q+1] of the leading bin q = k + l u
-    if (lead_load && early_down) {left_word_next, peak_word_next, right_word_next} = lead_words;
-    if (lead_load && !early_down) {right_word_next, peak_word_next, left_word_next} = lead_words;
+    if (lead_load && early_down) {right_word_next, peak_word_next, left_word_next} = lead_words;
+    if (lead_load && !early_down) {left_word_next, peak_word_next, right_word_next} = lead_words;
   end
 
   always @(posedge clk) begin
@@ -586,12 +587,26 @@ module vrx_peak #(
       .peak_move (greater_reg),
       .peak_words({left_word_reg, peak_word_reg, right_word_reg}),
       .far_valid (far_valid_reg),
-      .far_words (far_word_reg),
+      .far_word  (far_word_reg),
       .done      (early_done),
       .early     (early),
       .lead_on   (lead_on),
       .lead_done (lead_done),
-      .lead      (lead)
+      .lead      (lead),
+      .lead_words(lead_words)
+  );
+
+  // Five-bin groups. GROUP is final a few cycles after the last bin, long before the
+  // fraction that the record waits for.
+  vrx_peak_group u_group (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (early_start),
+      .power_valid(power_valid_reg),
+      .power      (power_reg),
+      .bin        (bin_a_reg),
+      .last       (job_last_reg),
+      .group      (group)
   );
 
   // PAR test
@@ -659,6 +674,7 @@ module vrx_peak #(
     record_next[`VRX_PK_FRAC] = {lead_offset, {BIN_POINT{1'b0}}} +
         {{OFFSET_W{estimate[ESTIMATE_W-1]}}, estimate[BIN_POINT-1:0]};
     if (early_down) record_next[`VRX_PK_EARLY] = early;
+    if (job_type_reg == `VRX_TYPE_HEADER) record_next[`VRX_PK_GROUP] = group;
   end
 
   always @(posedge clk) begin

@@ -2,10 +2,10 @@
 // window. Each bin of the stream is windowed with its two neighbours, and its
 // magnitude waits 32 bins in a shift register before it is tested against the
 // peak's and its two neighbours'; bins L - 1 and 0 are formed after the last bin,
-// and the history is then flushed. The same window and magnitude functions give
-// V_0, V_2 and V_3 from the peak and the three bins that the peak unit reads once
-// more, and the leading offset l is 3, 2 or 0 as 4 V_3 or 4 V_2 passes 3 V_0. The
-// map leaves shifted down by l bits, so that it counts from the leading bin.
+// and the history is then flushed. The bins X[k+2u] to X[k+29u] that the peak unit
+// reads once more pass the same window and magnitude functions one a cycle, and the
+// last V_i that passes 4 V_i > 3 V_0 sets l and keeps its three bins for the fraction.
+// The map leaves shifted down by l bits, so that it counts from the leading bin.
 `include "vrx_defs.vh"
 
 module vrx_peak_early #(
@@ -25,15 +25,16 @@ module vrx_peak_early #(
     input  wire                       peak_move,
     // X[k-1], X[k] and X[k+1] around the peak bin k
     input  wire [       TRIPLE_W-1:0] peak_words,
-    // The bins read once more, each shifted in at the top, so that X[k+4u], X[k+3u] and
-    // X[k+2u] lie from the top once all three have arrived
+    // The bins read once more, X[k+2u] first
     input  wire                       far_valid,
-    input  wire [       TRIPLE_W-1:0] far_words,
+    input  wire [`VRX_FFT_WORD_W-1:0] far_word,
     output wire                       done,
     output wire [`VRX_PK_EARLY_W-1:0] early,
     input  wire                       lead_on,
     output wire                       lead_done,
-    output wire [                1:0] lead
+    output wire [                4:0] lead,
+    // X[q-u], X[q] and X[q+u] around the leading bin q = k + l u, from the top
+    output wire [       TRIPLE_W-1:0] lead_words
 );
 
   localparam AW = `VRX_FFT_AW;
@@ -43,7 +44,7 @@ module vrx_peak_early #(
   localparam SUM_W = 17;
   localparam WINDOWED_W = 18;
   localparam LEVEL_W = 17;
-  localparam LEAD_W = LEVEL_W + 2;
+  localparam THREE_W = LEVEL_W + 2;
   // Both parts of Y, then A and B/2 of its magnitude
   localparam PAIR_W = 2 * WINDOWED_W;
   localparam SORTED_W = 2 * LEVEL_W - 1;
@@ -57,10 +58,13 @@ module vrx_peak_early #(
   localparam [BIN_W-1:0] FIRST_ENTRY = 1;
   localparam [BIN_W-1:0] FILLED_AFTER = DEPTH;
   localparam [DEPTH_LOG2-1:0] FLUSH_LAST = {DEPTH_LOG2{1'b1}};
-  localparam [1:0] LEAD_COUNT = 2'd3;
-  localparam [1:0] LEAD_NONE = 2'd0;
-  localparam [1:0] LEAD_TWO = 2'd2;
-  localparam [1:0] LEAD_THREE = 2'd3;
+  localparam LEAD_W = 5;
+  // V_0 and V_2 to V_28 leave the level pipeline, then l is known
+  localparam [LEAD_W-1:0] LEAD_COUNT = 5'd28;
+  localparam [LEAD_W-1:0] LEAD_NONE = 5'd0;
+  // Words read once more, kept until their V_i has been tested
+  localparam LINE_DEPTH = 5;
+  localparam LINE_W = LINE_DEPTH * `VRX_FFT_WORD_W;
 
   localparam [2:0] ST_DONE = 3'd0;
   localparam [2:0] ST_STREAM = 3'd1;
@@ -346,17 +350,19 @@ module vrx_peak_early #(
     map_reg <= map_next;
   end
 
-  // Leading path. V_0 of X[k-1], X[k], X[k+1] goes in when the first bin read once more
-  // arrives, V_2 of X[k+u], X[k+2u], X[k+3u] with the second and V_3 of X[k+2u], X[k+3u],
-  // X[k+4u] with the third. X[k+u] is X[k-1] for a down-dechirp, and the order of the
-  // two neighbours does not change Y.
-  reg  [         1:0] lead_in_count_reg;
+  // Leading path. V_0 of X[k-1], X[k], X[k+1] goes in with the first bin read once more,
+  // and V_i of X[k+(i-1)u], X[k+iu], X[k+(i+1)u] with the arrival of X[k+(i+1)u], so the
+  // levels leave as V_0, V_2, ..., V_28, one a cycle. X[k+u] is X[k-1] for a down-dechirp,
+  // and the order of the two neighbours does not change Y.
+  reg                 lead_started_reg;
   wire [  WORD_W-1:0] lead_near;
   wire [TRIPLE_W-1:0] lead_source;
 
-  assign lead_near = down ? peak_words[TRIPLE_W-1-:WORD_W] : peak_words[WORD_W-1:0];
-  assign lead_source = (lead_in_count_reg == 2'd0) ? peak_words :
-      (lead_in_count_reg == 2'd2) ? far_words : {far_words[TRIPLE_W-1:WORD_W], lead_near};
+  // Words as read, newest at the bottom. X[k+u] enters together with X[k+2u].
+  reg  [  LINE_W-1:0] line_reg;
+
+  assign lead_near   = down ? peak_words[TRIPLE_W-1-:WORD_W] : peak_words[WORD_W-1:0];
+  assign lead_source = lead_started_reg ? {line_reg[2*WORD_W-1:0], far_word} : peak_words;
 
   // Window, sort and level stages, as for the stream
   reg  [WINDOWED_W-1:0] lead_i_reg;
@@ -370,36 +376,45 @@ module vrx_peak_early #(
     lead_level_reg <= level_of(lead_sorted_reg[SORTED_W-1:LEVEL_W-1], lead_sorted_reg[LEVEL_W-2:0]);
   end
 
-  // The levels are counted in and out, and the offset is known once all three have left
-  reg [2:0] lead_stage_reg;
-  reg [1:0] lead_out_count_reg;
+  // The levels are counted out, and the offset is known once all of them have left
+  reg [       2:0] lead_stage_reg;
+  reg [LEAD_W-1:0] lead_out_count_reg;
 
   always @(posedge clk) begin
     if (!rst_n || (state_reg == ST_DONE && start)) begin
       lead_stage_reg <= 3'd0;
-      lead_in_count_reg <= 2'd0;
-      lead_out_count_reg <= 2'd0;
+      lead_started_reg <= 1'b0;
+      lead_out_count_reg <= {LEAD_W{1'b0}};
     end else begin
       lead_stage_reg <= {lead_stage_reg[1:0], far_valid};
-      if (far_valid) lead_in_count_reg <= lead_in_count_reg + 1'b1;
+      if (far_valid) lead_started_reg <= 1'b1;
       if (lead_stage_reg[2]) lead_out_count_reg <= lead_out_count_reg + 1'b1;
     end
   end
 
-  // l = 3 when 4 V_3 > 3 V_0, otherwise 2 when 4 V_2 > 3 V_0, otherwise 0
-  reg [LEAD_W-1:0] peak_three_reg;
-  reg              two_above_reg;
-  reg [       1:0] lead_reg;
+  // The line moves with the level pipeline, so the three words of the V_i that leaves sit
+  // at entries 2 to 4. It also moves for the three cycles after the last read.
+  always @(posedge clk) begin
+    if (far_valid && !lead_started_reg)
+      line_reg <= {line_reg[LINE_W-2*WORD_W-1:0], lead_near, far_word};
+    else if (far_valid || lead_stage_reg != 3'd0)
+      line_reg <= {line_reg[LINE_W-WORD_W-1:0], far_word};
+  end
+
+  // l is the last i whose 4 V_i passes 3 V_0, and its words replace those of a nearer one
+  reg [ THREE_W-1:0] peak_three_reg;
+  reg [  LEAD_W-1:0] lead_reg;
+  reg [TRIPLE_W-1:0] lead_words_reg;
 
   always @(posedge clk) begin
     if (lead_stage_reg[2]) begin
-      case (lead_out_count_reg)
-        2'd0: peak_three_reg <= {1'b0, lead_level_reg, 1'b0} + {2'b00, lead_level_reg};
-        2'd1: two_above_reg <= ({lead_level_reg, 2'b00} > peak_three_reg);
-        default:
-        lead_reg <= !lead_on ? LEAD_NONE : ({lead_level_reg, 2'b00} > peak_three_reg) ?
-            LEAD_THREE : two_above_reg ? LEAD_TWO : LEAD_NONE;
-      endcase
+      if (lead_out_count_reg == {LEAD_W{1'b0}}) begin
+        peak_three_reg <= {1'b0, lead_level_reg, 1'b0} + {2'b00, lead_level_reg};
+        lead_reg <= LEAD_NONE;
+      end else if (lead_on && {lead_level_reg, 2'b00} > peak_three_reg) begin
+        lead_reg <= lead_out_count_reg + 1'b1;
+        lead_words_reg <= line_reg[5*WORD_W-1:2*WORD_W];
+      end
     end
   end
 
@@ -407,5 +422,6 @@ module vrx_peak_early #(
   assign early = map_reg >> lead_reg;
   assign lead_done = (lead_out_count_reg == LEAD_COUNT);
   assign lead = lead_reg;
+  assign lead_words = lead_words_reg;
 
 endmodule
