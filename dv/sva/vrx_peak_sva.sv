@@ -1,4 +1,4 @@
-// Read-out, record, PAR, leading path, earliest-path map and reciprocal checks of vrx_peak
+// Read-out, record, PAR, leading path, earliest-path map, group and reciprocal checks of vrx_peak
 `include "vrx_defs.vh"
 
 module vrx_peak_sva #(
@@ -25,7 +25,10 @@ module vrx_peak_sva #(
 );
 
   localparam int LATENCY_LIMIT = 100;
-  localparam int RELEASE_LIMIT = 15;
+  localparam int RELEASE_LIMIT = 40;
+  localparam int REREADS = 28;
+  localparam int LEAD_LAST = 28;
+  localparam int FRAC_LIMIT = 1024 * LEAD_LAST + 512;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -64,17 +67,17 @@ module vrx_peak_sva #(
   a_done_pulse :
   assert property (res_done |=> !res_done);
 
-  // Every bin once in order from bin 0, two cycles apart, then three more reads
+  // Every bin once in order from bin 0, two cycles apart, then 28 more reads
   logic [12:0] read_count;
   logic [12:0] job_size;
-  logic [11:0] reread_addr[3];
+  logic [11:0] reread_addr[REREADS];
   logic        streaming;
   assign job_size  = 13'd1 << res_desc[`VRX_JOB_LOG2N];
   assign streaming = read_count < job_size;
   always_ff @(posedge clk) begin
     if (!rst_n || res_done) read_count <= '0;
     else if (rd_en) read_count <= read_count + 1'b1;
-    if (rd_en && !streaming && read_count - job_size < 13'd3)
+    if (rd_en && !streaming && read_count - job_size < 13'(REREADS))
       reread_addr[read_count-job_size] <= rd_addr;
   end
   a_read_held :
@@ -84,11 +87,11 @@ module vrx_peak_sva #(
   a_read_order :
   assert property (rd_en && streaming |-> {1'b0, rd_addr} == read_count);
   a_reread_count :
-  assert property (rd_en |-> read_count < job_size + 13'd3);
+  assert property (rd_en |-> read_count < job_size + 13'(REREADS));
   a_reads_done :
-  assert property (res_done |-> read_count == job_size + 13'd3);
+  assert property (res_done |-> read_count == job_size + 13'(REREADS));
 
-  // The buffer is released at most 15 cycles after the last bin of the stream is read
+  // The buffer is released at most 40 cycles after the last bin of the stream is read
   int release_wait;
   always_ff @(posedge clk) begin
     if (!rst_n) release_wait <= RELEASE_LIMIT;
@@ -207,23 +210,57 @@ module vrx_peak_sva #(
   end
   assign record_new = pk_valid && (!pk_valid_last || pk_ready_last);
 
-  // Leading offset: 3 when 4 |Y[k + 3u]| > 3 |Y[k]|, else 2 when 4 |Y[k + 2u]| > 3 |Y[k]|
+  // Leading offset: the largest i from 2 to 28 with 4 |Y[k + iu]| > 3 |Y[k]|, else 0
   function automatic int lead_model(int k, int size, int direction);
     longint reference;
     reference = 3 * longint'(windowed_level(k, size));
-    if (4 * longint'(windowed_level((k + 3 * direction + size) % size, size)) > reference) return 3;
-    if (4 * longint'(windowed_level((k + 2 * direction + size) % size, size)) > reference) return 2;
+    for (int i = LEAD_LAST; i >= 2; i--)
+    if (4 * longint'(windowed_level(((k + i * direction) % size + size) % size, size)) > reference)
+      return i;
     return 0;
   endfunction
 
-  // The three reads after the stream hold bins k + 2u, k + 3u and k + 4u, in any order
+  // The reads after the stream hold bins k + 2u to k + 29u in that order
   function automatic logic rereads_match(int k, int size, int direction);
-    logic [2:0] seen;
-    seen = '0;
-    for (int i = 0; i < 3; i++)
-    for (int offset = 2; offset <= 4; offset++)
-    if (int'(reread_addr[i]) == (k + offset * direction + size) % size) seen[offset-2] = 1'b1;
-    return &seen;
+    for (int i = 0; i < REREADS; i++)
+    if (int'(reread_addr[i]) != ((k + (i + 2) * direction) % size + size) % size) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // GROUP: the v of the largest P[4v-2] + ... + P[4v+2], the lowest v on a tie
+  function automatic int group_model(int size);
+    longint best, sum;
+    int group;
+    best  = -1;
+    group = 0;
+    for (int v = 0; v < size / 4; v++) begin
+      sum = 0;
+      for (int m = 4 * v - 2; m <= 4 * v + 2; m++) begin
+        logic [31:0] word;
+        word = buffer_copy[(m+size)%size];
+        sum += longint'($signed(
+            word[15:0]
+        )) * longint'($signed(
+            word[15:0]
+        )) + longint'($signed(
+            word[31:16]
+        )) * longint'($signed(
+            word[31:16]
+        ));
+      end
+      if (sum > best) begin
+        best  = sum;
+        group = v;
+      end
+    end
+    return group;
+  endfunction
+
+  // Lower bound of l from FRAC alone, which lies within 512 of 1024 l u
+  function automatic int lead_floor(int value);
+    int magnitude;
+    magnitude = value < 0 ? -value : value;
+    return magnitude > 512 ? (magnitude + 511) / 1024 : 0;
   endfunction
 
   logic down;
@@ -243,8 +280,8 @@ module vrx_peak_sva #(
     return value >= centre - 512 && value <= centre + 512;
   endfunction
 
-  // Search windows and rotations keep offset 0. A rotation still reads three bins again, in
-  // a direction that it does not define.
+  // Search windows and rotations keep offset 0. A rotation still reads 28 bins again, in a
+  // direction that it does not define.
   logic exempt;
   logic exempt_passing;
   logic frac_shape;
@@ -262,8 +299,10 @@ module vrx_peak_sva #(
     if (record_new && exempt && (up || down))
       exempt_passing = lead_model(int'(bin), length, up ? 1 : -1) != 0;
     frac_shape = near(int'(frac), 0);
-    if (up && !exempt) frac_shape |= near(int'(frac), 2048) || near(int'(frac), 3072);
-    if (down && !exempt) frac_shape |= near(int'(frac), -2048) || near(int'(frac), -3072);
+    for (int i = 2; i <= LEAD_LAST; i++) begin
+      if (up && !exempt) frac_shape |= near(int'(frac), 1024 * i);
+      if (down && !exempt) frac_shape |= near(int'(frac), -1024 * i);
+    end
     frac_lead = near(int'(frac), 1024 * up_lead - 1024 * down_lead);
     rereads = (!down && rereads_match(int'(bin), length, 1)) ||
         (!up && rereads_match(int'(bin), length, -1));
@@ -292,20 +331,37 @@ module vrx_peak_sva #(
   assert property (record_new && down && exempt |->
                    early == expected_map || early == search_shifted_map);
 
-  // FRAC in [-3.5, 3.5] bin, within half a bin of 0, 2 or 3 bins in the window's direction,
-  // and the top bits of EARLY clear as its offset asks
+  // FRAC in [-28.5, 28.5] bin, within half a bin of 0 or of 2 to 28 bins in the window's
+  // direction, and the top bits of EARLY clear as its offset asks
   a_frac_range :
-  assert property (pk_valid |-> frac >= -3584 && frac <= 3584);
+  assert property (pk_valid |-> frac >= -FRAC_LIMIT && frac <= FRAC_LIMIT);
   a_frac_offset :
   assert property (pk_valid |-> frac_shape);
   a_frac_lead :
   assert property (record_new |-> frac_lead);
   a_early_top :
-  assert property (pk_valid && down && frac < -512 |-> early[30:29] == '0);
-  a_early_top_three :
-  assert property (pk_valid && down && frac < -2560 |-> early[30:28] == '0);
+  assert property (pk_valid && down && frac < -512 |-> (early >> (31 - lead_floor(
+      int'(frac)
+  ))) == '0);
   a_rereads :
   assert property (record_new |-> rereads);
+
+  // GROUP of header windows, zero in every other record
+  logic header;
+  logic [`VRX_PK_GROUP_W-1:0] group;
+  int expected_group;
+  assign header = pk_record[`VRX_PK_TYPE] == `VRX_TYPE_HEADER;
+  assign group  = pk_record[`VRX_PK_GROUP];
+  always_comb begin
+    expected_group = 0;
+    if (record_new && header) expected_group = group_model(length);
+  end
+  a_group :
+  assert property (record_new && header |-> int'(group) == expected_group);
+  a_group_zero :
+  assert property (pk_valid && !header |-> group == '0);
+  a_group_range :
+  assert property (pk_valid |-> {3'd0, group} < (13'd1 << log2n) / 4);
 
   c_early_set :
   cover property (record_new && down && early != '0);
@@ -317,15 +373,27 @@ module vrx_peak_sva #(
   cover property (record_new && up && up_lead == 2);
   c_lead_up_three :
   cover property (record_new && up && up_lead == 3);
+  c_lead_up_far :
+  cover property (record_new && up && up_lead >= 4);
+  c_lead_up_last :
+  cover property (record_new && up && up_lead == LEAD_LAST);
   c_lead_down_two :
   cover property (record_new && down && down_lead == 2);
   c_lead_down_three :
   cover property (record_new && down && down_lead == 3);
+  c_lead_down_far :
+  cover property (record_new && down && down_lead >= 4);
+  c_lead_down_last :
+  cover property (record_new && down && down_lead == LEAD_LAST);
   c_search_kept :
   cover property (record_new && exempt_passing);
   c_lead_wrap :
-  cover property (record_new && (up && up_lead != 0 && {1'b0, bin} + 13'd3 >= 13'(length) ||
-                                 down && down_lead != 0 && bin < 12'd3));
+  cover property (record_new && (up && up_lead != 0 && int'(bin) + up_lead >= length ||
+                                 down && down_lead != 0 && int'(bin) < down_lead));
+  c_group_first :
+  cover property (record_new && header && group == '0);
+  c_group_last :
+  cover property (record_new && header && int'(group) == length / 4 - 1);
 
   // Reciprocal request held with its value until acknowledged, then dropped
   a_recip_hold :
@@ -383,9 +451,9 @@ module vrx_peak_sva #(
   c_frac_low :
   cover property ($rose(pk_valid) && frac == -512);
   c_frac_top :
-  cover property ($rose(pk_valid) && frac == 3584);
+  cover property ($rose(pk_valid) && frac == FRAC_LIMIT);
   c_frac_bottom :
-  cover property ($rose(pk_valid) && frac == -3584);
+  cover property ($rose(pk_valid) && frac == -FRAC_LIMIT);
   c_frac_inside :
   cover property ($rose(pk_valid) && frac != 0 && frac > -512 && frac < 512);
 
