@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Model windows, corners near the wrap and leading-path windows as buffers for tb_peak."""
+"""Model windows, corners, leading-path and header windows as buffers for tb_peak."""
 
 import argparse
 import math
@@ -17,6 +17,8 @@ import vrx_track as track  # noqa: E402
 
 STEPS = 64
 MANTISSA_LIMIT = 32767
+# FRAC field of a window whose FRAC the testbench takes from the formula
+NO_FRAC = 99999
 
 # Channel settings per SF, as the packet cases at that SF use them
 SF_SETTINGS = {
@@ -69,26 +71,42 @@ CORNERS = [
     ("peakL34_tie", -34, {30: TIE, 31: TIE}, {-34: PEAK}, {31}),
     ("peakL34_far", -34, {29: TIE, 31: TIE, 32: 3072}, {-34: PEAK}, {29, 32}),
 ]
-# Two paths i bins apart whose windowed levels are set so that 4 V_i - 3 V_0 is a small
-# integer, at peaks near the wrap. Weak paths further down set EARLY bits in down windows.
-# A third path at two bins, well above the threshold, shows that offset 3 is tried first.
-LEAD_LENGTHS = (64, 128)
-LEAD_WIDE_LENGTH = 4096
-LEAD_DISTANCES = (2, 3, 4)
-LEAD_MARGINS = (1, -1)
+# A full-scale window and then a small one with bits at bins 1 and L-1, so that no
+# stale level of the first can pass in the second
+SMALL = ("small", 3, {1: 320, 2: 256, 4: 256}, {3: 1024}, {2, 4})
+STALE_PAIRS = ((64, 64), (4096, 128))
+
+DIRECTIONS = {"U": 1, "D": -1}
 LEAD_PEAK = 12000.0
 LEAD_WEAK = ((9, 0.3), (18, 0.25))
-LEAD_HELPER = (2, 0.9)
-# Fractions of the two paths, tried in turn from one that depends on the case. Paths on
-# their bins come last, because they leave the fraction at q near 0.
+# The model divides where the hardware shifts, which moves 4 V_i - 3 V_0 by less than 17.
+# A bin that is not exact in the model must lie further than this from the threshold.
+LEAD_SLACK = 24
+LEAD_TRIES = 40
+# Fractions of the two paths, tried in turn. Paths on their bins come last, because they
+# leave the fraction at q near 0.
 LEAD_FRACTIONS = ((0.1, -0.2), (-0.25, 0.15), (0.3, 0.3), (-0.1, -0.35), (0.2, 0.45))
 LEAD_ON_BIN = (0.0, 0.0)
-LEAD_TRIES = 40
-DIRECTIONS = {"U": 1, "D": -1}
 
-# Offset 3 with the second path half a bin out, so the estimate at q is clamped and FRAC
-# reaches +-3584. The margin keeps the datapath's error from pulling it inside 1/2 bin.
-CLAMP_FRACTIONS = ((0.3, 0.5), (0.2, 0.5), (0.3, 0.55), (0.4, 0.48))
+# Threshold windows: a second path at distance i with 4 V_i - 3 V_0 set exactly to the
+# margin, one above (passes), level and one below (both fail). On the side of the window's
+# direction every offset up to 28 is tested, and 29 is read but not tested. Paths on the
+# other side never lead. A nearer helper path that passes shows that the farthest wins.
+THRESHOLD_MARGINS = (1, 0, -1)
+THRESHOLD_SETS = {
+    64: {"peaks": (0, 1, 62, 63), "tested": (2, 3, 4, 7, 12, 20, 27, 28), "other": (2, 4, 28),
+         "untested": (29,)},
+    128: {"peaks": (0, 40, 127), "tested": (2, 5, 16, 28), "other": (3,), "untested": (29,)},
+    4096: {"peaks": (0, 4095), "tested": (2, 28), "other": (), "untested": ()},
+}
+HELPERS = ((3, (2, 0.9)), (20, (10, 0.9)), (28, (14, 0.9)))
+HELPER_LENGTH = 64
+
+# Clamped estimates at q: the second path more than half a bin beyond q, away from the
+# peak at l = 28, whose next bin is not tested, and more than half a bin back towards the
+# peak at l = 3 and 28. The margin keeps the datapath's error from pulling it inside 1/2.
+CLAMP_CASES = ((28, 1), (28, -1), (3, -1))
+CLAMP_FRACTIONS = ((0.3, 0.55), (0.2, 0.6), (0.1, 0.52), (0.4, 0.7))
 CLAMP_RATIOS = tuple(0.8 + 0.02 * step for step in range(40))
 CLAMP_MARGIN = 8
 CLAMP_LENGTHS = (64, 128, 4096)
@@ -100,16 +118,23 @@ CLAMP_TRIES = 8
 MAP_LENGTHS = (64, 128)
 MAP_PEAKS = (0, 40)
 MAP_FRACTIONS = (0.1, -0.15)
+MAP_LEADS = {64: ((2, (33, 34)), (3, (33, 34, 35))), 128: ((2, (33, 34)), (3, (33, 35)),
+                                                          (12, (33, 44)), (28, (33, 60)))}
 FAR_LEVEL = 0.3
 THRESHOLD_BACK = 12
 THRESHOLD_LEVELS = tuple(0.08 + 0.002 * step for step in range(31))
+# Down windows with a large offset and a third path a few bins beyond q, so that EARLY
+# keeps a bit after the shift
+DEEP_LEADS = (8, 16, 24, 28)
+DEEP_PEAKS = (5, 100)
+DEEP_LENGTH = 128
+DEEP_BEYOND = ((4, 0.3), (9, 0.2))
 
-# A full-scale window and then a small one with bits at bins 1 and L-1, so that no
-# stale level of the first can pass in the second
-SMALL = ("small", 3, {1: 320, 2: 256, 4: 256}, {3: 1024}, {2, 4})
-STALE_PAIRS = ((64, 64), (4096, 128))
-
-
+# Header windows: noise with a few tones, ties between groups, groups across the wrap and
+# power on the bin that two groups share
+HEADER_NOISE = 1500
+HEADER_RANDOM = {64: 12, 128: 8, 4096: 3}
+HEADER_TRIES = 20
 def packet_spec(sf, foff, delay, ppm=0, taps=()):
     settings = SF_SETTINGS[sf]
     packet = {"lead_in": settings["lead_in"], "mod": "BPSK", "m": 64, "nsym": 1,
@@ -189,8 +214,8 @@ def corner_map(name, real, imag, peak, bits):
     return early
 
 
-# Integer rendering of the windowed levels, the leading offset and the map. It is kept
-# apart from the model, so that the leading-path rule here does not follow a change there.
+# Integer rendering of the windowed levels and of the map, kept apart from the model
+
 
 def level_at(real, imag, m):
     length = len(real)
@@ -198,14 +223,6 @@ def level_at(real, imag, m):
              for v in (real, imag)]
     larger, smaller = max(parts), min(parts)
     return max(larger, larger - (larger >> 3) + (smaller >> 1))
-
-
-def leading_offset(real, imag, peak, direction):
-    reference = 3 * level_at(real, imag, peak)
-    for offset in (3, 2):
-        if 4 * level_at(real, imag, peak + offset * direction) > reference:
-            return offset
-    return 0
 
 
 def integer_map(real, imag, peak, origin=None, reference=None):
@@ -229,7 +246,7 @@ def estimate_at(real, imag, q):
     """The specification's fractional estimate on bin q in double precision (2^-10 bin),
     before the rounding and the clamp."""
     length = len(real)
-    values = real.astype(np.float64) + 1j * imag.astype(np.float64)
+    values = values_of(real, imag)
     a, b, c = values[(q - 1) % length], values[q % length], values[(q + 1) % length]
     numerator, divisor = a - c, 2 * b - a - c
     if abs(divisor) == 0:
@@ -250,10 +267,63 @@ def single_peak(real, imag):
     return peak if np.count_nonzero(power == power[peak]) == 1 else -1
 
 
-def block(name, kind, mode, expect, lead, real, imag, peak=-1, frac=None):
+def in_range(real, imag):
+    return max(np.abs(real).max(), np.abs(imag).max()) <= MANTISSA_LIMIT
+
+
+# Expected values from the model
+
+
+def values_of(real, imag):
+    return real.astype(np.float64) + 1j * imag.astype(np.float64)
+
+
+def exact_bins(real, imag):
+    """Bins whose windowed magnitude the model forms without rounding."""
+    windowed = track.windowed_bins(values_of(real, imag))
+    larger = np.maximum(np.abs(windowed.real), np.abs(windowed.imag))
+    smaller = np.minimum(np.abs(windowed.real), np.abs(windowed.imag))
+    return (windowed == np.round(windowed)) & (larger % 8 == 0) & (smaller % 2 == 0)
+
+
+def model_lead(real, imag, peak, direction):
+    """The model's leading offset, or None when a bin that the model rounds otherwise than
+    the hardware lies so near the threshold that the two could differ."""
+    values = values_of(real, imag)
+    magnitude = track.magnitude_estimate(track.windowed_bins(values))
+    exact = exact_bins(real, imag)
+    length = len(real)
+    for lead in track.LEADING_OFFSETS:
+        other = (peak + lead * direction) % length
+        gap = track.LEADING_NUMERATOR * magnitude[other] - track.LEADING_DENOMINATOR * magnitude[peak]
+        if not (exact[other] and exact[peak]) and abs(gap) <= LEAD_SLACK:
+            return None
+    return track.leading_offset(values, peak, direction)[0]
+
+
+def model_group(real, imag):
+    power = (real.astype(np.int64) ** 2 + imag.astype(np.int64) ** 2).astype(np.float64)
+    return model.header_group(power)[0]
+
+
+def gap_at(real, imag, peak, other):
+    """4 V_i - 3 V_0 of the hardware's levels."""
+    return 4 * level_at(real, imag, other) - 3 * level_at(real, imag, peak)
+
+
+def check_map(name, real, imag, peak, lead, problems):
+    """The integer map shifted by l, where the model's map is decided."""
+    ours = integer_map(real, imag, peak) >> lead
+    theirs, close = track.early_map(values_of(real, imag), peak, 1e-3, lead)
+    if (ours ^ theirs) & ~close:
+        problems.append(f"{name}: map {ours:#x} here, {theirs:#x} in the model")
+    return ours
+
+
+def block(name, kind, mode, expect, lead, real, imag, peak=-1, frac=NO_FRAC):
     log_length = len(real).bit_length() - 1
-    fields = f"{lead} {frac}" if kind == "C" else f"{lead}"
-    lines = [f"W {log_length} {kind} {mode} {expect} {peak} {fields} {name}"]
+    group = model_group(real, imag)
+    lines = [f"W {log_length} {kind} {mode} {expect} {peak} {lead} {frac} {group} {name}"]
     lines += [f"{((int(q) & 0xFFFF) << 16) | (int(i) & 0xFFFF):08x}" for i, q in zip(real, imag)]
     return lines
 
@@ -273,123 +343,157 @@ def two_paths(length, peak, others, fractions, phases, weak=LEAD_WEAK):
     return np.round(spectrum.real).astype(np.int64), np.round(spectrum.imag).astype(np.int64)
 
 
-def margin(real, imag, peak, other):
-    return 4 * level_at(real, imag, other) - 3 * level_at(real, imag, peak)
+# Threshold windows
 
 
-def nudge(real, imag, m, larger):
-    """Moves the stronger part of Y[m] one step away from zero, or towards it."""
+def windowed_parts(real, imag, m):
     length = len(real)
-    parts = [int(v[m]) - ((int(v[(m - 1) % length]) + int(v[(m + 1) % length])) >> 2)
-             for v in (real, imag)]
-    values = real if abs(parts[0]) >= abs(parts[1]) else imag
-    sign = 1 if max(parts, key=abs) >= 0 else -1
-    values[m] += sign if larger else -sign
+    return [int(v[m % length]) - ((int(v[(m - 1) % length]) + int(v[(m + 1) % length])) >> 2)
+            for v in (real, imag)]
 
 
-def leading_window(length, mode, side, distance, target, peak, helper):
+def make_exact(real, imag, m, away):
+    """Moves the neighbour `away` so that the neighbours of m sum to a multiple of 4, then
+    m itself so that the larger part of Y[m] is a multiple of 8 and the smaller one even.
+    The model then forms |Y[m]| exactly."""
+    length = len(real)
+    for values in (real, imag):
+        total = int(values[(m - 1) % length]) + int(values[(m + 1) % length])
+        values[away % length] -= total % 4
+    parts = windowed_parts(real, imag, m)
+    larger = 0 if abs(parts[0]) >= abs(parts[1]) else 1
+    for index, step in ((larger, 8), (1 - larger, 2)):
+        part = parts[index]
+        size = -(-abs(part) // step) * step
+        (real, imag)[index][m % length] += (size if part >= 0 else -size) - part
+    return bool(exact_bins(real, imag)[m % length])
+
+
+def blended(real, imag, m):
+    """Whether |Y[m]| takes the A - A/8 + B/2 branch, where B moves it one step at a time,
+    with some room for B to grow before it passes A."""
+    parts = sorted(abs(part) for part in windowed_parts(real, imag, m))
+    return 4 * parts[0] > parts[1] and parts[0] + 2 * 32 < parts[1]
+
+
+def step_smaller(real, imag, m, steps):
+    """Moves |Y[m]| by steps through the smaller part of Y[m], two units a step."""
+    parts = windowed_parts(real, imag, m)
+    index = 0 if abs(parts[0]) < abs(parts[1]) else 1
+    sign = 1 if parts[index] >= 0 else -1
+    (real, imag)[index][m % len(real)] += 2 * steps * sign
+
+
+def threshold_window(length, direction, side, distance, target, peak, helper, expected):
     """A window whose second path sits distance bins from the peak on side (+1 above, -1
-    below) with 4 V_i - 3 V_0 = target, and the offset it must give, or None when no
-    candidate meets every condition."""
-    direction = DIRECTIONS[mode]
-    rng = np.random.default_rng(1000 * length + 100 * distance + 10 * peak + (target & 7))
+    below) with 4 V_i - 3 V_0 = target exactly, or None."""
+    rng = np.random.default_rng(1000 * length + 100 * distance + 10 * peak + (target & 7)
+                                + 7 * direction)
     other = (peak + side * distance) % length
-    extra = [((peak + side * LEAD_HELPER[0]) % length, LEAD_HELPER[1])] if helper else []
-    tested = side == direction and distance in (2, 3)
-    lead = distance if tested and target > 0 else LEAD_HELPER[0] if helper else 0
-    first = (distance + peak + (target & 3)) % len(LEAD_FRACTIONS)
-    for fractions in LEAD_FRACTIONS[first:] + LEAD_FRACTIONS[:first] + (LEAD_ON_BIN,):
+    extra = [((peak + side * helper[0]) % length, helper[1])] if helper else []
+    for fractions in LEAD_FRACTIONS + (LEAD_ON_BIN,):
         for _ in range(LEAD_TRIES // len(LEAD_FRACTIONS)):
             phases = rng.uniform(0, 2 * np.pi, 3)
 
-            # Bisect the ratio to the threshold, then step single mantissas to the margin
-            low, high = 0.3, 1.0
+            # Bisect the ratio to the threshold
+            low, high = 0.3, 1.2
             for _ in range(30):
                 middle = (low + high) / 2
                 real, imag = two_paths(length, peak, [(other, middle)] + extra, fractions, phases)
-                if margin(real, imag, peak, other) > 0:
+                if gap_at(real, imag, peak, other) > 0:
                     high = middle
                 else:
                     low = middle
             real, imag = two_paths(length, peak, [(other, high)] + extra, fractions, phases)
-            for _ in range(16):
-                if (level_at(real, imag, peak) - target) % 4 == 0:
-                    break
-                nudge(real, imag, peak, True)
-            for _ in range(200):
-                gap = margin(real, imag, peak, other)
-                if gap == target:
-                    break
-                nudge(real, imag, other, gap < target)
 
-            helped = not helper or margin(real, imag, peak, extra[0][0]) > 0
-            if (margin(real, imag, peak, other) == target and single_peak(real, imag) == peak
-                    and helped and leading_offset(real, imag, peak, direction) == lead
-                    and max(np.abs(real).max(), np.abs(imag).max()) <= MANTISSA_LIMIT):
-                return real, imag, lead
+            # Both levels exact in the model, then 4 a - 3 b = target - gap with a steps of
+            # |Y[q]| and b steps of |Y[k]|
+            if not (make_exact(real, imag, peak, peak - side)
+                    and make_exact(real, imag, other, other + side)):
+                continue
+            if not (blended(real, imag, peak) and blended(real, imag, other)):
+                continue
+            rest = target - gap_at(real, imag, peak, other)
+            up = rest % 3
+            step_smaller(real, imag, other, up)
+            step_smaller(real, imag, peak, (4 * up - rest) // 3)
+
+            exact = exact_bins(real, imag)
+            if not (exact[peak] and exact[other] and gap_at(real, imag, peak, other) == target):
+                continue
+            helped = not helper or gap_at(real, imag, peak, extra[0][0]) > LEAD_SLACK
+            if (single_peak(real, imag) == peak and helped and in_range(real, imag)
+                    and model_lead(real, imag, peak, direction) == expected):
+                return real, imag
     return None
 
 
-def leading_windows(problems):
-    """Both directions, paths above and below, margins either side of the threshold and on
-    it, and peaks at 0, 1, L - 2 and L - 1. At L = 4096 only the paths that are tested."""
+def threshold_windows(problems):
+    """Second paths on the window's side at the offsets tested, level with the threshold
+    and one step either side, the offset read but not tested, and paths on the other side.
+    Peaks at bins 0, 1, L - 2 and L - 1 move q across the wrap."""
     cases = []
-    for length in LEAD_LENGTHS + (LEAD_WIDE_LENGTH,):
-        wide = length == LEAD_WIDE_LENGTH
-        peaks = (0, length - 1) if wide else (0, 1, length - 2, length - 1)
+    for length, sets in THRESHOLD_SETS.items():
         for mode, direction in DIRECTIONS.items():
-            settings = [(side, distance, target, False) for side in (1, -1)
-                        for distance in LEAD_DISTANCES
-                        for target in LEAD_MARGINS + (0,)
-                        if (side == direction and distance in (2, 3)) or (target and not wide)]
-            if not wide:
-                settings += [(direction, 3, target, True) for target in LEAD_MARGINS]
+            settings = [(direction, distance, target, None) for distance in sets["tested"]
+                        for target in THRESHOLD_MARGINS]
+            settings += [(direction, distance, 1, None) for distance in sets["untested"]]
+            settings += [(-direction, distance, 1, None) for distance in sets["other"]]
+            if length == HELPER_LENGTH:
+                settings += [(direction, distance, target, helper) for distance, helper in HELPERS
+                             for target in (1, -1)]
             for side, distance, target, helper in settings:
+                tested = side == direction and distance <= track.LEADING_OFFSETS[0]
+                expected = distance if tested and target > 0 else helper[0] if helper else 0
+                peaks = sets["peaks"] if helper is None else (sets["peaks"][0], length - 1)
                 for peak in peaks:
-                    where = ("above" if side > 0 else "below") + ("_helped" if helper else "")
-                    name = f"lead_{mode}_{where}{distance}_m{target:+d}_k{peak}_L{length}"
-                    found = leading_window(length, mode, side, distance, target, peak, helper)
+                    where = "up" if side > 0 else "down"
+                    label = f"_helper{helper[0]}" if helper else ""
+                    name = f"threshold_{mode}_{where}{distance}{label}_m{target:+d}_k{peak}_L{length}"
+                    found = threshold_window(length, direction, side, distance, target, peak,
+                                             helper, expected)
                     if found is None:
                         problems.append(f"{name}: no spectrum meets the margin")
                         continue
-                    cases.append((name, mode, peak) + found)
+                    cases.append((name, mode, peak) + found + (expected,))
     return cases
 
 
 def clamped_windows(problems):
-    """Offset 3 in each direction with the estimate at q beyond 1/2 bin, at peaks that put
-    q on either side of the wrap."""
+    """The estimate at q beyond 1/2 bin, away from the peak at l = 28 and back towards it
+    at l = 3 and 28, at peaks that put q on either side of the wrap."""
     cases = []
-    for length in CLAMP_LENGTHS:
-        for mode, direction in DIRECTIONS.items():
-            for peak in (0, 5, length - 1):
-                name = f"clamp_{mode}_k{peak}_L{length}"
-                other = (peak + 3 * direction) % length
-                rng = np.random.default_rng(7000 + length + 10 * peak + direction)
-                found = None
-                for fractions in CLAMP_FRACTIONS:
-                    for _ in range(CLAMP_TRIES):
-                        phases = rng.uniform(0, 2 * np.pi, 3)
-                        for ratio in CLAMP_RATIOS:
-                            real, imag = two_paths(length, peak, [(other, ratio)],
-                                                   (direction * fractions[0],
-                                                    direction * fractions[1]), phases)
-                            if (single_peak(real, imag) == peak
-                                    and leading_offset(real, imag, peak, direction) == 3
-                                    and direction * estimate_at(real, imag, other)
-                                    >= 512 + CLAMP_MARGIN
-                                    and max(np.abs(real).max(), np.abs(imag).max())
-                                    <= MANTISSA_LIMIT):
-                                found = real, imag
+    for lead, sense in CLAMP_CASES:
+        for length in CLAMP_LENGTHS:
+            for mode, direction in DIRECTIONS.items():
+                for peak in (0, 5, length - 1):
+                    name = f"clamp_{mode}_l{lead}_{'away' if sense > 0 else 'back'}_k{peak}_L{length}"
+                    other = (peak + lead * direction) % length
+                    rng = np.random.default_rng(7000 + length + 10 * peak + direction + 100 * lead
+                                                + sense)
+                    found = None
+                    for fractions in CLAMP_FRACTIONS:
+                        for _ in range(CLAMP_TRIES):
+                            phases = rng.uniform(0, 2 * np.pi, 3)
+                            for ratio in CLAMP_RATIOS:
+                                real, imag = two_paths(length, peak, [(other, ratio)],
+                                                       (direction * fractions[0],
+                                                        sense * direction * fractions[1]), phases)
+                                if (single_peak(real, imag) == peak
+                                        and sense * direction * estimate_at(real, imag, other)
+                                        >= 512 + CLAMP_MARGIN
+                                        and in_range(real, imag)
+                                        and model_lead(real, imag, peak, direction) == lead):
+                                    found = real, imag
+                                    break
+                            if found:
                                 break
                         if found:
                             break
-                    if found:
-                        break
-                if found is None:
-                    problems.append(f"{name}: no spectrum gives a clamped estimate at q")
-                    continue
-                cases.append((name, mode, peak) + found)
+                    if found is None:
+                        problems.append(f"{name}: no spectrum gives a clamped estimate at q")
+                        continue
+                    cases.append((name, mode, peak) + found + (lead, sense))
     return cases
 
 
@@ -398,33 +502,32 @@ def lead_near(length, mode, lead, peak, weak, rng):
     or None."""
     direction = DIRECTIONS[mode]
     other = (peak + lead * direction) % length
-    fractions = (MAP_FRACTIONS[0], MAP_FRACTIONS[1])
     for _ in range(LEAD_TRIES):
         phases = rng.uniform(0, 2 * np.pi, 3)
         low, high = 0.5, 1.2
         for _ in range(30):
             middle = (low + high) / 2
-            real, imag = two_paths(length, peak, [(other, middle)], fractions, phases, weak)
+            real, imag = two_paths(length, peak, [(other, middle)], MAP_FRACTIONS, phases, weak)
             if 5 * level_at(real, imag, other) > 4 * level_at(real, imag, peak):
                 high = middle
             else:
                 low = middle
-        real, imag = two_paths(length, peak, [(other, high)], fractions, phases, weak)
-        if (single_peak(real, imag) == peak and leading_offset(real, imag, peak, direction) == lead
-                and max(np.abs(real).max(), np.abs(imag).max()) <= MANTISSA_LIMIT):
+        real, imag = two_paths(length, peak, [(other, high)], MAP_FRACTIONS, phases, weak)
+        if (single_peak(real, imag) == peak and in_range(real, imag)
+                and model_lead(real, imag, peak, direction) == lead):
             return real, imag, phases, high
     return None
 
 
 def map_windows(problems):
     """Far paths in both directions and a path between the two thresholds in down windows.
-    Each down window must give a map that the mistaken rule does not."""
+    Each down window must give a map that the mistaken rules do not."""
     cases = []
     for length in MAP_LENGTHS:
         for peak in MAP_PEAKS:
             for mode, direction in DIRECTIONS.items():
-                for lead in (2, 3):
-                    for back in range(33, 33 + lead):
+                for lead, backs in MAP_LEADS[length]:
+                    for back in backs:
                         name = f"far_{mode}_l{lead}_i{back}_k{peak}_L{length}"
                         rng = np.random.default_rng(9000 + length + 10 * peak + 100 * back + lead)
                         found = lead_near(length, mode, lead, peak,
@@ -441,8 +544,9 @@ def map_windows(problems):
 
                 if mode == "U":
                     continue
-                for lead in (2, 3):
-                    name = f"threshold_D_l{lead}_k{peak}_L{length}"
+                for lead, _ in MAP_LEADS[length]:
+                    name = f"between_D_l{lead}_k{peak}_L{length}"
+                    back = THRESHOLD_BACK if lead < THRESHOLD_BACK else min(lead + 10, 31)
                     rng = np.random.default_rng(9500 + length + 10 * peak + lead)
                     found = lead_near(length, mode, lead, peak, LEAD_WEAK, rng)
                     chosen = None
@@ -450,12 +554,12 @@ def map_windows(problems):
                         phases, ratio = found[2:]
                         other = (peak - lead) % length
                         for level in THRESHOLD_LEVELS:
-                            weak = LEAD_WEAK + ((THRESHOLD_BACK, level),)
+                            weak = LEAD_WEAK + ((back, level),)
                             real, imag = two_paths(length, peak, [(other, ratio)], MAP_FRACTIONS,
                                                    phases, weak)
                             wrong = integer_map(real, imag, peak, reference=other) >> lead
                             if (single_peak(real, imag) == peak
-                                    and leading_offset(real, imag, peak, direction) == lead
+                                    and model_lead(real, imag, peak, direction) == lead
                                     and wrong != integer_map(real, imag, peak) >> lead):
                                 chosen = real, imag
                                 break
@@ -463,6 +567,107 @@ def map_windows(problems):
                         problems.append(f"{name}: no path lies between the two thresholds")
                         continue
                     cases.append((name, mode, peak) + chosen + (lead,))
+    return cases
+
+
+def deep_windows(problems):
+    """Down windows with a large offset whose shifted map keeps a path beyond q."""
+    cases = []
+    for lead in DEEP_LEADS:
+        for peak in DEEP_PEAKS:
+            name = f"deep_D_l{lead}_k{peak}_L{DEEP_LENGTH}"
+            rng = np.random.default_rng(9800 + lead + 10 * peak)
+            weak = tuple((lead + beyond, level) for beyond, level in DEEP_BEYOND)
+            found = lead_near(DEEP_LENGTH, "D", lead, peak, weak, rng)
+            if found is None:
+                problems.append(f"{name}: no spectrum gives the offset")
+                continue
+            real, imag = found[:2]
+            if integer_map(real, imag, peak) >> lead == 0:
+                problems.append(f"{name}: the shifted map is clear")
+            cases.append((name, "D", peak, real, imag, lead))
+    return cases
+
+
+# Header windows
+
+
+def tones(length, paths, rng, noise):
+    """Tones at fractional bins as (position, amplitude) over uniform noise in each part."""
+    n = np.arange(length)
+    signal = sum(amplitude * np.exp(1j * (2 * np.pi * position * n / length
+                                          + rng.uniform(0, 2 * np.pi)))
+                 for position, amplitude in paths)
+    spectrum = np.fft.fft(signal) / length
+    real = np.round(spectrum.real).astype(np.int64) + rng.integers(-noise, noise + 1, length)
+    imag = np.round(spectrum.imag).astype(np.int64) + rng.integers(-noise, noise + 1, length)
+    return real, imag
+
+
+def placed(length, bins):
+    """A spectrum of the given bins only, {bin: value}, negative bins counted from L. Values
+    on a grid of 32 keep the model's levels exact."""
+    real = np.zeros(length, dtype=np.int64)
+    imag = np.zeros(length, dtype=np.int64)
+    for index, value in bins.items():
+        real[index % length] = int(value.real)
+        imag[index % length] = int(value.imag)
+    return real, imag
+
+
+def header_windows(problems):
+    """Random spectra, then ties, groups across the wrap and shared bins written directly."""
+    cases = []
+    for length, count in HEADER_RANDOM.items():
+        rng = np.random.default_rng(5000 + length)
+        for index in range(count):
+            found = None
+            for _ in range(HEADER_TRIES):
+                paths = [(rng.uniform(0, length), rng.uniform(4000, 20000))
+                         for _ in range(rng.integers(1, 4))]
+                real, imag = tones(length, paths, rng, HEADER_NOISE)
+                peak = int(np.argmax(real * real + imag * imag))
+                lead = model_lead(real, imag, peak, 1)
+                if lead is not None and in_range(real, imag):
+                    found = real, imag, lead
+                    break
+            if found is None:
+                problems.append(f"header_random{index}_L{length}: the offset is never decided")
+                continue
+            cases.append((f"header_random{index}_L{length}",) + found)
+
+    for length in (64, 128):
+        last = length // 4 - 1
+        pattern = (3200 + 1600j, 9600 - 4800j, 2240 + 640j)
+        written = {
+            # Equal groups: the lower v must win, also where it is group 0 across the wrap
+            "tie_3_9": {4 * 3 + offset: pattern[offset + 1] for offset in (-1, 0, 1)},
+            "tie_0_7": {offset: pattern[offset + 1] for offset in (-1, 0, 1)},
+            "tie_5_last": {4 * 5 + offset: pattern[offset + 1] for offset in (-1, 0, 1)},
+            "tie_0_last": {4 * last + offset: pattern[offset + 1] for offset in (-1, 0, 1)},
+            # One bin shared by two groups, alone, and with a neighbour that decides
+            "shared_9": {4 * 9 + 2: 12800 + 6400j},
+            "shared_last_0": {-2: 12800 + 6400j},
+            "shared_9_right": {4 * 9 + 2: 12800 + 6400j, 4 * 9 + 3: 640},
+            "shared_9_left": {4 * 9 + 2: 12800 + 6400j, 4 * 9 + 1: 640j},
+            "shared_last_right": {-2: 12800 + 6400j, -1: 640},
+            # Group 0 from its wrapped bins, and the last group beside it
+            "group0_wrapped": {-2: 9600, -1: 12800 + 3200j, 5: 6400},
+            "group_last": {-4: 9600 - 3200j, -3: 6400, 1: 6400},
+            "group0_head": {0: 6400, 1: 9600, 2: 3200j, -3: 8000},
+        }
+        for label, bins in written.items():
+            if label in ("tie_3_9", "tie_0_7", "tie_5_last", "tie_0_last"):
+                second = {"tie_3_9": 9, "tie_0_7": 7, "tie_5_last": last, "tie_0_last": 0}[label]
+                bins = dict(bins)
+                bins.update({4 * second + offset: pattern[offset + 1] for offset in (-1, 0, 1)})
+            real, imag = placed(length, bins)
+            peak = int(np.argmax(real * real + imag * imag))
+            lead = model_lead(real, imag, peak, 1)
+            if lead is None:
+                problems.append(f"header_{label}_L{length}: the offset is not decided")
+                continue
+            cases.append((f"header_{label}_L{length}", real, imag, lead))
     return cases
 
 
@@ -485,17 +690,16 @@ def main():
             name = f"single_sf{sf}_f{step}_t{delay}_s{shift}"
             real, imag = fine_window(packet_spec(sf, foff, delay), shift)
             early, peak = double_map(real, imag)
-            values = real + 1j * imag
-            magnitude = track.magnitude_estimate(track.windowed_bins(values))
-            lobes = [magnitude[(peak - back) % len(values)]
+            magnitude = track.magnitude_estimate(track.windowed_bins(values_of(real, imag)))
+            lobes = [magnitude[(peak - back) % len(real)]
                      for back in range(track.EARLY_FIRST, track.EARLY_LAST + 1)]
             worst = max(worst, 20 * math.log10(max(lobes) / magnitude[peak]))
             if early:
                 problems.append(f"{name}: the model's map is {early:#x}")
-            lead = leading_offset(real, imag, peak, DIRECTIONS["D"])
-            if lead:
+            lead = model_lead(real, imag, peak, DIRECTIONS["D"])
+            if lead != 0:
                 problems.append(f"{name}: a single path gives a leading offset of {lead}")
-            lines += block(name, "S", "D", 0, lead, real, imag)
+            lines += block(name, "S", "D", 0, 0, real, imag)
             count += 1
 
     # Two paths at SF7: the weak early path found, the late echo ignored
@@ -507,14 +711,14 @@ def main():
             early, peak = double_map(real, imag)
             if track.earliest_path(early, M_LIMIT * 8) != expect:
                 problems.append(f"{name}: the model's map {early:#x} does not give e = {expect}")
-            lead = leading_offset(real, imag, peak, DIRECTIONS["D"])
-            if lead:
+            lead = model_lead(real, imag, peak, DIRECTIONS["D"])
+            if lead != 0:
                 problems.append(f"{name}: no path is near the strongest, but the offset is {lead}")
-            lines += block(name, "E", "D", expect, lead, real, imag)
+            lines += block(name, "E", "D", expect, 0, real, imag)
             count += 1
 
     # Corners near the wrap, and full-scale windows followed by small ones. The model's map
-    # is written unshifted, and the testbench shifts it by its own offset.
+    # is written unshifted, and the testbench shifts it by the offset.
     corners = []
     for length in CORNER_LENGTHS:
         for label, peak, paths, extras, bits in CORNERS:
@@ -532,27 +736,35 @@ def main():
         if integer_map(real, imag, peak) != early:
             problems.append(f"{name}: the integer map {integer_map(real, imag, peak):#x} "
                             f"differs from the model's {early:#x}")
-        lead = leading_offset(real, imag, peak, DIRECTIONS["D"])
+        lead = model_lead(real, imag, peak, DIRECTIONS["D"])
         lines += block(name, "M", "D", early, lead, real, imag, peak)
         count += 1
 
-    # Leading windows carry the shifted map of this rendering, zero for up windows
-    leads = {0: 0, 2: 0, 3: 0}
-    for name, mode, peak, real, imag, lead in leading_windows(problems) + map_windows(problems):
-        early = integer_map(real, imag, peak) >> lead if mode == "D" else 0
+    # Leading windows carry the shifted map, zero for up windows
+    leads = {}
+    leading = map_windows(problems) + deep_windows(problems) + threshold_windows(problems)
+    for name, mode, peak, real, imag, lead in leading:
+        early = check_map(name, real, imag, peak, lead, problems) if mode == "D" else 0
         lines += block(name, "L", mode, early, lead, real, imag, peak)
-        leads[lead] += 1
+        leads[lead] = leads.get(lead, 0) + 1
         count += 1
 
-    # Clamped windows also carry this rendering's FRAC
-    for name, mode, peak, real, imag in clamped_windows(problems):
+    # Clamped windows also carry FRAC from the formula
+    for name, mode, peak, real, imag, lead, sense in clamped_windows(problems):
         direction = DIRECTIONS[mode]
-        early = integer_map(real, imag, peak) >> 3 if mode == "D" else 0
-        frac = record_frac(real, imag, peak, direction, 3)
-        if frac != 3584 * direction:
+        early = check_map(name, real, imag, peak, lead, problems) if mode == "D" else 0
+        frac = record_frac(real, imag, peak, direction, lead)
+        if frac != direction * (1024 * lead + 512 * sense):
             problems.append(f"{name}: FRAC {frac} in the generator")
-        lines += block(name, "C", mode, early, 3, real, imag, peak, frac)
-        leads[3] += 1
+        lines += block(name, "C", mode, early, lead, real, imag, peak, frac)
+        leads[lead] = leads.get(lead, 0) + 1
+        count += 1
+
+    # Header windows, up-dechirped
+    headers = 0
+    for name, real, imag, lead in header_windows(problems):
+        lines += block(name, "H", "U", 0, lead, real, imag)
+        headers += 1
         count += 1
 
     for problem in problems:
@@ -560,9 +772,10 @@ def main():
     if problems:
         return 1
     pathlib.Path(args.out).write_text("\n".join(lines) + "\nEND\n")
+    offsets = ", ".join(f"{lead}: {leads[lead]}" for lead in sorted(leads))
     print(f"gen_peak: {count} windows, worst single-path bin 2 to 32 below the peak "
-          f"{worst:.1f} dB, leading offsets 0, 2 and 3 in {leads[0]}, {leads[2]} and "
-          f"{leads[3]} two-path windows")
+          f"{worst:.1f} dB, two-path windows by leading offset {offsets}, {headers} header "
+          f"windows")
     return 0
 
 

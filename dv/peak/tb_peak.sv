@@ -1,4 +1,4 @@
-// Peak unit testbench: random buffers, tones, model and leading-path windows against the record
+// Peak unit testbench: random buffers, tones, model, leading-path and header windows against the record
 `timescale 1ns / 1ps
 `include "vrx_defs.vh"
 module tb_peak;
@@ -11,6 +11,9 @@ module tb_peak;
   localparam real TRUTH_TOLERANCE = 0.002;
   // Mean error of FRAC against the formula, signed by the estimate (LSB of 2^-10 bin)
   localparam real BIAS_LIMIT = 0.08;
+  // Offsets 2 to 28 are tested, and FRAC reaches 28.5 bins
+  localparam int LEAD_LAST = 28;
+  localparam int FRAC_LIMIT = 1024 * LEAD_LAST + 512;
 
   logic clk = 0, rst_n = 0;
   always #1 clk = ~clk;
@@ -40,18 +43,22 @@ module tb_peak;
   int  bias_count = 0;
   int latency_min = 1 << 30, latency_max = 0, latency_zero_min = 1 << 30, latency_zero_max = 0;
   int early_checked = 0, early_set = 0, early_zero = 0, early_windows = 0, early_corners = 0;
-  int lead_count[3][4];
+  int lead_count[3][LEAD_LAST+1];
   int exempt_jobs = 0, exempt_passing = 0, no_lead_checked = 0, lead_windows = 0;
   int search_shifted = 0;
   // Cases that the leading-path checks rely on, each of which must be reached
   int lead_wrapped = 0, early_shifted = 0, search_kept = 0, rotation_kept = 0;
   int frac_top = 0, frac_bottom = 0, early_from_q_differs = 0, early_threshold_q_differs = 0;
-  int clamp_windows = 0;
+  int clamp_windows = 0, early_shifted_far = 0;
+  int lead_by_one = 0, farther_level = 0, farther_below = 0;
+  int header_jobs = 0, header_windows = 0, group_ties = 0, group_zero_ties = 0;
+  int group_wrapped = 0, group_last = 0, group_shared = 0;
   int latency_lead_max = 0;
+  int release_min = 1 << 30, release_max = 0;
   // Operand mode and type of the next job, random when negative
   int job_mode = -1, job_type = -1;
-  // Leading offset and direction of the last job, as the reference found them
-  int reference_lead = 0, reference_direction = 1;
+  // Leading offset, direction and GROUP of the last job, as the reference found them
+  int reference_lead = 0, reference_direction = 1, reference_group = 0;
 
   vrx_peak #(.NUM_CHANNELS(NC)) dut (.*);
 
@@ -130,6 +137,10 @@ module tb_peak;
       wait_cycles = 0;
     end
     if (pk_valid && !pk_valid_seen) latency = cycle - last_read_cycle - wait_cycles;
+    if (res_done && rst_n) begin
+      if (cycle - last_read_cycle < release_min) release_min = cycle - last_read_cycle;
+      if (cycle - last_read_cycle > release_max) release_max = cycle - last_read_cycle;
+    end
   end
 
   function automatic longint pw(logic [31:0] w);
@@ -263,15 +274,40 @@ module tb_peak;
     return early_map(l, k, k);
   endfunction
 
-  // Leading offset: 3 when 4 |Y[k + 3u]| > 3 |Y[k]|, else 2 when 4 |Y[k + 2u]| > 3 |Y[k]|
-  function automatic int leading_offset(int l, int k, int direction);
+  // 4 |Y[k + iu]| - 3 |Y[k]|
+  function automatic longint lead_gap(int l, int k, int direction, int i);
     int L;
-    longint reference;
     L = 1 << l;
-    reference = 3 * windowed_magnitude(l, k);
-    if (4 * windowed_magnitude(l, (k + 3 * direction + L) % L) > reference) return 3;
-    if (4 * windowed_magnitude(l, (k + 2 * direction + L) % L) > reference) return 2;
+    return 4 * windowed_magnitude(l, (k + i * direction + L) % L) - 3 * windowed_magnitude(l, k);
+  endfunction
+
+  // Leading offset: the largest i from 2 to 28 with 4 |Y[k + iu]| > 3 |Y[k]|, else 0
+  function automatic int leading_offset(int l, int k, int direction);
+    for (int i = LEAD_LAST; i >= 2; i--) if (lead_gap(l, k, direction, i) > 0) return i;
     return 0;
+  endfunction
+
+  // GROUP: the v of the largest P[4v-2] + ... + P[4v+2], the lowest v on a tie, and how many
+  // groups reach that sum
+  function automatic void group_reference(int l, output int group, output int ties);
+    int L;
+    longint best;
+    L = 1 << l;
+    best = -1;
+    group = 0;
+    ties = 0;
+    for (int v = 0; v < L / 4; v++) begin
+      longint sum;
+      sum = 0;
+      for (int m = 4 * v - 2; m <= 4 * v + 2; m++) sum += pw(mem[(m+L)%L]);
+      if (sum > best) begin
+        best  = sum;
+        group = v;
+        ties  = 1;
+      end else if (sum == best) begin
+        ties++;
+      end
+    end
   endfunction
 
   // e, the largest i up to M/8 - M/64 - 1 whose bit is set, or 0
@@ -417,10 +453,19 @@ module tb_peak;
         lead_count[mode][reference_lead]++;
         q = kb + reference_lead * reference_direction;
         if (reference_lead != 0 && (q < 0 || q >= L)) lead_wrapped++;
+
+        // Margins of the offset taken and of the farther ones that fail, on a peak above zero
+        if (reference_lead != 0 && lead_gap(l, kb, reference_direction, reference_lead) == 1)
+          lead_by_one++;
+        for (int i = reference_lead + 1; i <= LEAD_LAST; i++) begin
+          if (i < 2 || windowed_magnitude(l, kb) == 0) continue;
+          if (lead_gap(l, kb, reference_direction, i) == 0) farther_level++;
+          if (lead_gap(l, kb, reference_direction, i) == -1) farther_below++;
+        end
       end
     end
-    if (got_frac == 3584) frac_top++;
-    if (got_frac == -3584) frac_bottom++;
+    if (got_frac == FRAC_LIMIT) frac_top++;
+    if (got_frac == -FRAC_LIMIT) frac_bottom++;
 
     // EARLY of down windows against the reference shifted by the offset, zero for up windows
     if (res_desc[`VRX_JOB_MODE] == `VRX_MODE_DOWN) begin
@@ -432,6 +477,7 @@ module tb_peak;
         int q;
         q = (kb - reference_lead + L) % L;
         if (map != 0) early_shifted++;
+        if (map != 0 && reference_lead >= 4) early_shifted_far++;
         if (early_map(l, q, kb) != map) early_from_q_differs++;
         if (early_reference(l, kb) >> reference_lead != early_map(l, kb, q) >> reference_lead)
           early_threshold_q_differs++;
@@ -465,13 +511,38 @@ module tb_peak;
       int q, shift;
       shift = 1024 * reference_lead * reference_direction;
       q = (kb + reference_lead * reference_direction + L) % L;
-      if (got_frac < -3584 || got_frac > 3584 || got_frac - shift < -512 || got_frac - shift > 512)
+      if (got_frac < -FRAC_LIMIT || got_frac > FRAC_LIMIT || got_frac - shift < -512 ||
+          got_frac - shift > 512)
       begin
         errors++;
         $display("ERROR %s job %0d L=%0d: FRAC %0d, leading offset %0d (bin %0d to %0d)", what,
                  jobs, L, got_frac, reference_lead * reference_direction, kb, q);
       end
       check_frac(mem[(q+L-1)%L], mem[q], mem[(q+1)%L], l, got_frac, shift, what);
+    end
+
+    // GROUP of header windows, zero in every other record
+    begin
+      int ties;
+      group_reference(l, reference_group, ties);
+      if (res_desc[`VRX_JOB_TYPE] == `VRX_TYPE_HEADER) begin
+        header_jobs++;
+        if (ties > 1) group_ties++;
+        if (ties > 1 && reference_group == 0) group_zero_ties++;
+        if (reference_group == 0 && kb >= L - 2) group_wrapped++;
+        if (reference_group == L / 4 - 1) group_last++;
+        if (kb % 4 == 2) group_shared++;
+        if (int'(pk_record[`VRX_PK_GROUP]) != reference_group) begin
+          errors++;
+          $display(
+              "ERROR %s job %0d L=%0d: GROUP %0d, reference %0d (%0d groups at the largest sum)",
+              what, jobs, L, pk_record[`VRX_PK_GROUP], reference_group, ties);
+        end
+      end else if (pk_record[`VRX_PK_GROUP] != '0) begin
+        errors++;
+        $display("ERROR %s job %0d: GROUP %0d in a window that is not a header window", what, jobs,
+                 pk_record[`VRX_PK_GROUP]);
+      end
     end
 
     if (truth) begin
@@ -705,11 +776,11 @@ module tb_peak;
 
     // Windows from the file. Model windows of a single path must leave EARLY clear, and
     // two paths must give the e of the file at M = 64. Corners carry the model's map before
-    // the shift, leading windows the generator's own shifted map, clamped windows also its
-    // FRAC, and every window the generator's leading offset.
+    // the shift, leading windows the generator's shifted map, clamped windows also FRAC from
+    // the formula, and every window the model's leading offset and GROUP.
     begin
       string path, kind, mode, name;
-      int fd, fields, l, expected, expected_bin, lead, expected_frac;
+      int fd, fields, l, expected, expected_bin, lead, expected_frac, expected_group;
       logic [31:0] word;
       if (!$value$plusargs("early_windows=%s", path)) $fatal(1, "no +early_windows file");
       fd = $fopen(path, "r");
@@ -718,26 +789,49 @@ module tb_peak;
         if ($fscanf(fd, " %s", kind) != 1) $fatal(1, "%s ends without END", path);
         if (kind == "END") break;
         if (kind != "W") $fatal(1, "%s: unreadable window header", path);
-        fields = $fscanf(fd, " %d %s %s %d %d %d", l, kind, mode, expected, expected_bin, lead);
-        if (kind == "C") fields += $fscanf(fd, " %d", expected_frac);
-        fields += $fscanf(fd, " %s", name);
-        if (fields != ((kind == "C") ? 8 : 7) ||
-            (kind != "S" && kind != "E" && kind != "M" && kind != "L" && kind != "C") ||
-            (mode != "U" && mode != "D") || (lead != 0 && lead != 2 && lead != 3))
+        fields = $fscanf(
+            fd,
+            " %d %s %s %d %d %d %d %d %s",
+            l,
+            kind,
+            mode,
+            expected,
+            expected_bin,
+            lead,
+            expected_frac,
+            expected_group,
+            name
+        );
+        if (fields != 9 || l < 6 || l > 12 ||
+            (kind != "S" && kind != "E" && kind != "M" && kind != "L" && kind != "C" &&
+             kind != "H") || (mode != "U" && mode != "D") || lead < 0 || lead == 1 ||
+            lead > LEAD_LAST)
           $fatal(1, "%s: unreadable window header", path);
         for (int n = 0; n < (1 << l); n++) begin
           if ($fscanf(fd, " %h", word) != 1) $fatal(1, "%s: window %s is short", path, name);
           mem[n] = word;
         end
         job_mode = (mode == "U") ? `VRX_MODE_UP : `VRX_MODE_DOWN;
-        job_type = $urandom_range(`VRX_TYPE_SYNC, `VRX_TYPE_HEADER);
+        if (kind == "H") job_type = `VRX_TYPE_HEADER;
+        else job_type = $urandom_range(`VRX_TYPE_SYNC, `VRX_TYPE_HEADER);
         run_job($urandom_range(0, NC - 1), l, 0, 0.0, expected_bin, name);
         early_windows++;
         if (reference_lead != lead) begin
           errors++;
-          $display("ERROR %s: leading offset %0d here, %0d in the generator", name, reference_lead,
+          $display("ERROR %s: leading offset %0d here, %0d in the model", name, reference_lead,
                    lead);
         end
+        if (reference_group != expected_group) begin
+          errors++;
+          $display("ERROR %s: GROUP %0d here, %0d in the model", name, reference_group,
+                   expected_group);
+        end
+        if (job_type == `VRX_TYPE_HEADER && int'(pk_record[`VRX_PK_GROUP]) != expected_group) begin
+          errors++;
+          $display("ERROR %s: GROUP %0d, model %0d", name, pk_record[`VRX_PK_GROUP],
+                   expected_group);
+        end
+        if (kind == "H") header_windows++;
         if (kind == "S") check_no_lead(name);
         if (kind == "S" && pk_record[`VRX_PK_EARLY] != '0) begin
           errors++;
@@ -776,14 +870,14 @@ module tb_peak;
           end
           if (distance(got, 1024 * lead * reference_direction) > 512) begin
             errors++;
-            $display("ERROR %s: FRAC %0d, generator's leading offset %0d", name, got,
+            $display("ERROR %s: FRAC %0d, model's leading offset %0d", name, got,
                      lead * reference_direction);
           end
           if (kind == "C") begin
             clamp_windows++;
             if (got != expected_frac) begin
               errors++;
-              $display("ERROR %s: FRAC %0d, generator %0d", name, got, expected_frac);
+              $display("ERROR %s: FRAC %0d, formula %0d", name, got, expected_frac);
             end
           end
         end
@@ -802,27 +896,79 @@ module tb_peak;
       $fclose(fd);
       job_mode = -1;
       job_type = -1;
-      if (early_windows == 0 || early_corners == 0 || lead_windows == 0 || clamp_windows == 0)
-      begin
+      if (early_windows == 0 || early_corners == 0 || lead_windows == 0 || clamp_windows == 0 ||
+          header_windows == 0) begin
         errors++;
-        $display("ERROR %s holds %0d windows, %0d of them corners, %0d leading and %0d clamped",
-                 path, early_windows, early_corners, lead_windows, clamp_windows);
+        $display(
+            "ERROR %s holds %0d windows, %0d of them corners, %0d leading, %0d clamped and %0d header",
+            path, early_windows, early_corners, lead_windows, clamp_windows, header_windows);
       end
     end
 
     // Every case below must have been reached, or the checks on it prove nothing
     begin
-      string names[12] = '{"up windows with l = 2", "up windows with l = 3",
-                           "down windows with l = 2", "down windows with l = 3",
-                           "leading bins across the wrap", "shifted maps with a bit set",
-                           "search windows with a passing path", "rotations with a passing path",
-                           "FRAC = +3584", "FRAC = -3584", "maps that differ when counted from q",
-                           "maps that differ with the threshold from |Y[q]|"};
-      int counts[12];
-      counts = '{lead_count[`VRX_MODE_UP][2], lead_count[`VRX_MODE_UP][3],
-                 lead_count[`VRX_MODE_DOWN][2], lead_count[`VRX_MODE_DOWN][3], lead_wrapped,
-                 early_shifted, search_kept, rotation_kept, frac_top, frac_bottom,
-                 early_from_q_differs, early_threshold_q_differs};
+      string names[$];
+      int counts[$];
+      foreach (directed_modes[m]) begin
+        int mode, far;
+        string label;
+        mode  = directed_modes[m];
+        label = m ? "down" : "up";
+        far   = 0;
+        for (int i = 4; i < LEAD_LAST; i++) far += lead_count[mode][i];
+        names.push_back({label, " windows with l = 2"});
+        counts.push_back(lead_count[mode][2]);
+        names.push_back({label, " windows with l = 3"});
+        counts.push_back(lead_count[mode][3]);
+        names.push_back({label, " windows with l from 4 to 27"});
+        counts.push_back(far);
+        names.push_back({label, " windows with l = 28"});
+        counts.push_back(lead_count[mode][LEAD_LAST]);
+      end
+      names = {
+        names,
+        "leading bins across the wrap",
+        "shifted maps with a bit set",
+        "shifted maps with a bit set and l of 4 or more",
+        "search windows with a passing path",
+        "rotations with a passing path",
+        "FRAC = +29184",
+        "FRAC = -29184",
+        "clamped windows",
+        "maps that differ when counted from q",
+        "maps that differ with the threshold from |Y[q]|",
+        "leading paths that pass by one",
+        "farther paths level with the threshold",
+        "farther paths one below the threshold",
+        "header windows",
+        "ties between groups",
+        "ties won by group 0",
+        "group 0 with the peak in bin L-2 or L-1",
+        "group L/4 - 1",
+        "header peaks on a bin that two groups share"
+      };
+      counts = {
+        counts,
+        lead_wrapped,
+        early_shifted,
+        early_shifted_far,
+        search_kept,
+        rotation_kept,
+        frac_top,
+        frac_bottom,
+        clamp_windows,
+        early_from_q_differs,
+        early_threshold_q_differs,
+        lead_by_one,
+        farther_level,
+        farther_below,
+        header_windows,
+        group_ties,
+        group_zero_ties,
+        group_wrapped,
+        group_last,
+        group_shared
+      };
       foreach (counts[c]) begin
         $display("peak: %0d %s", counts[c], names[c]);
         if (counts[c] == 0) begin
@@ -839,21 +985,26 @@ module tb_peak;
              early_windows, early_corners, lead_windows);
     foreach (directed_modes[m]) begin
       int mode;
-      string label;
+      string label, list;
       mode  = directed_modes[m];
       label = m ? "down" : "up";
-      $display("peak: leading offsets 0, 2 and 3 in %s windows %0d, %0d and %0d", label,
-               lead_count[mode][0], lead_count[mode][2], lead_count[mode][3]);
+      list  = "";
+      for (int i = 0; i <= LEAD_LAST; i++)
+      if (i != 1) list = {list, $sformatf(" %0d:%0d", i, lead_count[mode][i])};
+      $display("peak: leading offsets in %s windows (l:count)%s", label, list);
     end
     $display("peak: %0d search windows and rotations, %0d of them with a path that passes",
              exempt_jobs, exempt_passing);
     $display("peak: %0d windows checked for a leading offset of 0", no_lead_checked);
+    $display("peak: GROUP checked on %0d header jobs", header_jobs);
     $display("peak: FRAC checked %0d, %0d with |d|^2 = 0, %0d clamped, %0d with |r| > 2",
              frac_checked, frac_zero_divisor, frac_clamped, frac_beyond_two);
     $display("peak: %0d FRAC values not the nearest to the formula", frac_inexact);
     $display("peak: largest |FRAC - formula| %.3f LSB, bias at L = 64 %.4f LSB over %0d",
              worst_deviation, bias_sum / bias_count, bias_count);
     $display("peak: %0d tones, largest |FRAC - offset| %.6f bin", truth_checked, worst_truth);
+    $display("peak: buffer released %0d to %0d cycles after the last bin read", release_min,
+             release_max);
     $display("peak: record %0d to %0d cycles after the last bin read, %0d to %0d when |d|^2 = 0",
              latency_min, latency_max, latency_zero_min, latency_zero_max);
     $display("peak: record up to %0d cycles after the last bin read with a leading offset",
