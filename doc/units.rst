@@ -97,14 +97,45 @@ holds and dispatches, and vrx_fft passes on to the consumer.
 Peak record
 -----------
 
-vrx_peak sends one ``VRX_PK_W``-bit record per CSS job: CH, GEN, TYPE, MODE,
-LOG2N, the block exponent EXP, the peak BIN, the PAR flag, the powers P_PEAK,
-P_LEFT and P_RIGHT (mantissa squares, 32 bits), the TOTAL over all bins
-(44 bits), FRAC (13 bits, signed, 2^-10 bin, in ``[-3584, 3584]``), which is
-the leading offset plus the fractional estimate on the leading bin, so that
-BIN + FRAC is the leading path's peak, and the earliest-path map EARLY (31 bits,
-counted from the leading bin, zero for up-dechirped windows). P_LEFT and
-P_RIGHT stay the neighbours of BIN.
+vrx_peak sends one ``VRX_PK_W``-bit record (227 bits) per CSS job. BIN and the
+three powers belong to the strongest bin k, while BIN + FRAC is the fractional
+peak of the leading path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Contents
+   * - CH, GEN, TYPE, MODE, LOG2N
+     - 2:0, 3, 6:4, 8:7, 12:9
+     - as in the job descriptor
+   * - EXP
+     - 16:13
+     - block exponent e of the transform
+   * - BIN
+     - 28:17
+     - peak bin k, the lowest index on a tie
+   * - PAR
+     - 29
+     - PAR flag
+   * - P_PEAK, P_LEFT, P_RIGHT
+     - 61:30, 93:62, 125:94
+     - mantissa squares of bins k, k - 1 and k + 1 modulo L
+   * - TOTAL
+     - 169:126
+     - sum of the mantissa squares over all bins
+   * - FRAC
+     - 185:170
+     - ``l u`` plus the fractional estimate on the leading bin ``q = k + l u``,
+       signed, 2^-10 bin, within ``[-29184, 29184]``
+   * - EARLY
+     - 216:186
+     - earliest-path map counted from the leading bin, zero for windows that are
+       not down-dechirped
+   * - GROUP
+     - 226:217
+     - v of the largest five-bin sum of a header window, zero for other jobs
 
 vrx_peak_early forms EARLY while the bins stream past, because the multiplier
 is busy with the squares. A bin is windowed with its two neighbours once the
@@ -119,19 +150,50 @@ the kept bins 0 and 1 and then flush the shift register, which tests the bins
 below a peak near bin 0. Bin 0 therefore leaves last, and bin 1 is first
 tested without its farther neighbour. Its bit is cleared again when bin 0
 leaves, if bin 0 is not lower, and bin 0 takes the level of bin 1 from a
-register of its own. A down-dechirped record waits for the map only when its
-fraction needs no reciprocal. In ``make test-peak`` such a record leaves 48
-cycles after the last bin is read, and a record whose fraction uses the
-reciprocal leaves after 55 cycles, not counting its wait for the reciprocal.
+register of its own.
 
-Once the peak bin k is final, vrx_peak reads ``X[k+2u]``, ``X[k+3u]`` and
-``X[k+4u]`` once more, one a cycle, and releases the buffer 15 cycles after the
-last bin of the stream. vrx_peak_early windows them with the same
-functions as the stream and tests ``4 V_2`` and ``4 V_3`` against ``3 V_0`` in a
-short pipeline, and when l is not 0 the three bins around the leading bin
-replace the peak and its neighbours before vrx_peak_frac starts. Every CSS job
-does the reads, so the hold time of the buffer does not depend on the window's
-type, and only search and rotation windows ignore the result.
+Once the peak bin k is final, vrx_peak reads ``X[k+2u]`` to ``X[k+29u]`` once
+more, one a cycle, and releases the buffer. vrx_peak_early windows each of
+them with its two neighbours as soon as the next one has arrived, starting from
+the kept ``X[k+u]``, and passes ``V_0`` and then ``V_2`` to ``V_28`` through
+the window, sort and level stages of the stream, one a cycle. As each level
+leaves, ``4 V_i`` is compared with ``3 V_0``, and a passing ``V_i`` sets l to i
+and keeps its three bins, which are still held in a line of the last five words
+read. The farthest passing offset thus wins without a search over the 28
+results. When l is not 0, the three bins around the leading bin replace the
+peak and its neighbours before vrx_peak_frac starts, turned around for a
+down-dechirp so that they stand as ``X[q-1]``, ``X[q]``, ``X[q+1]``. Every CSS job does the reads, so the hold time of the
+buffer does not depend on the window's type, and only search and rotation
+windows ignore the result. The map is shifted down by l bits on its way into
+the record.
+
+vrx_peak_group sums the five-bin groups of a header window from the squares
+as they stream past. Group v closes at bin ``4v + 2``, which opens group
+``v + 1`` at the same time, so one running sum serves all groups. Group 0 wraps
+around bin 0, so the sum of bins 0 to 2 waits in a register and closes it
+after bin L - 1, which makes group 0 the last one to be compared. It therefore
+wins a tie, while every other group must be strictly larger than the best so
+far. The 34-bit sums and compares are split into halves over two cycles, which
+the stream allows because a square arrives only every other cycle. GROUP is
+final a few cycles after the last bin, long before the record leaves.
+
+The cycle counts below were measured with ``make test-peak``, from the read of
+the last bin of the stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycles
+   * - buffer released (``res_done``)
+     - 40
+   * - record, fraction without the reciprocal (``|d|^2 = 0``)
+     - 49
+   * - record, fraction with the reciprocal, not counting the wait for it
+     - 80
+
+The earliest-path map is complete before the leading offset is known, so no
+record waits for it.
 
 Symbol record
 -------------
