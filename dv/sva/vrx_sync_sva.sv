@@ -66,8 +66,9 @@ module vrx_sync_sva #(
   localparam int EVENT_SYMBOL = 4;
   localparam int BIN = 1024;
   localparam int HALF_BIN = 512;
-  localparam int DF_STEP_BELOW = 27;
-  localparam int DF_STEP_ABOVE = 28;
+  localparam int LEAD_LAST = 28;
+  localparam int DF_STEP_BELOW = 53;
+  localparam int DF_STEP_ABOVE = 25;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -88,21 +89,31 @@ module vrx_sync_sva #(
       {m_ctl_data, m_ctl_last, m_ctl_ch, m_ctl_type}
   ));
 
-  // FRAC is l u plus an estimate within half a bin, with l = 0, 2 or 3 and u =
-  // +1 for an up-dechirp and -1 for a down-dechirp. Search windows keep l = 0.
+  // FRAC is l u plus an estimate within half a bin, with l = 0 or 2 to 28 and
+  // u = +1 for an up-dechirp and -1 for a down-dechirp. Search windows keep l = 0.
   wire signed [`VRX_PK_FRAC_W-1:0] pk_frac = pk_record[`VRX_PK_FRAC];
   wire signed [`VRX_PK_FRAC_W:0] pk_lead = (pk_record[`VRX_PK_MODE] == `VRX_MODE_DOWN) ?
       -pk_frac : pk_frac;
   a_frac_legal :
   assert property (pk_valid |-> (pk_lead >= -HALF_BIN && pk_lead <= HALF_BIN) ||
       (pk_record[`VRX_PK_TYPE] != `VRX_TYPE_SEARCH && pk_lead >= 2 * BIN - HALF_BIN &&
-       pk_lead <= 3 * BIN + HALF_BIN))
+       pk_lead <= LEAD_LAST * BIN + HALF_BIN))
   else
     $error(
         "vrx_sync: peak record of type %0d mode %0d with FRAC %0d",
         pk_record[`VRX_PK_TYPE],
         pk_record[`VRX_PK_MODE],
         pk_frac
+    );
+
+  // GROUP of a header window is a symbol value below N/4
+  wire [`VRX_PK_GROUP_W-1:0] pk_group = pk_record[`VRX_PK_GROUP];
+  a_group_range :
+  assert property (pk_valid && pk_record[`VRX_PK_TYPE] == `VRX_TYPE_HEADER |->
+      (longint'(pk_group) << 2) < (longint'(1) << pk_record[`VRX_PK_LOG2N]))
+  else
+    $error(
+        "vrx_sync: header record of size %0d with GROUP %0d", pk_record[`VRX_PK_LOG2N], pk_group
     );
 
   // Jobs only for active channels that are not being cancelled
@@ -335,9 +346,11 @@ module vrx_sync_sva #(
             );
         end
         // E1 and D1 follow the sync word at 3N/4 and N/4. The third down window
-        // is E2 at 5N/4 or DF at N - T_c. U' can lie 3.5 bins beyond a reference
-        // bin that up to eight preamble windows have moved by 3 bins each, so
-        // T_c, U' - f_c floored or rounded, lies in [-N/4 - 28, N/4 + 27].
+        // is E2 at 5N/4 or DF at N - T_c. U' lies within half a bin of the
+        // reference bin r, which the first aligned window can move from 0 by
+        // -3 to +31 and up to seven more preamble windows by 3 each, so r lies
+        // in [-24, 52]. With f_c in [-N/4 - 1/2, N/4 + 1/2], T_c, U' - f_c
+        // floored or rounded, lies in [-N/4 - 25, N/4 + 53].
         if (seen[job_ch] && outstanding_gen[job_ch] == job_desc[`VRX_JOB_GEN]) begin
           longint step, n;
           logic down, last_down;
