@@ -1,9 +1,9 @@
 // Search run, detection and sync-word steps of the shared receive machine. A
 // search record extends or restarts the channel's run, and the K-th window of
 // a run gives the fractional up-chirp peak U, the preamble levels and the
-// aligned grid at R = round(U). Aligned records are then tested against the
-// reference bin r, and each preamble window moves r to its own peak bin and
-// replaces U' with its fractional peak.
+// aligned grid at R = round(U). Aligned records are tested against the
+// reference bin r by their leading bin Q first and by BIN after it, and only a
+// window taken as preamble by Q moves r to Q and replaces U' with its peak.
 `include "vrx_defs.vh"
 `include "vrx_sync_ctx.vh"
 
@@ -40,6 +40,7 @@ module vrx_sync_detect (
   localparam FRAC_W = `VRX_PK_FRAC_W;
 
   localparam [BIN_W-1:0] ALIGNED_SLACK = 3;
+  localparam [BIN_W-1:0] FIRST_REACH = 31;
 
   localparam [3:0] D_IDLE = 4'd0;
   localparam [3:0] D_SEARCH_DIFF = 4'd1;
@@ -48,17 +49,24 @@ module vrx_sync_detect (
   localparam [3:0] D_DETECT_MEAN = 4'd4;
   localparam [3:0] D_DETECT_ROUND = 4'd5;
   localparam [3:0] D_DETECT_CONV = 4'd6;
-  localparam [3:0] D_SYNC_DIFF = 4'd7;
-  localparam [3:0] D_SYNC_CHECK = 4'd8;
+  localparam [3:0] D_SYNC_LEAD = 4'd7;
+  localparam [3:0] D_SYNC_DIFF = 4'd8;
+  localparam [3:0] D_SYNC_CHECK = 4'd9;
 
   reg [3:0] step_reg;
   reg [3:0] step_next;
   reg [BIN_W-1:0] diff_a_reg;
   reg [BIN_W-1:0] diff_a_next;
-  reg [BIN_W-1:0] diff_b_reg;
-  reg [BIN_W-1:0] diff_b_next;
-  reg [BIN_W-1:0] diff_r_reg;
-  reg [BIN_W-1:0] diff_r_next;
+  reg [BIN_W-1:0] lead_reg;
+  reg [BIN_W-1:0] lead_next;
+  reg [BIN_W-1:0] lead_pre_reg;
+  reg [BIN_W-1:0] lead_pre_next;
+  reg [BIN_W-1:0] lead_shift_reg;
+  reg [BIN_W-1:0] lead_shift_next;
+  reg [BIN_W-1:0] bin_pre_reg;
+  reg [BIN_W-1:0] bin_pre_next;
+  reg [BIN_W-1:0] bin_shift_reg;
+  reg [BIN_W-1:0] bin_shift_next;
   reg [PEAK_W-1:0] up_reg;
   reg [PEAK_W-1:0] up_next;
   reg done_flag;
@@ -87,7 +95,7 @@ module vrx_sync_detect (
 
   // Offset d of a run window from b0, its bin step of -1, 0 or +1 plus FRAC
   // (search windows carry no leading offset)
-  wire [SUM_W-1:0] frac_wide = {{(SUM_W - FRAC_W) {rec_frac[FRAC_W-1]}}, rec_frac};
+  wire [SUM_W-1:0] frac_wide = $signed(rec_frac);
   wire run_below = (diff_a_reg == n_mask);
   wire run_beside = (diff_a_reg != {BIN_W{1'b0}});
   wire [SUM_W-1:0] run_offset = {{(SUM_W - FRAC_BITS - 1) {run_below}}, run_beside,
@@ -98,6 +106,13 @@ module vrx_sync_detect (
                                 {{(PEAK_W - FRAC_W) {rec_frac[FRAC_W-1]}}, rec_frac}) & peak_mask;
   wire rec_fine_negative = |(rec_fine & ~{1'b0, peak_mask[PEAK_W-1:1]});
   wire [PEAK_W-1:0] rec_signed = rec_fine_negative ? (rec_fine | ~peak_mask) : rec_fine;
+
+  // Leading bin Q = floor(BIN + FRAC + 1/2) mod N
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PEAK_W-1:0] rec_lead_biased = rec_fine + {{(PEAK_W - FRAC_BITS) {1'b0}}, 1'b1,
+                                                  {(FRAC_BITS - 1) {1'b0}}};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [BIN_W-1:0] rec_lead = rec_lead_biased[PEAK_W-1:FRAC_BITS] & n_mask;
 
   // U = b0 + (sum d) / K, the mean rounded half up to 2^-10 bin
   wire [SUM_W-1:0] k_half = {{(SUM_W - 2) {1'b0}}, k_value[2:1]};
@@ -121,9 +136,10 @@ module vrx_sync_detect (
     end
   endfunction
 
-  // Aligned windows, preamble and sync word alike, may peak up to three bins
-  // off, because an echo or a second path of similar strength moves the integer
-  // peak from window to window
+  // Aligned windows, preamble and sync word alike, may lie up to three bins
+  // off. Two near-equal paths two samples apart move the leading peak of the
+  // window that holds the first samples of the sync word by two or three bins,
+  // and the search windows bias U.
   function near_slack;
     input [BIN_W-1:0] diff;
     input [BIN_W-1:0] mask;
@@ -132,11 +148,33 @@ module vrx_sync_detect (
     end
   endfunction
 
+  // Sync-word tests. The expected shift is s1 + r in ALIGN and s2 + r in SYNC.
+  // The first aligned window after a detection or a capture is also preamble
+  // when Q lies from r - 3 to r + 31 and either BIN lies near r or Q does not
+  // lie near s1 + r. The search windows keep l = 0, so U can sit on an echo up
+  // to 28 bins below the leading path.
+  wire aligning = (state == `VRX_STATE_ALIGN);
+  wire [11:0] shift = aligning ? s1 : s2;
+  wire preamble_open = aligning && (count < pre_limit);
+  wire first_window = aligning && (count == 4'd0);
+  wire lead_near = near_slack(lead_pre_reg, n_mask);
+  wire lead_expected = near_slack(lead_shift_reg, n_mask);
+  wire bin_near = near_slack(bin_pre_reg, n_mask);
+  wire bin_expected = near_slack(bin_shift_reg, n_mask);
+  wire lead_reach = (lead_pre_reg <= FIRST_REACH) |
+      (lead_pre_reg >= n_mask - (ALIGNED_SLACK - 1'b1));
+  wire lead_wide = first_window & lead_reach & (bin_near | ~lead_expected);
+  wire lead_preamble = preamble_open & (lead_near | lead_wide);
+  wire bin_preamble = preamble_open & bin_near;
+
   always @(*) begin
     step_next = step_reg;
     diff_a_next = diff_a_reg;
-    diff_b_next = diff_b_reg;
-    diff_r_next = diff_r_reg;
+    lead_next = lead_reg;
+    lead_pre_next = lead_pre_reg;
+    lead_shift_next = lead_shift_reg;
+    bin_pre_next = bin_pre_reg;
+    bin_shift_next = bin_shift_reg;
     up_next = up_reg;
     work_out = work_in;
     plan_out = {`VRX_PLAN_W{1'b0}};
@@ -150,7 +188,7 @@ module vrx_sync_detect (
 
     case (step_reg)
       D_IDLE: begin
-        if (start) step_next = (state == `VRX_STATE_SEARCH) ? D_SEARCH_DIFF : D_SYNC_DIFF;
+        if (start) step_next = (state == `VRX_STATE_SEARCH) ? D_SEARCH_DIFF : D_SYNC_LEAD;
       end
 
       // Search run
@@ -227,24 +265,34 @@ module vrx_sync_detect (
         end
       end
 
-      // Remaining preamble and the sync word, by integer bins against r
-      D_SYNC_DIFF: begin
-        diff_a_next = (rec_bin - s1 - ref_bin) & n_mask;
-        diff_b_next = (rec_bin - s2 - ref_bin) & n_mask;
-        diff_r_next = (rec_bin - ref_bin) & n_mask;
-        step_next   = D_SYNC_CHECK;
+      // Remaining preamble and the sync word against r, by Q and by BIN
+      D_SYNC_LEAD: begin
+        lead_next = rec_lead;
+        step_next = D_SYNC_DIFF;
       end
 
-      // After the sync word, E1 starts a quarter symbol before the next aligned window
+      D_SYNC_DIFF: begin
+        lead_pre_next = (lead_reg - ref_bin) & n_mask;
+        lead_shift_next = (lead_reg - shift - ref_bin) & n_mask;
+        bin_pre_next = (rec_bin - ref_bin) & n_mask;
+        bin_shift_next = (rec_bin - shift - ref_bin) & n_mask;
+        step_next = D_SYNC_CHECK;
+      end
+
+      // Preamble by Q, the expected shift by Q, preamble by BIN, the expected
+      // shift by BIN. After the sync word, E1 starts a quarter symbol before the
+      // next aligned window.
       D_SYNC_CHECK: begin
         plan_out[`VRX_PLAN_TYPE] = `VRX_TYPE_SYNC;
-        if (state == `VRX_STATE_ALIGN && count < pre_limit && near_slack(diff_r_reg, n_mask)) begin
+        if (lead_preamble) begin
           work_out[`VRX_CTX_COUNT]  = count + 4'd1;
-          work_out[`VRX_CTX_REF]    = bin_masked;
+          work_out[`VRX_CTX_REF]    = lead_reg;
           work_out[`VRX_CTX_UPRIME] = rec_signed;
-        end else if (state == `VRX_STATE_ALIGN && near_slack(diff_a_reg, n_mask)) begin
+        end else if (bin_preamble && !lead_expected) begin
+          work_out[`VRX_CTX_COUNT] = count + 4'd1;
+        end else if (aligning && (lead_expected || bin_expected)) begin
           work_out[`VRX_CTX_STATE] = `VRX_STATE_SYNC;
-        end else if (state == `VRX_STATE_SYNC && near_slack(diff_b_reg, n_mask)) begin
+        end else if (state == `VRX_STATE_SYNC && (lead_expected || bin_expected)) begin
           work_out[`VRX_CTX_STATE] = `VRX_STATE_DOWN;
           work_out[`VRX_CTX_COUNT] = 4'd0;
           plan_out[`VRX_PLAN_MODE] = `VRX_MODE_DOWN;
@@ -268,14 +316,20 @@ module vrx_sync_detect (
     if (!rst_n) begin
       step_reg <= D_IDLE;
       diff_a_reg <= {BIN_W{1'b0}};
-      diff_b_reg <= {BIN_W{1'b0}};
-      diff_r_reg <= {BIN_W{1'b0}};
+      lead_reg <= {BIN_W{1'b0}};
+      lead_pre_reg <= {BIN_W{1'b0}};
+      lead_shift_reg <= {BIN_W{1'b0}};
+      bin_pre_reg <= {BIN_W{1'b0}};
+      bin_shift_reg <= {BIN_W{1'b0}};
       up_reg <= {PEAK_W{1'b0}};
     end else begin
       step_reg <= step_next;
       diff_a_reg <= diff_a_next;
-      diff_b_reg <= diff_b_next;
-      diff_r_reg <= diff_r_next;
+      lead_reg <= lead_next;
+      lead_pre_reg <= lead_pre_next;
+      lead_shift_reg <= lead_shift_next;
+      bin_pre_reg <= bin_pre_next;
+      bin_shift_reg <= bin_shift_next;
       up_reg <= up_next;
     end
   end

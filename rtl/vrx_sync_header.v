@@ -2,16 +2,16 @@
 `include "vrx_defs.vh"
 
 module vrx_sync_header (
-    input  wire [`VRX_FFT_AW-1:0] bin,
-    input  wire [            3:0] sf,
-    input  wire [            9:0] word,
-    input  wire [            6:0] position,
-    input  wire [           25:0] header_in,
-    input  wire                   pad_in,
-    output wire [            9:0] symbol_word,
-    output wire [           25:0] header_out,
-    output wire                   pad_out,
-    output wire                   header_good
+    input  wire [`VRX_PK_GROUP_W-1:0] group,
+    input  wire [                3:0] sf,
+    input  wire [                9:0] word,
+    input  wire [                6:0] position,
+    input  wire [               25:0] header_in,
+    input  wire                       pad_in,
+    output wire [                9:0] symbol_word,
+    output wire [               25:0] header_out,
+    output wire                       pad_out,
+    output wire                       header_good
 );
 
   localparam WIDE_W = 80;
@@ -19,12 +19,9 @@ module vrx_sync_header (
   localparam [7:0] CRC_INIT = 8'hFF;
   localparam [1:0] FIELD_INVALID = 2'd3;
 
-  // Gray decode of the rounded symbol value, bits outside the value are dropped
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [`VRX_FFT_AW:0] bin_rounded = {1'b0, bin} + 13'd2;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Gray decode of the symbol value GROUP, bits outside the value are dropped
   wire [9:0] value_mask = ~(10'h3FF << (sf - 4'd2));
-  wire [9:0] value = bin_rounded[11:2] & value_mask;
+  wire [9:0] value = group & value_mask;
 
   assign symbol_word = value ^ (value >> 1);
 

@@ -23,21 +23,20 @@ module vrx_sync_job (
   wire [3:0] sf = work[`VRX_CTX_SF];
   wire [3:0] hdr = work[`VRX_CTX_HDR_LSB+:4];
   wire [OFF_W-1:0] f_fine = work[`VRX_CTX_F];
-  wire [FC_W-1:0] f_coarse = work[`VRX_CTX_FC];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [FC_W-1:0] g_value = work[`VRX_CTX_FC];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [2:0] job_type = plan[`VRX_PLAN_TYPE];
   wire job_ofdm = (job_type == `VRX_TYPE_TRAINING) | (job_type == `VRX_TYPE_PAYLOAD);
   wire job_corrected = job_ofdm | (job_type == `VRX_TYPE_HEADER);
 
-  // Header windows remove f_c rounded half up from 2^-11 to 2^-8 bin, and OFDM
-  // windows F. The choice follows the channel state, because the OFDM step
-  // forms its phase step from nu before it has a plan.
+  // Header windows remove g, which FC keeps in 2^-11 but already rounded to
+  // 2^-8 bin, and OFDM windows F. The choice follows the channel state,
+  // because the OFDM step forms its phase step from nu before it has a plan.
   wire state_training = (work[`VRX_CTX_STATE] == `VRX_STATE_TRAINING);
   wire state_payload = (work[`VRX_CTX_STATE] == `VRX_STATE_PAYLOAD);
   wire state_ofdm = state_training | state_payload;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [FC_W-1:0] coarse_biased = f_coarse + {{(FC_W - 3) {1'b0}}, 3'd4};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [OFF_W-1:0] f = state_ofdm ? f_fine : coarse_biased[OFF_W+2:3];
+  wire [OFF_W-1:0] f = state_ofdm ? f_fine : g_value[OFF_W+2:3];
 
   // nu = -f 2^32 / N with f in 2^-8 bin. From the record of TRAIN_INDEX 1 on,
   // the corrected nu in the context serves the packet.

@@ -2,10 +2,10 @@
 // D1 with U' gives s and the coarse frequency f_c. Near the B/4 edges E2 is
 // transformed and the stronger of E1 and E2 sets the sign of f_c, and
 // otherwise DF starts on the second down-chirp. The chosen window's peak,
-// taken nearest its expected value, is kept as F_D + f_c + c for the header
-// step that ends the solution, and the first header window is placed at
-// A_{j+2} - T_c. The earliest-path map of the window that gives F_D is kept
-// for the OFDM windows.
+// taken nearest its expected value, is kept as F_D + g + c for the header
+// step that ends the solution, with g = U' - T_c, which the header windows
+// remove. The first header window is placed at A_{j+2} - T_c. The
+// earliest-path map of the window that gives F_D is kept for the OFDM windows.
 `include "vrx_defs.vh"
 `include "vrx_sync_ctx.vh"
 
@@ -76,6 +76,8 @@ module vrx_sync_offset (
   reg [VAL_W-1:0] base_next;
   reg [VAL_W-1:0] shift_reg;
   reg [VAL_W-1:0] shift_next;
+  reg [VAL_W-1:0] g_reg;
+  reg [VAL_W-1:0] g_next;
   reg done_flag;
 
   // Context fields
@@ -142,10 +144,13 @@ module vrx_sync_offset (
   // F_D is the peak taken nearest f_c - (t_c - T_c) - c, modulo N
   wire [VAL_W-1:0] nearest_raw = (peak_double - target_reg) & full_mask;
   wire nearest_negative = |(nearest_raw & ~{1'b0, full_mask[VAL_W-1:1]});
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [VAL_W-1:0] coarse_offset = coarse_reg + offset_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [SUM_W-1:0] down_sum = base_reg[SUM_W-1:0] + shift_reg[SUM_W-1:0];
+
+  // g = U' - T_c rounded half up from 2^-11 to 2^-8 bin
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [VAL_W-1:0] g_biased = g_reg + {{(VAL_W - 3) {1'b0}}, 3'd4};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [VAL_W-1:0] g_rounded = {g_biased[VAL_W-1:3], 3'd0};
 
   // The first header window starts at A_{j+2} - T_c, 3N/4 - T_c after E2 or N after DF
   wire [DIST_W-1:0] tc_dist = {{(DIST_W - ROUND_W) {tc_reg[ROUND_W-1]}}, tc_reg};
@@ -165,6 +170,7 @@ module vrx_sync_offset (
     nearest_next = nearest_reg;
     base_next = base_reg;
     shift_next = shift_reg;
+    g_next = g_reg;
     work_out = work_in;
     plan_out = {`VRX_PLAN_W{1'b0}};
     plan_out[`VRX_PLAN_TYPE] = `VRX_TYPE_SYNC;
@@ -244,6 +250,7 @@ module vrx_sync_offset (
       // target of F_D is f_c - (t_c - T_c) - c, with c 0 for DF, T_c - N/4 for
       // E1 and T_c + N/4 for E2.
       O_TARGET: begin
+        g_next = up_double - tc_wide;
         if (!edge_saved) begin
           offset_next = {VAL_W{1'b0}};
           target_next = base_reg + tc_wide;
@@ -268,19 +275,21 @@ module vrx_sync_offset (
 
       O_REDUCE: begin
         nearest_next = nearest_negative ? (nearest_raw | ~full_mask) : nearest_raw;
-        shift_next = coarse_offset;
+        g_next = g_rounded;
         step_next = O_SUM;
       end
 
-      // F_D, then F_D + f_c + c for the header step
+      // F_D and g + c, then F_D + g + c for the header step
       O_SUM: begin
-        base_next = target_reg + nearest_reg;
-        step_next = O_HEAD;
+        base_next  = target_reg + nearest_reg;
+        shift_next = g_reg + offset_reg;
+        step_next  = O_HEAD;
       end
 
-      // The header step ends the solution with F_U from symbol h_p
+      // The header step ends the solution with F_U from symbol h_p. FC holds g
+      // from here on, for the header windows, the solution and a capture.
       O_HEAD: begin
-        work_out[`VRX_CTX_FC] = coarse_reg[FC_W-1:0];
+        work_out[`VRX_CTX_FC] = g_reg[FC_W-1:0];
         work_out[`VRX_CTX_T_C] = tc_reg;
         work_out[`VRX_CTX_DOWN_SUM] = down_sum;
         work_out[`VRX_CTX_STATE] = `VRX_STATE_HEADER;
@@ -318,6 +327,7 @@ module vrx_sync_offset (
       nearest_reg <= {VAL_W{1'b0}};
       base_reg <= {VAL_W{1'b0}};
       shift_reg <= {VAL_W{1'b0}};
+      g_reg <= {VAL_W{1'b0}};
     end else begin
       step_reg <= step_next;
       cmp_a_reg <= cmp_a_next;
@@ -333,6 +343,7 @@ module vrx_sync_offset (
       nearest_reg <= nearest_next;
       base_reg <= base_next;
       shift_reg <= shift_next;
+      g_reg <= g_next;
     end
   end
 

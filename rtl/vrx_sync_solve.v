@@ -5,36 +5,37 @@
 // h_p, made of padding bits, gives F_U and ends the offset solution with f,
 // t', t, the header start and the capture.
 // Every header record is also compared with the preamble peak, and CAP_K
-// stronger windows at one bin drop the packet and realign the channel on the
-// new preamble, whose fractional peak is taken back to the aligned grid.
+// stronger windows at one leading bin drop the packet and realign the channel
+// on the new preamble, whose fractional peak is taken back to the aligned grid.
 `include "vrx_defs.vh"
 `include "vrx_sync_ctx.vh"
 
 module vrx_sync_solve (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire                      start,
-    input  wire [    `VRX_CTX_W-1:0] work_in,
-    input  wire [   `VRX_FFT_AW-1:0] rec_bin,
-    input  wire [`VRX_PK_FRAC_W-1:0] rec_frac,
-    input  wire [`VRX_FFT_EXP_W-1:0] rec_exp,
-    input  wire [  `VRX_POWER_W-1:0] rec_peak,
-    input  wire [              63:0] cap_timestamp,
-    input  wire [              23:0] cap_index,
-    input  wire [               2:0] cfg_cap_k,
-    input  wire [              11:0] cfg_cap_thr,
-    output wire                      db_acc_start,
-    output wire                      db_conv_start,
-    input  wire                      db_done,
-    input  wire [              47:0] db_sum_total,
-    input  wire [              35:0] db_sum_peak,
-    input  wire [`VRX_FFT_EXP_W-1:0] db_sum_exp,
-    input  wire [              15:0] db_rssi,
-    input  wire [              15:0] db_snr,
-    output wire                      work_write,
-    output reg  [    `VRX_CTX_W-1:0] work_out,
-    output wire                      done,
-    output reg  [   `VRX_PLAN_W-1:0] plan_out
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       start,
+    input  wire [     `VRX_CTX_W-1:0] work_in,
+    input  wire [    `VRX_FFT_AW-1:0] rec_bin,
+    input  wire [ `VRX_PK_FRAC_W-1:0] rec_frac,
+    input  wire [`VRX_PK_GROUP_W-1:0] rec_group,
+    input  wire [ `VRX_FFT_EXP_W-1:0] rec_exp,
+    input  wire [   `VRX_POWER_W-1:0] rec_peak,
+    input  wire [               63:0] cap_timestamp,
+    input  wire [               23:0] cap_index,
+    input  wire [                2:0] cfg_cap_k,
+    input  wire [               11:0] cfg_cap_thr,
+    output wire                       db_acc_start,
+    output wire                       db_conv_start,
+    input  wire                       db_done,
+    input  wire [               47:0] db_sum_total,
+    input  wire [               35:0] db_sum_peak,
+    input  wire [ `VRX_FFT_EXP_W-1:0] db_sum_exp,
+    input  wire [               15:0] db_rssi,
+    input  wire [               15:0] db_snr,
+    output wire                       work_write,
+    output reg  [     `VRX_CTX_W-1:0] work_out,
+    output wire                       done,
+    output reg  [    `VRX_PLAN_W-1:0] plan_out
 );
 
   localparam BIN_W = `VRX_FFT_AW;
@@ -89,6 +90,8 @@ module vrx_sync_solve (
   reg [CMP_W:0] window_level_next;
   reg [CMP_W:0] preamble_level_reg;
   reg [CMP_W:0] preamble_level_next;
+  reg [BIN_W-1:0] cap_lead_reg;
+  reg [BIN_W-1:0] cap_lead_next;
   reg [BIN_W-1:0] cap_diff_reg;
   reg [BIN_W-1:0] cap_diff_next;
   reg [PEAK_W-1:0] cap_up_reg;
@@ -99,8 +102,8 @@ module vrx_sync_solve (
   reg [PEAK_W-1:0] cap_frac_next;
   reg [PEAK_W-1:0] cap_peak_reg;
   reg [PEAK_W-1:0] cap_peak_next;
-  reg [PEAK_W:0] cap_shift_reg;
-  reg [PEAK_W:0] cap_shift_next;
+  reg [PEAK_W-1:0] cap_shift_reg;
+  reg [PEAK_W-1:0] cap_shift_next;
   reg [VAL_W-1:0] fine_up_reg;
   reg [VAL_W-1:0] fine_up_next;
   reg [VAL_W-1:0] fine_sum_reg;
@@ -188,7 +191,7 @@ module vrx_sync_solve (
   wire header_good;
 
   vrx_sync_header u_header (
-      .bin        (rec_bin),
+      .group      (rec_group),
       .sf         (sf),
       .word       (word_reg),
       .position   (pos),
@@ -200,20 +203,23 @@ module vrx_sync_solve (
       .header_good(header_good)
   );
 
-  // U_c = (b + f_c + T_c) mod N, formed in 2^-11 and rounded half up to the
-  // 2^-10 of U', then R_c and U' as after a detection
+  // Leading bin Q = floor(b + 1/2) mod N of the fractional peak b
   wire [PEAK_W-1:0] cap_peak = {bin_masked, {FRAC_BITS{1'b0}}} +
       {{(PEAK_W - FRAC_W) {rec_frac[FRAC_W-1]}}, rec_frac};
-  wire [PEAK_W:0] cap_shift = fc[PEAK_W:0] +
-      {t_coarse[PEAK_W-FRAC_BITS-1:0], {FRAC_BITS{1'b0}}, 1'b1};
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [PEAK_W:0] cap_fine = {cap_peak_reg, 1'b0} + cap_shift_reg;
+  wire [PEAK_W-1:0] cap_lead_biased = cap_peak +
+      {{(PEAK_W - FRAC_BITS) {1'b0}}, 1'b1, {(FRAC_BITS - 1) {1'b0}}};
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [BIN_W-1:0] cap_lead = cap_lead_biased[PEAK_W-1:FRAC_BITS] & n_mask;
+
+  // U_c = (b + g + T_c) mod N, exact in the 2^-10 of U' because g has no bits
+  // below 2^-8, then R_c and U' as after a detection
+  wire [PEAK_W-1:0] cap_shift = fc[PEAK_W:1] + {t_coarse[PEAK_W-FRAC_BITS-1:0], {FRAC_BITS{1'b0}}};
   wire [PEAK_W-1:0] cap_up_biased = cap_up_reg +
       {{(PEAK_W - FRAC_BITS) {1'b0}}, 1'b1, {(FRAC_BITS - 1) {1'b0}}};
 
   // Fine solution in 2^-11: F_U from symbol h_p as a signed peak nearest 0,
-  // f = (F_U + F_D + f_c + c) / 2, t' = T_c + F_U - (f - f_c) and t = t' + R
+  // f = (F_U + g + F_D + c) / 2, t' = T_c + F_U + g - f and t = t' + R
   reg [2:0] pad_symbol;
   always @(*) begin
     case (sf)
@@ -276,6 +282,7 @@ module vrx_sync_solve (
     mult_count_next = mult_count_reg;
     window_level_next = window_level_reg;
     preamble_level_next = preamble_level_reg;
+    cap_lead_next = cap_lead_reg;
     cap_diff_next = cap_diff_reg;
     cap_up_next = cap_up_reg;
     cap_round_next = cap_round_reg;
@@ -314,7 +321,7 @@ module vrx_sync_solve (
         mult_high_next = {POWER_W{1'b0}};
         mult_low_next = cfg_cap_thr;
         mult_count_next = 4'd0;
-        cap_diff_next = (rec_bin - cap_bin) & n_mask;
+        cap_lead_next = cap_lead;
         cap_peak_next = cap_peak;
         cap_shift_next = cap_shift;
         step_next = (cfg_cap_k == 3'd0) ? S_HDR_INSERT : S_CAP_MULT;
@@ -329,6 +336,7 @@ module vrx_sync_solve (
       end
 
       S_CAP_SHIFT: begin
+        cap_diff_next = (cap_lead_reg - cap_bin) & n_mask;
         if (window_larger_exp) begin
           window_level_next   = level_shifted;
           preamble_level_next = {1'b0, preamble_base};
@@ -341,14 +349,14 @@ module vrx_sync_solve (
 
       S_CAP_CMP: begin
         work_out[`VRX_CTX_CAP_RUN] = cap_run_next;
-        if (cap_run_next == 3'd1) work_out[`VRX_CTX_CAP_BIN] = bin_masked;
+        if (cap_run_next == 3'd1) work_out[`VRX_CTX_CAP_BIN] = cap_lead_reg;
         step_next = (cap_run_next == cfg_cap_k) ? S_CAP_RUN : S_HDR_INSERT;
       end
 
       // Capture: levels from the last window alone, then alignment as after a detection
       S_CAP_RUN: begin
         acc_start   = 1'b1;
-        cap_up_next = cap_fine[PEAK_W:1] & peak_mask;
+        cap_up_next = (cap_peak_reg + cap_shift_reg) & peak_mask;
         step_next   = S_CAP_ACC;
       end
 
@@ -503,12 +511,13 @@ module vrx_sync_solve (
       mult_count_reg <= 4'd0;
       window_level_reg <= {(CMP_W + 1) {1'b0}};
       preamble_level_reg <= {(CMP_W + 1) {1'b0}};
+      cap_lead_reg <= {BIN_W{1'b0}};
       cap_diff_reg <= {BIN_W{1'b0}};
       cap_up_reg <= {PEAK_W{1'b0}};
       cap_round_reg <= {BIN_W{1'b0}};
       cap_frac_reg <= {PEAK_W{1'b0}};
       cap_peak_reg <= {PEAK_W{1'b0}};
-      cap_shift_reg <= {(PEAK_W + 1) {1'b0}};
+      cap_shift_reg <= {PEAK_W{1'b0}};
       fine_up_reg <= {VAL_W{1'b0}};
       fine_sum_reg <= {VAL_W{1'b0}};
       freq_reg <= {VAL_W{1'b0}};
@@ -528,6 +537,7 @@ module vrx_sync_solve (
       mult_count_reg <= mult_count_next;
       window_level_reg <= window_level_next;
       preamble_level_reg <= preamble_level_next;
+      cap_lead_reg <= cap_lead_next;
       cap_diff_reg <= cap_diff_next;
       cap_up_reg <= cap_up_next;
       cap_round_reg <= cap_round_next;

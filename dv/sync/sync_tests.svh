@@ -52,6 +52,25 @@ task automatic expect_start(input int job, input longint start);
     fail($sformatf("job %0d starts at %0d, expected %0d", job, got_start[0][job], start));
 endtask
 
+// Window start of a job less that of the job before it
+task automatic expect_step(input int job, input longint step);
+  if (!got_start[0].exists(job) || !got_start[0].exists(job - 1))
+    fail($sformatf("job %0d or the one before was not written", job));
+  else if (got_start[0][job] - got_start[0][job-1] != step)
+    fail($sformatf("job %0d starts %0d after job %0d, expected %0d", job,
+                   got_start[0][job] - got_start[0][job-1], job - 1, step));
+endtask
+
+// Header windows of channel ch report the sent symbol values as GROUP
+task automatic header_groups_as_sent(input int ch);
+  for (int h = 0; h < 8; h++) begin
+    int content;
+    longint shift;
+    symbol_content(ch, 12 + h, sc[ch].sf, content, shift);
+    ov_hdr_group[ch * 1000 + h] = int'(shift / 4);
+  end
+endtask
+
 task automatic expect_kind(input int job, input int kind);
   if (!got_kind[0].exists(job)) fail($sformatf("job %0d was not written", job));
   else if (got_kind[0][job] != kind)
@@ -965,28 +984,30 @@ task automatic run_tests();
   if (got_ev_capture[0] != 1) fail($sformatf("%0d captures, expected 1", got_ev_capture[0]));
   done("capture_fractional");
 
-  // D1 one 2^-10 high makes s = 10 + 601/1024 odd, so f_c = 5 + 601/2048. The
-  // capturing window (job 19) with FRAC 211 puts U_c at 1023/2048 above an
-  // integer, which rounds half up to 1/2 at 2^-10, so R_c rounds up.
+  // The last aligned window (job 10) with FRAC 3 gives U' = 3/1024, so s =
+  // 10 + 3/1024, f_c = 5 + 3/2048, t_c = -5 + 3/2048, T_c = -5 and g = 5 +
+  // 3/1024, which rounds half up to 5 + 1/256. The capturing window (job 19)
+  // with FRAC 508 puts U_c = 64 + 508/1024 + g + T_c exactly at 64.5, so R_c
+  // rounds up to 65, U' = -1/2 and the next aligned window starts at
+  // A_{j+5} + N + 63 = 2527.
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
-  sc[0].f_frac = 300;
-  sc[0].lead_frac = 600;
   sc[0].cap_lead = sc[0].lead + 14 * N7 + 50;
   sc[0].cap_f = -9;
-  sc[0].cap_f_frac = 100;
   sc[0].cap_amp = sc[0].amp * 16;
   sc[0].budget = 74;
-  ov_frac_add[14] = 1;
-  ov_frac[19] = 211;
+  ov_frac[10] = 3;
+  ov_frac[19] = 508;
   sc[0].truth_geometry = 0;
   want_packets[0] = -1;
   want_ends[0] = -1;
   go();
   if (got_ev_capture[0] != 1) fail($sformatf("%0d captures, expected 1", got_ev_capture[0]));
-  if (r_fc_captured[0] != 5.0 + 601.0 / 2048.0)
-    fail($sformatf("f_c = %f, expected 5 + 601/2048", r_fc_captured[0]));
-  done("capture_fraction_rounded");
+  if (r_g_captured[0] != 5.0 + 1.0 / 256.0) fail($sformatf("g = %f, expected 5 + 1/256", r_g_captured[0]));
+  if (r_u[0] != 64.5 || r_grid_r[0] != 65)
+    fail($sformatf("U_c = %f and R_c = %0d, expected 64.5 and 65", r_u[0], r_grid_r[0]));
+  expect_start(20, 2527);
+  done("capture_u_c_half_rounds_up");
 
   // Fractional packets across the index wrap when INDEX_START sits just below it
   begin_test();
@@ -1444,11 +1465,13 @@ task automatic run_tests();
   // The cases below run last as well, so that the draws above stay as they were
 
   // The last aligned preamble window (job 10) two or three bins from r = 0 is
-  // still preamble and becomes r. Below r its FRAC puts the leading path back
-  // on bin 0. Above r it keeps FRAC 0, or -1/2 at three bins so that the header
-  // windows stay on their bins. Both sync-word windows sit three bins beyond
-  // s + r on the far side, which passes only from the moved r. In every case
-  // the fine solution gives back f = 5 and T = -37.
+  // still preamble and its Q becomes r. It keeps FRAC 0, or -1/2 at +3, so
+  // U' = 2, 2.5, -2 or -3 and T_c = floor(U'/2 - 5) = -4, -4, -6 or -7. Both
+  // sync-word windows sit three bins beyond s + r on the far side, which
+  // passes only from the moved r. U' two or three bins off moves the header
+  // peaks as far, so the header windows are given the sent GROUPs. F_U + g
+  // still follows the packet, and in every case the fine solution gives back
+  // f = 5 and T = -37.
   foreach (PREAMBLE_MOVES[i]) begin
     int move;
     longint t_c_integer;
@@ -1456,15 +1479,16 @@ task automatic run_tests();
     string side;
     move = PREAMBLE_MOVES[i];
     side = (move > 0) ? "plus" : "minus";
-    u_prime = (move < 0) ? 0.0 : (move == 3) ? 2.5 : 2.0;
-    t_c_integer = (move < 0) ? -5 : -4;
+    u_prime = (move == 3) ? 2.5 : real'(move);
+    t_c_integer = (move == 2 || move == 3) ? -4 : (move == -2) ? -6 : -7;
 
     begin_test();
     packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
     ov_bin[10]  = move;
-    ov_frac[10] = (move < 0) ? -1024 * move : (move == 3) ? -512 : 0;
+    ov_frac[10] = (move == 3) ? -512 : 0;
     ov_bin[11]  = 16 + move + ((move > 0) ? 3 : -3);
     ov_bin[12]  = 32 + move + ((move > 0) ? 3 : -3);
+    header_groups_as_sent(0);
     go();
     if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
     if (r_ref[0] != pmod(move, N7))
@@ -1527,13 +1551,16 @@ task automatic run_tests();
   done("sync_shift_near_zero_is_preamble");
 
   // After a preamble window at r + 3 the first sync-word window three bins
-  // below s1 + r, at s1 itself, still passes, and s2 sits three bins above s2 + r
+  // below s1 + r, at s1 itself, still passes, and s2 sits three bins above s2 + r.
+  // U' = 2.5 moves the header peaks as far, so the header windows are given
+  // the sent GROUPs.
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
   ov_bin[10]  = 3;
   ov_frac[10] = -512;
   ov_bin[11]  = 16;
   ov_bin[12]  = 32 + 6;
+  header_groups_as_sent(0);
   go();
   if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
   if (r_ref[0] != 3) fail($sformatf("r = %0d, expected 3", r_ref[0]));
@@ -1541,14 +1568,15 @@ task automatic run_tests();
 
   // Leading offsets in FRAC carry through the offset solution. The last
   // aligned window and h_p (jobs 10 and 22) give BIN 126 with FRAC +3000, D1
-  // and DF (jobs 14 and 15) BIN 40 with FRAC -2150. In 2^-10 bin, U' = 952
-  // and D1 = 38810, so s = 39762, f_c = 39762/2048 and t_c = -37858/2048, which
-  // floors to T_c = -19 (rounding gives -18). DF then starts at A_j + 147 =
-  // 1843 and H_0 at A_{j+2} + 19 = 1971. F_D = 37 + 922/1024 is taken near
-  // f_c - (t_c - T_c) = 18 + 922/1024, and F_U = 952/1024. In 2^-11,
-  // f = floor((1904 + 77620 + 39762) / 2) = 59643, so F = 7455 (7455.375).
-  // t' = -38912 + 1904 - (59643 - 39762) = -56889, and with R = 96 T rounds
-  // from 17464.875 to 17465, which reduces to -15303. The training window
+  // and DF (jobs 14 and 15) BIN 40 with FRAC -2150. Job 10 has Q = 1, which
+  // becomes r. In 2^-10 bin, U' = 952 and D1 = 38810, so s = 39762, f_c =
+  // 39762/2048 and t_c = -37858/2048, which floors to T_c = -19 (rounding
+  // gives -18). DF then starts at A_j + 147 = 1843 and H_0 at A_{j+2} + 19 =
+  // 1971. F_D = 37 + 922/1024 is taken near f_c - (t_c - T_c) = 18 + 922/1024,
+  // g = 19 + 952/1024 is exact at 2^-8, and F_U = 952/1024. In 2^-11,
+  // f = floor((1904 + 40816 + 77620) / 2) = 60170, so F = 7521 (7521.25).
+  // t' = -38912 + 1904 + 40816 - 60170 = -56362, and with R = 96 T rounds
+  // from 17530.75 to 17531, which reduces to -15237. The training window
   // follows Q_0 = A_{j+2} - floor(t') = 1980 at 1980 + 8N + 8 - 1 = 3011.
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
@@ -1563,15 +1591,17 @@ task automatic run_tests();
   ov_early[15] = 0;
   sc[0].truth_geometry = 0;
   go();
+  if (r_ref[0] != 1) fail($sformatf("r = %0d, expected 1", r_ref[0]));
   if (r_u_prime[0] != 952.0 / 1024.0) fail($sformatf("U' = %f, expected 952/1024", r_u_prime[0]));
   if (r_fc[0] != 39762.0 / 2048.0) fail($sformatf("f_c = %f, expected 39762/2048", r_fc[0]));
   if (r_tc_integer[0] != -19) fail($sformatf("T_c = %0d, expected -19", r_tc_integer[0]));
-  if (r_f[0] != 7455 || r_t[0] != -15303)
-    fail($sformatf("reference F %0d and T %0d, expected 7455 and -15303", r_f[0], r_t[0]));
+  if (r_g[0] != 19.0 + 952.0 / 1024.0) fail($sformatf("g = %f, expected 19 + 952/1024", r_g[0]));
+  if (r_f[0] != 7521 || r_t[0] != -15237)
+    fail($sformatf("reference F %0d and T %0d, expected 7521 and -15237", r_f[0], r_t[0]));
   expect_start(15, 1843);
   expect_start(16, 1971);
   expect_start(24, 3011);
-  expect_report(7455, -15303);
+  expect_report(7521, -15237);
   done("leading_frac_offset_solution");
 
   // Search windows keep l = 0, so the offsets of a run stay within 1.5 bins.
@@ -1594,7 +1624,7 @@ task automatic run_tests();
 
   // The capturing windows (jobs 18 and 19) peak three bins below the stronger
   // preamble, with FRAC carrying the leading path back up by 3072. The run
-  // goes on because both BINs agree, and U_c = 64 as without the offset, so
+  // goes on because both Qs agree, and U_c = 64 as without the offset, so
   // the next aligned window starts at A_{j+5} + N + 64 = 2528.
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
@@ -1616,9 +1646,10 @@ task automatic run_tests();
   // D1 two 2^-10 high gives t_c = -5 - 1/1024, which floors to T_c = -6 at SF
   // 7 and 10 and rounds to -5 at SF 11. Two 2^-10 low gives t_c = -5 + 1/1024
   // and T_c = -5 at every SF. With A_j = 13N + 32, DF starts at 14N + 32 - T_c
-  // and H_0 at 15N + 32 - T_c, and the first training window follows Q_0 =
-  // 15N + 32 - floor(t'), with t' = -5 + 1/2048 and -5 - 1/2048. All report
-  // F = 5 and T = -37.
+  // and H_0 at 15N + 32 - T_c. The solution adds back the same g that the
+  // header windows removed, so t' = -5 exactly on both sides, and the first
+  // training window follows Q_0 = 15N + 37 at 23N + 44. All report F = 5 and
+  // T = -37.
   foreach (TIME_SFS[i]) begin
     int sf;
     sf = TIME_SFS[i];
@@ -1641,7 +1672,7 @@ task automatic run_tests();
         fail($sformatf("T_c = %0d, expected %0d", r_tc_integer[0], t_c_integer));
       expect_start(15, 14 * n + 32 - t_c_integer);
       expect_start(16, 15 * n + 32 - t_c_integer);
-      expect_start(24, 23 * n + 44 + side);
+      expect_start(24, 23 * n + 44);
       expect_report(5 * 256, -37 * 256);
       done(name);
     end
@@ -1716,38 +1747,408 @@ task automatic run_tests();
     done($sformatf("sync_shift_%s6_is_preamble", side));
   end
 
-  // FRAC at its limits: +3584 on the up windows and -3584 on the down ones.
-  // Job 10 at BIN 125 gives U' = 1/2 and r = 125, so the sync word sits at
-  // 13 and 29. D1 and DF at BIN 41 give 37.5, so s = 38, f_c = 19 and
-  // t_c = -18.5, which floors to T_c = -19. DF starts at A_j + 147 = 1843 and
-  // H_0 at A_{j+2} + 19 = 1971. F_D = 37.5 is taken near 18.5, and h_p at
-  // BIN 126 (header value 0) gives F_U = 1.5. Then f = (1.5 + 37.5 + 19) / 2
-  // = 29, so F = 7424, and t' = -19 + 1.5 - 10 = -27.5. With R = 96, t = 68.5
-  // reduces to T = -59.5 (-15232), and Q_0 = 1952 + 28 = 1980 puts the
+  // FRAC at its limits: +29184 on the up windows and -29184 on the down ones.
+  // Job 10 at BIN 100 has Q = 1, which becomes r, and U' = 1/2, so the sync
+  // word at 20 and 36 lies three bins above s + r and passes only from the
+  // moved r. D1 and DF at BIN 66 give 37.5, so s = 38, f_c = 19 and t_c =
+  // -18.5, which floors to T_c = -19. DF starts at A_j + 147 = 1843 and H_0 at
+  // A_{j+2} + 19 = 1971. F_D = 37.5 is taken near 18.5, g = 19.5, and h_p at
+  // BIN 101 gives F_U = 1.5. Then f = (1.5 + 19.5 + 37.5) / 2 = 29.25, so
+  // F = 7488, and t' = -19 + 1.5 + 19.5 - 29.25 = -27.25. With R = 96, t =
+  // 68.75 reduces to T = -59.25 (-15168), and Q_0 = 1952 + 28 = 1980 puts the
   // training window at 3011.
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
-  ov_bin[10] = 125;
-  ov_frac[10] = 3584;
-  ov_bin[11] = 13;
-  ov_bin[12] = 29;
-  ov_bin[14] = 41;
-  ov_frac[14] = -3584;
-  ov_bin[15] = 41;
-  ov_frac[15] = -3584;
-  ov_bin[22] = 126;
-  ov_frac[22] = 3584;
+  ov_bin[10] = 100;
+  ov_frac[10] = 29184;
+  ov_bin[11] = 20;
+  ov_bin[12] = 36;
+  ov_bin[14] = 66;
+  ov_frac[14] = -29184;
+  ov_bin[15] = 66;
+  ov_frac[15] = -29184;
+  ov_bin[22] = 101;
+  ov_frac[22] = 29184;
   ov_early[15] = 0;
   sc[0].truth_geometry = 0;
   go();
+  if (r_ref[0] != 1) fail($sformatf("r = %0d, expected 1", r_ref[0]));
   if (r_u_prime[0] != 0.5) fail($sformatf("U' = %f, expected 1/2", r_u_prime[0]));
   if (r_fc[0] != 19.0) fail($sformatf("f_c = %f, expected 19", r_fc[0]));
   if (r_tc_integer[0] != -19) fail($sformatf("T_c = %0d, expected -19", r_tc_integer[0]));
-  if (r_f[0] != 7424 || r_t[0] != -15232)
-    fail($sformatf("reference F %0d and T %0d, expected 7424 and -15232", r_f[0], r_t[0]));
+  if (r_g[0] != 19.5) fail($sformatf("g = %f, expected 19.5", r_g[0]));
+  if (r_f[0] != 7488 || r_t[0] != -15168)
+    fail($sformatf("reference F %0d and T %0d, expected 7488 and -15168", r_f[0], r_t[0]));
   expect_start(15, 1843);
   expect_start(16, 1971);
   expect_start(24, 3011);
-  expect_report(7424, -15232);
+  expect_report(7488, -15168);
   done("leading_frac_limits_offset_solution");
+
+  // The cases below test the leading bin Q and run last as well
+
+  // Q rounds half up: job 10 at BIN 2 with FRAC +512 has Q = 3, which becomes
+  // r, and the sync word three bins above s + 3 passes. With FRAC +511 Q = 2,
+  // and the same sync word lies four bins off. U' = 2.5 moves the header peaks
+  // as far, so the header windows are given the sent GROUPs.
+  for (int frac = 511; frac <= 512; frac++) begin
+    begin_test();
+    packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+    ov_bin[10]  = 2;
+    ov_frac[10] = frac;
+    ov_bin[11]  = 16 + 6;
+    ov_bin[12]  = 32 + 6;
+    header_groups_as_sent(0);
+    if (frac == 511) begin
+      want_packets[0] = 0;
+      want_ends[0] = 0;
+    end
+    go();
+    if (frac == 512) begin
+      if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
+      if (r_ref[0] != 3) fail($sformatf("r = %0d, expected 3", r_ref[0]));
+      expect_report(5 * 256, -37 * 256);
+      done("q_half_bin_rounds_up");
+    end else begin
+      expect_at_least("sync failures", got_ev_sync_fail[0], 1);
+      expect_kind(12, `VRX_TYPE_SEARCH);
+      done("q_below_half_bin_rounds_down");
+    end
+  end
+
+  // Order of the tests. With s1 = 108, the s1 window (job 11) with FRAC +20
+  // bins has Q = 0 near r and BIN at s1 + r. Preamble by Q comes first, so it
+  // is the seventh preamble window, and job 12 then fails as s1.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  sc[0].s1 = 108;
+  sc[0].s1_tx = 108;
+  ov_frac[11] = 20 * 1024;
+  want_packets[0] = 0;
+  want_ends[0] = 0;
+  go();
+  expect_at_least("sync failures", got_ev_sync_fail[0], 1);
+  expect_kind(12, `VRX_TYPE_SYNC);
+  expect_kind(13, `VRX_TYPE_SEARCH);
+  done("order_preamble_by_q_before_shift_by_bin");
+
+  // The s1 window (job 11) at BIN 0 with FRAC +16 bins has Q at s1 + r and BIN
+  // near r. The expected shift by Q comes before preamble by BIN, so the
+  // packet is received.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  ov_bin[11]  = 0;
+  ov_frac[11] = 16 * 1024;
+  go();
+  if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
+  done("order_shift_by_q_before_preamble_by_bin");
+
+  // BIN is the fallback: both sync-word windows with FRAC +10 bins have their
+  // Q ten bins above s + r, which fails every test by Q, and pass by BIN
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  ov_frac[11] = 10 * 1024;
+  ov_frac[12] = 10 * 1024;
+  go();
+  if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
+  done("sync_word_by_bin_alone");
+
+  // Job 9 at BIN 1 sets r = 1 and U' = 1. Job 10 at BIN 2 with FRAC +10 bins
+  // has Q = 12, which is neither near r nor near s1 + r, so it is preamble by
+  // BIN alone and leaves r and U'. The sync word three bins below s + 1
+  // passes from r = 1 only. U' = 1 gives s = 11, f_c = 5.5, t_c = -4.5 and
+  // T_c = -5, so DF starts at 1829 and H_0 at 1957, and the fine solution
+  // gives back f = 5 and T = -37.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  ov_bin[9]   = 1;
+  ov_bin[10]  = 2;
+  ov_frac[10] = 10 * 1024;
+  ov_bin[11]  = 16 + 1 - 3;
+  ov_bin[12]  = 32 + 1 - 3;
+  go();
+  if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
+  if (r_ref[0] != 1 || r_u_prime[0] != 1.0)
+    fail($sformatf("r = %0d and U' = %f, expected 1 and 1", r_ref[0], r_u_prime[0]));
+  if (r_tc_integer[0] != -5) fail($sformatf("T_c = %0d, expected -5", r_tc_integer[0]));
+  expect_start(15, 1829);
+  expect_start(16, 1957);
+  expect_report(5 * 256, -37 * 256);
+  done("preamble_by_bin_alone_keeps_r_and_u_prime");
+
+  // A window taken by BIN alone still counts. An early detection leaves seven
+  // aligned preamble windows (jobs 4 to 10). Job 9 with FRAC +10 bins is
+  // preamble by BIN alone, so the preamble-like s1 window (job 11) is one too
+  // many and fails, and job 12 is a search window.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  ov_par[2] = 1;
+  ov_bin[2] = 96;
+  ov_frac[2] = 0;
+  ov_frac[9] = 10 * 1024;
+  ov_bin[11] = 0;
+  want_packets[0] = 0;
+  want_ends[0] = 0;
+  go();
+  expect_at_least("sync failures", got_ev_sync_fail[0], 1);
+  expect_kind(12, `VRX_TYPE_SEARCH);
+  done("preamble_by_bin_alone_counts");
+
+  // First aligned window (job 5) from r + 4 to r + 31. At Q = 31, with BIN 3
+  // near r or BIN 10 away from it (Q far from s1 + r), it is preamble and r =
+  // 31. The later preamble windows peak at 31 and the sync word at s + 31.
+  // U' = 31 is far from the packet on air, so only the windows are checked.
+  for (int away = 0; away <= 1; away++) begin
+    begin_test();
+    packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+    ov_bin[5]  = away ? 10 : 3;
+    ov_frac[5] = away ? 21 * 1024 : 28 * 1024;
+    for (int j = 6; j <= 10; j++) ov_bin[j] = 31;
+    ov_bin[11] = 16 + 31;
+    ov_bin[12] = 32 + 31;
+    sc[0].truth_geometry = 0;
+    want_packets[0] = -1;
+    want_ends[0] = -1;
+    go();
+    if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
+    if (r_ref[0] != 31) fail($sformatf("r = %0d, expected 31", r_ref[0]));
+    expect_step(13, 3 * N7 / 4);
+    done(away ? "first_window_r_plus31_bin_away" : "first_window_r_plus31_bin_near");
+  end
+
+  // At Q = 32 the first window is past the wide range. With BIN 3 near r it is
+  // preamble by BIN alone, r stays 0 and the packet is received. With BIN 10
+  // it fails every test, and the next job is a search window.
+  for (int away = 0; away <= 1; away++) begin
+    begin_test();
+    packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+    ov_bin[5]  = away ? 10 : 3;
+    ov_frac[5] = away ? 22 * 1024 : 29184;
+    if (away) begin
+      want_packets[0] = -1;
+      want_ends[0] = -1;
+    end
+    go();
+    if (away) begin
+      expect_at_least("sync failures", got_ev_sync_fail[0], 1);
+      expect_kind(6, `VRX_TYPE_SEARCH);
+      done("first_window_r_plus32_bin_away");
+    end else begin
+      if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
+      if (r_ref[0] != 0) fail($sformatf("r = %0d, expected 0", r_ref[0]));
+      done("first_window_r_plus32_bin_near");
+    end
+  end
+
+  // At Q = r - 3 (125) the first window is preamble, with BIN 125 or with BIN
+  // 123 and FRAC +2 bins, and r = 125. The later preamble windows peak at 124,
+  // which lies within three bins of 125 only, and the sync word at s + 124.
+  // U' = -4 moves the header peaks by four bins, so the header windows are
+  // given the sent GROUPs, and the fine solution gives back f = 5, T = -37.
+  for (int away = 0; away <= 1; away++) begin
+    begin_test();
+    packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+    ov_bin[5]  = away ? 123 : 125;
+    ov_frac[5] = away ? 2048 : 0;
+    for (int j = 6; j <= 10; j++) ov_bin[j] = 124;
+    ov_bin[11] = 16 + 124 - N7;
+    ov_bin[12] = 32 + 124 - N7;
+    header_groups_as_sent(0);
+    go();
+    if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
+    if (r_ref[0] != 124) fail($sformatf("r = %0d, expected 124", r_ref[0]));
+    expect_report(5 * 256, -37 * 256);
+    done(away ? "first_window_r_minus3_bin_away" : "first_window_r_minus3_bin_near");
+  end
+
+  // Q near s1 + r in the first window: BIN 0 with FRAC +16 bins is preamble
+  // and r = 16, with the later windows at 16 and the sync word at s + 16. U' =
+  // 16 gives T_c = 3 and g = 13, the header windows are given the sent
+  // GROUPs, and the fine solution gives back f = 5 and T = -37. BIN 8 with
+  // FRAC +8 bins is taken as s1 instead, and the preamble window after it
+  // fails as s2.
+  for (int away = 0; away <= 1; away++) begin
+    begin_test();
+    packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+    ov_bin[5]  = away ? 8 : 0;
+    ov_frac[5] = away ? 8 * 1024 : 16 * 1024;
+    if (away) begin
+      want_packets[0] = -1;
+      want_ends[0] = -1;
+    end else begin
+      for (int j = 6; j <= 10; j++) ov_bin[j] = 16;
+      ov_bin[11] = 16 + 16;
+      ov_bin[12] = 32 + 16;
+      header_groups_as_sent(0);
+    end
+    go();
+    if (away) begin
+      if (got_ev_sync_fail[0] != 1) fail($sformatf("%0d sync failures, expected 1", got_ev_sync_fail[0]));
+      expect_kind(6, `VRX_TYPE_SYNC);
+      expect_kind(7, `VRX_TYPE_SEARCH);
+      done("first_window_near_s1_bin_away");
+    end else begin
+      if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
+      if (r_ref[0] != 16) fail($sformatf("r = %0d, expected 16", r_ref[0]));
+      if (r_tc_integer[0] != 3 || r_g[0] != 13.0)
+        fail($sformatf("T_c = %0d and g = %f, expected 3 and 13", r_tc_integer[0], r_g[0]));
+      expect_report(5 * 256, -37 * 256);
+      done("first_window_near_s1_bin_near");
+    end
+  end
+
+  // The wide range holds for the first window only: job 6 at Q = 10 is
+  // preamble by BIN alone. So is job 6 at Q = 20 after a first window that was
+  // preamble by BIN alone (Q = 32), because that window already counted. In
+  // both r stays 0 and the packet is received.
+  for (int after_bin = 0; after_bin <= 1; after_bin++) begin
+    begin_test();
+    packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+    if (after_bin) begin
+      ov_bin[5]  = 3;
+      ov_frac[5] = 29184;
+    end
+    ov_frac[6] = after_bin ? 20 * 1024 : 10 * 1024;
+    go();
+    if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
+    if (r_ref[0] != 0) fail($sformatf("r = %0d, expected 0", r_ref[0]));
+    done(after_bin ? "wide_range_not_after_bin_alone" : "wide_range_first_window_only");
+  end
+
+  // The first aligned window after a capture (job 20) has the wide range too:
+  // BIN 2 with FRAC +20 bins gives Q = 22, which becomes r. The rest of the
+  // new preamble (jobs 21 to 25) is put at 22 and its sync word at s + 22.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  sc[0].cap_lead = sc[0].lead + 14 * N7 + 50;
+  sc[0].cap_f = -9;
+  sc[0].cap_amp = sc[0].amp * 16;
+  sc[0].budget = 74;
+  ov_bin[20]  = 2;
+  ov_frac[20] = 20 * 1024;
+  for (int j = 21; j <= 25; j++) ov_bin[j] = 22;
+  ov_bin[26] = 16 + 22;
+  ov_bin[27] = 32 + 22;
+  sc[0].truth_geometry = 0;
+  want_packets[0] = -1;
+  want_ends[0] = -1;
+  go();
+  if (got_ev_capture[0] != 1) fail($sformatf("%0d captures, expected 1", got_ev_capture[0]));
+  if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
+  if (r_ref[0] != 22) fail($sformatf("r = %0d, expected 22", r_ref[0]));
+  expect_step(28, 3 * N7 / 4);
+  done("first_window_after_capture_wide");
+
+  // g = U' - T_c at an exact half of 2^-8. Job 10 with FRAC +2 gives U' =
+  // 2/1024, s = 10 + 2/1024, f_c = 5 + 1/1024, t_c = -5 + 1/1024 and T_c = -5,
+  // so g = 5 + 2/1024 rounds up to 5 + 1/256. F_U + g follows the packet, so
+  // f = 5 and t' = -5, and the training window follows Q_0 = A_{j+2} + 5 at
+  // 23N + 44. A solution that used g before rounding would give
+  // t' = -5 - 1/1024 and start it a sample later.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  ov_frac[10] = 2;
+  ov_early[15] = 0;
+  go();
+  if (r_tc_integer[0] != -5 || r_g[0] != 5.0 + 1.0 / 256.0)
+    fail($sformatf("T_c = %0d and g = %f, expected -5 and 5 + 1/256", r_tc_integer[0], r_g[0]));
+  expect_start(24, 23 * N7 + 44);
+  expect_report(5 * 256, -37 * 256);
+  done("g_half_rounds_up");
+
+  // Negative g at an exact half: at f = -3, R = 88, U' = 0 and T_c = 3. Job 10
+  // with FRAC -2 gives U' = -2/1024, s = 122 - 2/1024, f_c = -3 - 1/1024 and
+  // t_c = 3 - 1/1024, which floors to T_c = 2. g = -2 - 2/1024 rounds half
+  // up to -2, so the header windows remove -2 bins (nu for -512/256). F_D =
+  // -4 and F_U = 0 give f = -3 and t' = 3, and T = -37.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, -3, 1, 0, 2);
+  ov_frac[10] = -2;
+  go();
+  if (r_tc_integer[0] != 2 || r_g[0] != -2.0)
+    fail($sformatf("T_c = %0d and g = %f, expected 2 and -2", r_tc_integer[0], r_g[0]));
+  expect_report(-3 * 256, -37 * 256);
+  done("g_negative_half_rounds_up");
+
+  // Header symbol 0 of MOD 0, M_CODE 0 and two payload symbols carries the
+  // word 16, so its value is 31 = N/4 - 1. Its BIN is moved to 2, where the
+  // rounded bin would give 1, and the header is still received from GROUP.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 0, 0, 2);
+  ov_hdr_bin[0] = 2;
+  go();
+  done("header_group_top_value");
+
+  // GROUP decides the symbol: one header window with the right BIN but the
+  // wrong GROUP fails the header check
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  header_groups_as_sent(0);
+  ov_hdr_group[3] = (ov_hdr_group[3] + 1) % 32;
+  want_packets[0] = 0;
+  want_ends[0] = 0;
+  go();
+  expect_at_least("header errors", got_ev_header_error[0], 1);
+  done("header_group_decides");
+
+  // Capture runs by Q. Job 19 three bins low with FRAC +3 bins keeps its Q,
+  // so the run that job 18 started goes on and the capture comes on job 19.
+  // The same holds when job 18, which starts the run, is the one moved: b_c
+  // is its Q, not its BIN. Either way the next aligned window starts at 2528.
+  for (int job = 18; job <= 19; job++) begin
+    begin_test();
+    packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+    sc[0].cap_lead = sc[0].lead + 14 * N7 + 50;
+    sc[0].cap_f = -9;
+    sc[0].cap_amp = sc[0].amp * 16;
+    sc[0].budget = 74;
+    ov_delta[job] = -3;
+    ov_frac_add[job] = 3072;
+    go();
+    if (got_ev_capture[0] != 1) fail($sformatf("%0d captures, expected 1", got_ev_capture[0]));
+    expect_kind(20, `VRX_TYPE_SYNC);
+    expect_start(20, 2528);
+    done((job == 18) ? "capture_first_q_not_bin" : "capture_q_with_bin_moving");
+  end
+
+  // Job 19 with its BIN kept and FRAC +4 bins has Q = 68, which breaks the run
+  // and starts one at 68. Job 20 at Q = 64 starts another, and job 21 ends it
+  // with the capture, so job 21 is still a header window.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  sc[0].cap_lead = sc[0].lead + 14 * N7 + 50;
+  sc[0].cap_f = -9;
+  sc[0].cap_amp = sc[0].amp * 16;
+  sc[0].budget = 74;
+  ov_frac_add[19] = 4096;
+  sc[0].truth_geometry = 0;
+  want_packets[0] = -1;
+  want_ends[0] = -1;
+  go();
+  if (got_ev_capture[0] != 1) fail($sformatf("%0d captures, expected 1", got_ev_capture[0]));
+  expect_kind(21, `VRX_TYPE_HEADER);
+  expect_kind(22, `VRX_TYPE_SYNC);
+  done("capture_run_broken_by_q");
+
+  // Every case of the rules above must have been reached, in this build's run
+  begin
+    int missing;
+    missing = 0;
+    foreach (REACH_NAMES[i]) begin
+      int count;
+      count = reached.exists(REACH_NAMES[i]) ? reached[REACH_NAMES[i]] : 0;
+      $display("  %0d x %s", count, REACH_NAMES[i]);
+      if (count == 0) begin
+        missing++;
+        $display("  ERROR never reached: %s", REACH_NAMES[i]);
+      end
+    end
+    if (missing == 0) begin
+      passed++;
+      $display("PASS rule_cases_reached");
+    end else begin
+      failed++;
+      $display("FAIL rule_cases_reached: %0d cases never reached", missing);
+    end
+  end
 endtask

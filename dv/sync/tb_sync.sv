@@ -355,6 +355,8 @@ module tb_sync;
   int ov_hdr_frac[int];
   int ov_frac_add[int];
   int ov_frac[int];
+  int ov_group[int];
+  int ov_hdr_group[int];
   longint ov_peak[int];
   int ov_early[int];
   // DRIFT of payload symbol j, keyed by channel * 1000 + j
@@ -385,7 +387,8 @@ module tb_sync;
   real r_e1_peak[NC];
   real r_s[NC];
   real r_fc[NC];
-  real r_fc_captured[NC];
+  real r_g[NC];
+  real r_g_captured[NC];
   real r_tc[NC];
   longint r_tc_integer[NC];
   real r_c[NC];
@@ -426,6 +429,52 @@ module tb_sync;
   int r_limit[NC];
   int r_cap_run[NC];
   int r_cap_bin[NC];
+  int r_cap_first_bin[NC];
+
+  // Cases of the sync-word, header and capture rules that the reference met,
+  // over every test. Each listed case must be reached by the end of the run.
+  int reached[string];
+  localparam int REACH_COUNT = 24;
+  localparam string REACH_NAMES[REACH_COUNT] = '{
+      "Q rounded up from exactly +1/2 on a decisive aligned window",
+      "preamble by Q while BIN passes the expected shift",
+      "expected shift by Q while BIN passes preamble",
+      "preamble by BIN alone",
+      "expected shift by BIN alone",
+      "first window at Q = r - 3, BIN near r",
+      "first window at Q = r - 3, BIN away from r",
+      "first window at Q = r + 31, BIN near r",
+      "first window at Q = r + 31, BIN away from r",
+      "first window at Q = r + 32, BIN near r",
+      "first window at Q = r + 32, BIN away from r",
+      "first window with Q near s1 + r, BIN near r",
+      "first window with Q near s1 + r, BIN away from r",
+      "later window that the wide range would take",
+      "first window after a capture taken above r + 3",
+      "g at an exact half of 2^-8 above zero",
+      "g at an exact half of 2^-8 below zero",
+      "negative g",
+      "fine solution with g unlike f_c at 2^-8",
+      "header GROUP at N/4 - 1",
+      "header GROUP unlike the rounded BIN",
+      "capture run going on by Q with BIN moved",
+      "capture run whose first Q differs from its BIN",
+      "capture run broken by Q with BIN kept"
+  };
+
+  function automatic void reach(input string name);
+    bit known;
+    known = 0;
+    foreach (REACH_NAMES[i]) if (REACH_NAMES[i] == name) known = 1;
+    if (!known) fail($sformatf("reference counts an unlisted case: %s", name));
+    if (reached.exists(name)) reached[name]++;
+    else reached[name] = 1;
+  endfunction
+
+  // Leading bin Q = floor(BIN + FRAC + 1/2) mod N, FRAC in 2^-10 bin
+  function automatic int leading_bin(input int bin, input int frac, input int n);
+    return int'(pmod(floor_div(longint'(bin) * 1024 + frac + 512, 1024), n));
+  endfunction
 
   bit exp_job_valid[NC];
   bit [`VRX_JOB_W-1:0] exp_job[NC];
@@ -626,16 +675,19 @@ module tb_sync;
     return (r_sf(ch) <= 10) ? longint'($floor(t_c)) : round_half_up(t_c);
   endfunction
 
-  // Offset solution at header symbol h_p, whose fractional peak is p. f is
-  // halved with the floor to 2^-11, and F, T and OFFSET are rounded half up.
+  // Offset solution at header symbol h_p, whose fractional peak is p. F_U is
+  // taken nearest 0, f = (F_U + g + F_D + c) / 2 is halved with the floor to
+  // 2^-11, t' = T_c + F_U + g - f, and F, T and OFFSET are rounded half up.
   function automatic void fine_solution(input int ch, input real p);
     longint n, t_q8, grid_offset;
     real t;
     n = n_of(ch);
     r_fu[ch] = rsmod(p, real'(n));
-    r_f_fine[ch] = real'(floor_div(longint'((r_fu[ch] + r_fd[ch] + r_fc[ch] + r_c[ch]) * 2048.0), 2)) /
+    r_f_fine[ch] = real'(floor_div(longint'((r_fu[ch] + r_g[ch] + r_fd[ch] + r_c[ch]) * 2048.0), 2)) /
         2048.0;
-    r_t_prime[ch] = real'(r_tc_integer[ch]) + r_fu[ch] - (r_f_fine[ch] - r_fc[ch]);
+    r_t_prime[ch] = real'(r_tc_integer[ch]) + r_fu[ch] + r_g[ch] - r_f_fine[ch];
+    if (round_half_up(r_fc[ch] * 256.0) != longint'(r_g[ch] * 256.0))
+      reach("fine solution with g unlike f_c at 2^-8");
     t = r_t_prime[ch] + real'(r_grid_r[ch]);
     r_f[ch] = round_half_up(r_f_fine[ch] * 256.0);
     t_q8 = round_half_up(t * 256.0);
@@ -652,7 +704,7 @@ module tb_sync;
   // One record of the outstanding job, with its fractional peak bin + frac 2^-10
   function automatic void ref_peak(input int ch, input int bin, input int frac, input bit par,
                                    input int e, input longint peak, input longint total,
-                                   input bit [30:0] early);
+                                   input bit [30:0] early, input int group);
     int n, k;
     longint s, power;
     real scale, p;
@@ -701,24 +753,65 @@ module tb_sync;
           expect_job(ch, `VRX_TYPE_SEARCH, `VRX_MODE_UP, s + n, 0, 0, 0, 0);
         end
       end
-      // Integer peaks against the reference bin r, which follows the aligned preamble
+      // Leading bin Q, then BIN, against the reference bin r. Only a window
+      // taken as preamble by its Q moves r and U'. The first aligned window
+      // after a detection or a capture is preamble by Q from r - 3 to r + 31
+      // when its BIN lies near r or its Q does not lie near s1 + r.
       ST_ALIGN, ST_SYNC: begin
-        bit preamble;
-        preamble = r_state[ch] == ST_ALIGN && r_count[ch] < r_limit[ch] &&
-            within_three(bin - r_ref[ch], n);
-        if (preamble) begin
+        int q, shift;
+        longint reach_offset;
+        bit aligning, open, first, wide, q_pre, q_shift, bin_pre, bin_shift;
+        q = leading_bin(bin, frac, n);
+        aligning = r_state[ch] == ST_ALIGN;
+        shift = aligning ? sc[ch].s1 : sc[ch].s2;
+        open = aligning && r_count[ch] < r_limit[ch];
+        first = aligning && r_count[ch] == 0;
+        reach_offset = pmod(q - r_ref[ch], n);
+        wide = first && (reach_offset <= 31 || reach_offset >= n - 3) &&
+            (within_three(bin - r_ref[ch], n) || !within_three(q - sc[ch].s1 - r_ref[ch], n));
+        q_pre = open && (within_three(q - r_ref[ch], n) || wide);
+        q_shift = within_three(q - shift - r_ref[ch], n);
+        bin_pre = open && within_three(bin - r_ref[ch], n);
+        bin_shift = within_three(bin - shift - r_ref[ch], n);
+        if (first) begin
+          string near_r;
+          near_r = within_three(bin - r_ref[ch], n) ? "BIN near r" : "BIN away from r";
+          if (reach_offset == n - 3) reach({"first window at Q = r - 3, ", near_r});
+          if (reach_offset == 31) reach({"first window at Q = r + 31, ", near_r});
+          if (reach_offset == 32) reach({"first window at Q = r + 32, ", near_r});
+          if (within_three(q - sc[ch].s1 - r_ref[ch], n))
+            reach({"first window with Q near s1 + r, ", near_r});
+          if (wide && reach_offset > 3 && reach_offset <= 31 && r_ev_capture[ch] > 0)
+            reach("first window after a capture taken above r + 3");
+        end else if (open && reach_offset > 3 && reach_offset <= 31 &&
+                     (within_three(bin - r_ref[ch], n) ||
+                      !within_three(q - sc[ch].s1 - r_ref[ch], n))) begin
+          reach("later window that the wide range would take");
+        end
+        if ((q_pre || (!q_pre && q_shift)) && pmod(frac, 1024) == 512)
+          reach("Q rounded up from exactly +1/2 on a decisive aligned window");
+        if (q_pre) begin
+          if (bin_shift) reach("preamble by Q while BIN passes the expected shift");
           r_count[ch]++;
-          r_ref[ch] = bin;
+          r_ref[ch] = q;
           r_u_prime[ch] = rsmod(p, real'(n));
           expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s + n, 0, 0, 0, 0);
-        end else if (r_state[ch] == ST_ALIGN && within_three(bin - sc[ch].s1 - r_ref[ch], n)) begin
-          r_state[ch] = ST_SYNC;
+        end else if (q_shift || (!bin_pre && bin_shift)) begin
+          if (q_shift && bin_pre) reach("expected shift by Q while BIN passes preamble");
+          if (!q_shift) reach("expected shift by BIN alone");
+          if (aligning) begin
+            r_state[ch] = ST_SYNC;
+            expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s + n, 0, 0, 0, 0);
+          end else begin
+            // E1 at A_j - N/4
+            r_state[ch] = ST_DOWN;
+            r_count[ch] = 0;
+            expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_DOWN, s + n - n / 4, 0, 0, 0, 0);
+          end
+        end else if (bin_pre) begin
+          reach("preamble by BIN alone");
+          r_count[ch]++;
           expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s + n, 0, 0, 0, 0);
-        end else if (r_state[ch] == ST_SYNC && within_three(bin - sc[ch].s2 - r_ref[ch], n)) begin
-          // E1 at A_j - N/4
-          r_state[ch] = ST_DOWN;
-          r_count[ch] = 0;
-          expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_DOWN, s + n - n / 4, 0, 0, 0, 0);
         end else begin
           r_ev_sync_fail[ch]++;
           search_from(ch, s + n);
@@ -762,35 +855,54 @@ module tb_sync;
           if (!r_edge[ch] || r_positive[ch]) r_early[ch] = early;
           target = r_fc[ch] - (r_tc[ch] - real'(r_tc_integer[ch])) - r_c[ch];
           r_fd[ch] = target + rsmod(fine_peak - target, real'(n));
+          // Header windows remove g = U' - T_c rounded half up to 2^-8 bin
+          begin
+            real g_exact;
+            g_exact = (r_u_prime[ch] - real'(r_tc_integer[ch])) * 256.0;
+            r_g[ch] = real'(round_half_up(g_exact)) / 256.0;
+            if (g_exact - $floor(g_exact) == 0.5) begin
+              if (g_exact > 0.0) reach("g at an exact half of 2^-8 above zero");
+              else reach("g at an exact half of 2^-8 below zero");
+            end
+            if (r_g[ch] < 0.0) reach("negative g");
+          end
           r_state[ch] = ST_HEADER;
           r_count[ch] = 0;
           r_cap_run[ch] = 0;
           r_hdr[ch] = '0;
           expect_job(ch, `VRX_TYPE_HEADER, `VRX_MODE_UP, r_a_j[ch] + 2 * n - r_tc_integer[ch],
-                     freq_word(round_half_up(r_fc[ch] * 256.0), r_sf(ch)), 0, 0, 5);
+                     freq_word(longint'(r_g[ch] * 256.0), r_sf(ch)), 0, 0, 5);
         end
       end
       ST_HEADER: begin
-        int v, w;
+        int v, w, q;
         if (r_count[ch] == 0) r_reserved[ch] = 1;
         if (sc[ch].cap_k != 0) begin
+          // A run of stronger windows follows the leading bin Q of its first window
+          q = leading_bin(bin, frac, n);
           if (!capture_stronger(ch, peak, e)) r_cap_run[ch] = 0;
-          else if (r_cap_run[ch] > 0 && within_one(bin - r_cap_bin[ch], n)) r_cap_run[ch]++;
-          else begin
+          else if (r_cap_run[ch] > 0 && within_one(q - r_cap_bin[ch], n)) begin
+            r_cap_run[ch]++;
+            if (!within_one(bin - r_cap_first_bin[ch], n)) reach("capture run going on by Q with BIN moved");
+          end else begin
+            if (r_cap_run[ch] > 0 && within_one(bin - r_cap_first_bin[ch], n))
+              reach("capture run broken by Q with BIN kept");
             r_cap_run[ch] = 1;
-            r_cap_bin[ch] = bin;
+            r_cap_bin[ch] = q;
+            r_cap_first_bin[ch] = bin;
+            if (q != bin) reach("capture run whose first Q differs from its BIN");
           end
           if (r_cap_run[ch] == sc[ch].cap_k) begin
-            // U_c = b + f_c + T_c on the aligned grid, which starts T_c after H_h, rounded
+            // U_c = b + g + T_c on the aligned grid, which starts T_c after H_h, rounded
             // half up to 2^-10 bin like the average of U
             real u_c;
             longint a_h;
             r_ev_capture[ch]++;
             r_credits += 5;
             r_reserved[ch] = 0;
-            u_c = rmod(real'(round_half_up((p + r_fc[ch] + real'(r_tc_integer[ch])) * 1024.0)) / 1024.0,
+            u_c = rmod(real'(round_half_up((p + r_g[ch] + real'(r_tc_integer[ch])) * 1024.0)) / 1024.0,
                        real'(n));
-            r_fc_captured[ch] = r_fc[ch];
+            r_g_captured[ch] = r_g[ch];
             r_u[ch] = u_c;
             r_grid_r[ch] = round_half_up(u_c);
             r_u_prime[ch] = u_c - real'(r_grid_r[ch]);
@@ -812,14 +924,17 @@ module tb_sync;
             return;
           end
         end
-        v = ((bin + 2) >> 2) % (1 << (r_sf(ch) - 2));
+        // The symbol value is GROUP
+        v = group;
+        if (v == n / 4 - 1) reach("header GROUP at N/4 - 1");
+        if (v != ((bin + 2) >> 2) % (n / 4)) reach("header GROUP unlike the rounded BIN");
         w = v ^ (v >> 1);
         r_hdr[ch] |= 80'(w) << (r_count[ch] * (r_sf(ch) - 2));
         if (r_count[ch] == pad_symbol(r_sf(ch))) fine_solution(ch, p);
         r_count[ch]++;
         if (r_count[ch] < 8) begin
           expect_job(ch, `VRX_TYPE_HEADER, `VRX_MODE_UP, s + n,
-                     freq_word(round_half_up(r_fc[ch] * 256.0), r_sf(ch)), 0, 0, 0);
+                     freq_word(longint'(r_g[ch] * 256.0), r_sf(ch)), 0, 0, 0);
         end else if (header_passes(r_hdr[ch], r_sf(ch))) begin
           burst_t b;
           // Earliest-path advance, the largest i up to M/8 - M/64 - 1 whose bit i - 2 is set
@@ -966,6 +1081,7 @@ module tb_sync;
   typedef struct {
     int bin;
     int frac;
+    int group;
     bit [30:0] early;
     bit par;
     int e;
@@ -973,13 +1089,24 @@ module tb_sync;
     longint total;
   } peak_t;
 
-  // FRAC is l u plus an estimate within half a bin, l = 0, 2 or 3 and u = +1 for
-  // an up-dechirp, and search windows keep l = 0
+  // FRAC is l u plus an estimate within half a bin, l = 0 or 2 to 28 and u = +1
+  // for an up-dechirp, and search windows keep l = 0
   function automatic bit frac_legal(input int frac, input bit [`VRX_JOB_W-1:0] d);
     int lead;
     lead = (d[`VRX_JOB_MODE] == `VRX_MODE_DOWN) ? -frac : frac;
     if (lead >= -512 && lead <= 512) return 1;
-    return d[`VRX_JOB_TYPE] != `VRX_TYPE_SEARCH && lead >= 1536 && lead <= 3584;
+    return d[`VRX_JOB_TYPE] != `VRX_TYPE_SEARCH && lead >= 1536 && lead <= 28 * 1024 + 512;
+  endfunction
+
+  // GROUP of a window that holds one tone at peak (2^-10 bin): the v whose bins
+  // 4v - 2 to 4v + 2 hold most of it, which is the nearest multiple of four. A
+  // tone exactly between two groups goes to the lower v, which at the wrap is 0.
+  function automatic int tone_group(input longint peak, input int n);
+    longint x, v;
+    x = pmod(peak, longint'(n) * 1024);
+    v = floor_div(x + 2048, 4096);
+    if (pmod(x + 2048, 4096) == 0) v = (v == n / 4) ? 0 : v - 1;
+    return int'(pmod(v, n / 4));
   endfunction
 
   // Content of symbol k of a packet: 0 none, 1 up-chirp, 2 down-chirp, with its shift
@@ -1105,13 +1232,17 @@ module tb_sync;
         r.bin = bin;
         r.frac = frac;
       end
+      r.group = tone_group(longint'(r.bin) * 1024 + r.frac, n);
     end else begin
       r.par = 0;
       r.bin = int'($urandom_range(0, n - 1));
       r.frac = int'($urandom_range(0, 1024)) - 512;
+      r.group = int'($urandom_range(0, n / 4 - 1));
       truth_peak = real'(sc[ch].amp) * 0.0005;
       truth_total = truth_peak * 40.0;
     end
+    // Only header windows carry GROUP
+    if (d[`VRX_JOB_TYPE] != `VRX_TYPE_HEADER) r.group = 0;
     // A mantissa square stays below 2^31, as it would in the peak unit
     while (truth_peak / (4.0 ** r.e) >= 2.0 ** 31) r.e++;
     r.peak = longint'(truth_peak / (4.0 ** r.e));
@@ -1260,6 +1391,7 @@ module tb_sync;
     rec[`VRX_PK_FRAC] = FRAC_W'(p.frac);
     rec[`VRX_PK_PAR] = p.par;
     rec[`VRX_PK_EARLY] = p.early;
+    rec[`VRX_PK_GROUP] = 10'(p.group);
     rec[`VRX_PK_P_PEAK] = 32'(p.peak);
     rec[`VRX_PK_P_LEFT] = 32'(p.peak / 3);
     rec[`VRX_PK_P_RIGHT] = 32'(p.peak / 5);
@@ -1346,6 +1478,7 @@ module tb_sync;
       peak_t junk;
       junk.bin = 3;
       junk.frac = -200;
+      junk.group = 1;
       junk.par = 1;
       junk.e = 2;
       junk.peak = 1000;
@@ -1427,6 +1560,9 @@ module tb_sync;
         p.total = p.total >> (2 * (ov_exp[key] - p.e));
         p.e = ov_exp[key];
       end
+      if (ov_group.exists(key)) p.group = ov_group[key];
+      if (r_state[ch] == ST_HEADER && ov_hdr_group.exists(ch * 1000 + r_count[ch]))
+        p.group = ov_hdr_group[ch * 1000 + r_count[ch]];
       if (ov_peak.exists(key)) p.peak = ov_peak[key];
       if (ov_early.exists(key)) p.early = 31'(ov_early[key]);
       // An override meant for another window, once the jobs have gone their own
@@ -1443,7 +1579,7 @@ module tb_sync;
         if (r_state[ch] == ST_HEADER) r_reserved[ch] = 1;
         ref_close(ch);
       end else begin
-        ref_peak(ch, p.bin, p.frac, p.par, p.e, p.peak, p.total, p.early);
+        ref_peak(ch, p.bin, p.frac, p.par, p.e, p.peak, p.total, p.early, p.group);
         if (held_second[ch]) take_second(ch);
       end
     end
@@ -1868,6 +2004,8 @@ module tb_sync;
     ov_hdr_frac.delete();
     ov_frac_add.delete();
     ov_frac.delete();
+    ov_group.delete();
+    ov_hdr_group.delete();
     ov_peak.delete();
     ov_early.delete();
     ov_drift.delete();
