@@ -343,8 +343,8 @@ Channel registers, at ``0x400 + 0x80 c``:
      - RW
      - 0x004000A0
      - [11:0] PAR_THR, Q8.4, read when the peak unit starts on each window
-       and acting from then on; [27:16] CAP_THR, Q8.4, values below 88 (5.5,
-       which includes the reset value) act as 88 and read back as written
+       and acting from then on; [27:16] CAP_THR, Q8.4, values below 96 (6.0,
+       which includes the reset value) act as 96 and read back as written
    * - 0x0C
      - CH_NCO_FREQ
      - RW

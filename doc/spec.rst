@@ -430,12 +430,14 @@ path in a window of an unshifted chirp never gives a leading offset. The wrap
 of a shifted chirp can (l = 2 in the second sync-word window of about 1 in 40
 single-path packets at timing fractions near 1/2 in the model), and that
 window's fraction is not used. Noise can, and every bin tested is one more
-chance. At the 90 % detection point of SF 7 a clean single-path aligned window
-gives a leading offset of 2 or 3 in about one window in 250 and a larger one
-in about one in 200 in the model. The sync-word tests (Sync word) and the
+chance. At the 90 % detection point of SF 7 (-5.5 dB) a single-path window on a
+preamble chirp gives a leading offset in about one window in 400, almost
+always of 4 or more, and a window on a sync-word chirp, whose wrap splits the
+path, one of 2 or 3 in about one in 130 and a larger one in about one in 110
+(``make lead-study``). The sync-word tests (Sync word) and the
 header decision (Header) do not rest on the leading offset alone, but an
 offset in DF or in header symbol h_p moves f by half of it, which the model
-shows for about one packet in 300 at that SNR. A second path near 3/4 of the strongest, two or three samples earlier,
+shows for about one packet in 500 at that SNR. A second path near 3/4 of the strongest, two or three samples earlier,
 can pass in one window and fail in another, so f can still come out off by
 half the path distance for such channels.
 
@@ -524,7 +526,8 @@ BIN. The sync-word test by Q comes before the preamble test by BIN, because
 with an echo whose delay is near s1 the echo of the first sync-word chirp lies
 near bin 0. A noise offset that puts Q within three bins of ``s1 + r`` in a
 preamble window therefore ends the preamble early, which at the 90 %
-detection point of SF 7 costs about one packet in 300 in the model. Three bins of slack
+detection point of SF 7 costs about one packet in 400 in the model
+(``make lead-study``). Three bins of slack
 remain for two near-equal paths two samples apart, which move the leading
 peak of the window that holds the first samples of the sync word by two or
 three bins, and for the bias of the search windows. The slack raises the
@@ -670,17 +673,26 @@ a whole bin can then be the strongest bin of the window. The symbol is
 therefore decided from groups of bins, not from one bin. For header windows
 the peak unit also forms, for v = 0 to ``N/4 - 1``,
 
-``S_v = P[4v-3] + P[4v-2] + P[4v-1] + P[4v] + P[4v+1] + P[4v+2]``
+``S_v = P[4v-2] + P[4v-1] + P[4v] + P[4v+1] + P[4v+2]``
 
-(indices modulo N), and the record carries the v of the largest ``S_v``, the
-lowest v on a tie, as GROUP. The symbol value is GROUP. Neighbouring groups
-share two bins. The group holds both lobes of a split leading path, those of
-a later path two samples behind it, whose lower lobe reaches ``4v - 3``, and
-an error of U' of up to about 1.5 bins either way. An echo of up to 0.8 of the
-leading path, which falls mostly into other groups, has at most 0.64 of its
-energy. T_c is floored at SF 7 to 10 and rounded at SF 11 and 12, which keeps
-the header windows within about a sample of the symbol boundaries while the
-sample clock drifts over the header.
+(indices modulo N, and v modulo N/4), takes the strongest group w, the lowest
+v on a tie, and the record carries as GROUP
+
+- ``w + 1`` when ``4 S_(w+1) > 3 S_w``, the group above within 1.25 dB,
+- otherwise w,
+
+with the products formed exactly. The symbol value is GROUP. Neighbouring
+groups share one bin, so a clean peak is decided right up to 1.5 bins either
+side of 4v, which covers an error of U' and the drift of the sample clock. The
+group holds both lobes of a split leading path and a later path two samples
+behind it. When both paths are split as well, the lower lobe of the later path
+reaches ``4v - 3`` and its group can come out stronger, and the group above
+then still counts, in the same way as the leading path does for single bins.
+An echo of up to 0.8 of the leading path three or more samples behind falls
+mostly into lower groups and has at most 0.64 of its energy. T_c is floored at
+SF 7 to 10 and rounded at SF 11 and 12, which keeps the header windows within
+about a sample of the symbol boundaries while the sample clock drifts over the
+header.
 
 After eight symbols the header is checked. A good header sends the metadata
 burst and moves to TRAINING. A bad header counts a header error and returns
@@ -702,7 +714,7 @@ a stronger preamble has arrived. The packet is dropped and counted in
 CH_CAPTURE, and because no metadata has been sent it gets no end status. The 5
 reserved beats are returned. The check of a header window comes before its
 word is used, so a capture on the eighth window wins over the header check.
-CAP_K 0 turns capture off. A CAP_THR below 88 (5.5) acts as 88, because on a
+CAP_K 0 turns capture off. A CAP_THR below 96 (6.0) acts as 96, because on a
 clean channel the packet's own header windows of value 0, which sit on a bin
 centre once g is removed, reach up to 4.5 times a reference that a peak
 between bins, fractional timing and an offset near B/4 have weakened
@@ -722,7 +734,7 @@ follow. RSSI and SNR of the new packet come from the capturing window alone
 reported against the aligned grid ``A_m`` of the dropped packet, on which
 ``A_{j+2+h}`` lies.
 
-For example, at SF 7 with f = 5, CAP_THR 4.5 and CAP_K 2, a preamble 16 times
+For example, at SF 7 with f = 5, CAP_THR 6.0 and CAP_K 2, a preamble 16 times
 stronger at f = -9 that starts 50 samples into header window 2 puts its peak at
 bin 64 in windows 2 and 3. Both are stronger, so the packet is dropped after
 window 3 and the next aligned window starts at ``A_{j+5} + N + 64``.
