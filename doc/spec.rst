@@ -822,9 +822,9 @@ The map above counts from the peak bin k, while t' follows the leading bin
 ``q = k - l``. The record therefore carries the map shifted down by l bits
 (l from 0 to 28, see Leading path), so that bit ``i - 2`` of EARLY stands for
 bin ``q - i``, still tested against ``|Y[k]|``. The top l bits are zero. The
-map reaches ``30 - l`` bins below q, which covers the largest e below for l up
-to 3. With a larger l, a third path earlier than the leading one and further
-than ``30 - l`` samples from it is not mapped.
+map reaches ``32 - l`` bins below q, which covers the largest e below for l up
+to 5. With a larger l, a third path earlier than the leading one and further
+than ``32 - l`` samples from it is not mapped.
 
 vrx_sync keeps the map of the fine down window in the channel context (31
 bits). That is the window whose fractional peak gives F_D: DF away from the
