@@ -219,7 +219,7 @@ Nothing was run for that reading.
        limit cycle of the ingest pipeline is not tested
    * - ring-write stalls lengthen the load, so L/2 understates them
      - low
-     - T_max uses ceil(4L/7) stalls, B_start is 1,878,352 cycles
+     - T_max uses ceil(4L/7) stalls, B_start is 1,878,752 cycles
      - scheduler checker constant
 
 Review of the fractional offset solution and pilot tracking

@@ -1322,7 +1322,7 @@ job waits for output room. Times in samples are samples of a 500 kHz channel
 windows are longer in time and the work per window is the same.
 
 A CSS job of ``L = 2^l`` points holds the FFT for at most
-``T_CSS(L) = 2L (l + 2) + 24 l + 80 + ceil(4L / 7)`` cycles from dispatch to
+``T_CSS(L) = 2L (l + 2) + 24 l + 105 + ceil(4L / 7)`` cycles from dispatch to
 the release of the buffer, including its read-out, the 28 bins that the peak
 unit reads again for the leading path and the ring-write stalls of its load. An OFDM job of M points holds it for at most
 ``T_OFDM(M) = 2M (m + 1) + 24 m + 64 + ceil(4M / 7) + 32 M``, because the
@@ -1333,7 +1333,7 @@ for the whole tracking rotation before its products. The bounds below leave
 capture mode out. It is a measurement mode, and with it the six-channel builds
 at MAX_SF 8 and 9 would miss the retransform chain by a few samples. The load ends at most
 ``4L + ceil(4L / 7)`` cycles after dispatch. The longest job is
-``T_max = max(T_CSS(2^MAX_SF), T_OFDM(256))``, 117,397 cycles at MAX_SF 12 and
+``T_max = max(T_CSS(2^MAX_SF), T_OFDM(256))``, 117,422 cycles at MAX_SF 12 and
 13,203 at MAX_SF 8 and 9. vrx_sync writes a channel's next job at most
 ``P = 2,048`` cycles after the last job of the link before it released the
 FFT, or after the link's abort record. For a held abort (see Paired jobs), P
@@ -1346,7 +1346,7 @@ A ready job of a channel at rate code r starts within
 
 ``B_start = 2 NUM_CHANNELS T_max 2^r``
 
-cycles, 1,878,352 for a 500 kHz channel in the default build, counting only
+cycles, 1,878,752 for a 500 kHz channel in the default build, counting only
 the cycles in which the job was eligible. The argument: a job passes a waiting
 job only with an earlier overwrite time. Every other channel holds at most
 ``2^r`` rings' worth of such windows, which is at most ``2^(r+1) T_max`` of
@@ -1436,7 +1436,7 @@ bound the time at which records come back:
      - 512
      - 256
    * - header windows
-     - 1,858
+     - 1,857
      - 512
      - 245
    * - jobs 0 with 1
