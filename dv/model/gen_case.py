@@ -595,12 +595,12 @@ def intent_tolerance(sent, n_chips):
 
 def leading_delay(taps):
     """Delay of the path that the receiver follows: the earliest one within 2.5 dB of the
-    strongest and two or three samples ahead of it, else the strongest."""
+    strongest and 2 to 28 samples ahead of it, else the strongest."""
     if not taps:
         return 0
     strongest, amplitude = max(taps, key=lambda tap: abs(tap[1]))
     near = [delay for delay, value in taps
-            if 4 * abs(value) > 3 * abs(amplitude) and 2 <= strongest - delay <= 3]
+            if 4 * abs(value) > 3 * abs(amplitude) and 2 <= strongest - delay <= 28]
     return min(near + [strongest])
 
 

@@ -1,5 +1,6 @@
 """Valetudinary-RX reference receiver: exact ingest, float64 receive algorithm."""
 
+import itertools
 import math
 
 import numpy as np
@@ -20,12 +21,21 @@ CAP_THR_FLOOR = 72
 # the last preamble window apart by up to three bins.
 PREAMBLE_SLACK = 3
 SYNC_SLACK = 3
+# The first aligned window after a detection or capture is preamble with its Q up to this
+# many bins above r, because U may have followed an echo in the search windows
+FIRST_WINDOW_REACH = 31
 
 # Fractional peaks in 2^-10 bin, offsets in 2^-11 internally and 2^-8 in the report
 FRAC_BITS = 10
 SOLUTION_BITS = 11
 REPORT_BITS = 8
 FRAC_LIMIT = 1 << (FRAC_BITS - 1)
+# The hardware forms g from its own 2^-10 bin codes, which may sit one LSB from the model's
+# where a FRAC code lay near its rounding, so g within this of a half of 2^-8 may round
+# the other way
+HEADER_OFFSET_MARGIN = 2.0 ** -10
+# A bad header whose close symbols allow more words than this is refused
+HEADER_CHOICE_LIMIT = 4096
 FLOOR_MAX_SF = 10
 # A rounding or comparison closer than this to its boundary may go either way in the hardware
 FINE_MARGIN = 2.0 ** -8
@@ -184,7 +194,7 @@ class Window:
         self.direction = {SIGMA_UP: 1, SIGMA_DOWN: -1}.get(sigma, 0) if leading else 0
         self.lead, self.lead_choices = self.leading_offset(self.peak)
         self.lead_bin = (self.peak + self.lead * self.direction) % length
-        self.frac_exact, self.frac_code = self.leading_frac(self.lead)
+        self.frac_exact, self.frac_code = self.leading_frac(self.lead, self.peak)
         self.fine_checked = False
 
     def leading_offset(self, peak):
@@ -193,9 +203,9 @@ class Window:
             return 0, {0}
         return track.leading_offset(self.spectrum, peak, self.direction, MARGIN)
 
-    def leading_frac(self, lead):
-        """FRAC with leading offset lead, exact and as the 2^-10 bin code."""
-        fraction = three_bin_fraction(self.spectrum, (self.peak + lead * self.direction)
+    def leading_frac(self, lead, peak):
+        """FRAC of peak bin peak with leading offset lead, exact and as the 2^-10 bin code."""
+        fraction = three_bin_fraction(self.spectrum, (peak + lead * self.direction)
                                       % self.length)
         return (lead * self.direction + fraction,
                 (lead * self.direction << FRAC_BITS) + fraction_code(fraction))
@@ -243,6 +253,12 @@ class Window:
                     f"{what}: bins {self.peak} and {int(k)} tie within 1% at {self.start} "
                     f"and lead to {self.lead_bin} and {lead_bin % self.length}")
         self.fine_checked = True
+
+    def group(self):
+        """GROUP of a header window and the groups whose sums come within 1% of its own."""
+        if not hasattr(self, "group_choices"):
+            self.group_value, self.group_choices = header_group(self.power, MARGIN)
+        return self.group_value, self.group_choices
 
     def error_bounds(self):
         exponent = block_exponent(self.product)
@@ -439,6 +455,44 @@ class Receiver:
     def near(self, value, boundary):
         return self.strict and abs(value - boundary) < FINE_MARGIN
 
+    def peak_value(self, window, peak, lead):
+        """p = BIN + FRAC of the window with its peak at bin peak and leading offset lead."""
+        exact, code = window.leading_frac(lead, peak)
+        if self.exact:
+            return peak + exact
+        return peak + code / float(1 << FRAC_BITS)
+
+    def leading_bin(self, value):
+        """Q = floor(p + 1/2) modulo N."""
+        return int(math.floor(value + 0.5)) % self.n_chips
+
+    def leading_bins(self, value):
+        """Q, and near a half bin both bins beside p."""
+        if self.near(value - math.floor(value), 0.5):
+            below = int(math.floor(value))
+            return {below % self.n_chips, (below + 1) % self.n_chips}
+        return {self.leading_bin(value)}
+
+    def leading_choices(self, window):
+        """(BIN, Q) of a window, and every pair that the hardware may report instead: bins
+        within 1% of the peak power, each with the leading offsets that the margin allows,
+        and both bins beside a fractional peak near a half. Without strict only the
+        model's own pair."""
+        nominal = (window.peak, self.leading_bin(self.peak_value(window, window.peak,
+                                                                 window.lead)))
+        if not self.strict:
+            return nominal, {nominal}
+        if window.peak_power <= 0:
+            raise MarginalDecision(f"leading bin: empty window at {window.start}")
+        pairs = set()
+        for peak in np.nonzero(window.power >= (1 - MARGIN) * window.peak_power)[0]:
+            peak = int(peak)
+            lead, leads = window.leading_offset(peak)
+            for other in leads | {lead}:
+                pairs |= {(peak, q) for q in self.leading_bins(self.peak_value(window, peak,
+                                                                                other))}
+        return nominal, pairs
+
     def report(self, value):
         """Q11.8 code of an offset, rounded half up, or the value itself in the double flavour."""
         if self.exact:
@@ -528,6 +582,7 @@ class Receiver:
                 elif len(context["down"]) == 3:
                     self.fine_down(context)
                     context["values"] = []
+                    context["value_choices"] = []
                     context["capture"] = []
                     state = STATE_HEADER
                     position = context["header_window"]
@@ -537,15 +592,17 @@ class Receiver:
                 if position + n_chips > length:
                     break
                 window = Window(ring, position, n_chips, SIGMA_UP, context["header_nu"])
-                if self.capture_step(window, context):
+                others = [Window(ring, position, n_chips, SIGMA_UP, nu)
+                          for nu in context["header_nu_others"]]
+                if self.capture_step(window, context, others):
                     context = self.capture(context, position)
                     position = context["aligned"]
                     state = STATE_SYNC
                     self.mark(window.end, state)
                     continue
-                value_of = lambda k: header_value(k, self.sf)
-                self.check_peak(window, value_of, "header peak")
-                context["values"].append(value_of(window.peak))
+                value, choices = self.header_symbol(window, others)
+                context["values"].append(value)
+                context["value_choices"].append(choices)
                 if len(context["values"]) == self.padding_symbol() + 1:
                     self.fine_solution(context, window, ring)
                 position += n_chips
@@ -629,8 +686,9 @@ class Receiver:
         self.detections.append(detection)
         return {"up_peak": up_peak, "alignment": rounded, "u_prime": up_peak - rounded,
                 "aligned": aligned, "preamble": 0, "preamble_limit": 9 - count, "sync_step": 0,
-                "reference_bin": 0, "levels": levels, "detection": detection,
-                "reference": windows[-1], "last_preamble": None}
+                "reference_bin": 0, "reference_choices": {0}, "first_window": True,
+                "levels": levels, "detection": detection, "reference": windows[-1],
+                "last_preamble": None}
 
     # Capture of a stronger preamble
 
@@ -660,21 +718,35 @@ class Receiver:
                                    f"{reference.peak_power:.4g} at {window.start}")
         return power > limit
 
-    def capture_step(self, window, context):
-        """True when this header window completes a capture run."""
+    def capture_step(self, window, context, others=()):
+        """True when this header window completes a capture run. The run follows Q.
+        others are the same window with g rounded the other way, which must decide alike."""
         if self.cap_k == 0:
             return False
         run = context["capture"]
-        if not self.stronger(window, context["reference"]):
+        strong = self.stronger(window, context["reference"])
+        if any(self.stronger(other, context["reference"]) != strong for other in others):
+            raise MarginalDecision(f"capture power with g rounded the other way at "
+                                   f"{window.start}")
+        if not strong:
             run.clear()
             return False
-        first = run[0].peak if run else None
-        self.check_peak(window, lambda k: first is not None and self.within_one(k, first),
-                        "capture peak")
-        if run and self.within_one(window.peak, run[0].peak):
-            run.append(window)
-        else:
-            run[:] = [window]
+        (_, lead_bin), pairs = self.leading_choices(window)
+        choices = {q for _, q in pairs}
+        for other in others:
+            choices |= {q for _, q in self.leading_choices(other)[1]}
+        if run:
+            follows = self.within_one(lead_bin, context["capture_bin"])
+            if self.strict and {self.within_one(q, b) for q in choices
+                                for b in context["capture_choices"]} != {follows}:
+                raise MarginalDecision(f"capture run: leading bins {sorted(choices)} against "
+                                       f"{sorted(context['capture_choices'])} at {window.start}")
+            if follows:
+                run.append(window)
+                return len(run) == self.cap_k
+        run[:] = [window]
+        context["capture_bin"] = lead_bin
+        context["capture_choices"] = choices
         return len(run) == self.cap_k
 
     def capture(self, context, position):
@@ -685,42 +757,74 @@ class Receiver:
                              "detection": context["detection"]})
         window = context["capture"][-1]
         whole = context["t_whole"]
-        up_peak = (self.fine_peak(window) + context["f_coarse"] + whole) % self.n_chips
-        # U_c is kept in 2^-10 bin, rounded half up like the U average
-        up_peak = math.floor(up_peak * 1024 + 0.5) / 1024 % self.n_chips
+        up_peak = (self.fine_peak(window) + context["header_offset"] + whole) % self.n_chips
+        if not self.exact:
+            # U_c is kept in 2^-10 bin, rounded half up like the U average
+            up_peak = math.floor(up_peak * 1024 + 0.5) / 1024 % self.n_chips
         # A_{j+2+h} = H_h + T_c on the dropped packet's aligned grid stands for S_d.
         return self.acquire([window], position + whole, up_peak, self.cap_k, captured=True)
 
+    def sync_outcome(self, context, peak, lead_bin, reference):
+        """Outcome of an aligned window with strongest bin peak and leading bin Q against r:
+        ("preamble", Q) by Q, ("held",) for preamble by BIN, ("s1",), ("down",) or ("fail",)."""
+        if context["sync_step"]:
+            if any(self.within(k, self.s2 + reference, SYNC_SLACK) for k in (lead_bin, peak)):
+                return ("down",)
+            return ("fail",)
+        # After the last allowed preamble window only the sync word counts.
+        preamble_open = context["preamble"] < context["preamble_limit"]
+        if preamble_open and self.preamble_by_leading(context, peak, lead_bin, reference):
+            return ("preamble", lead_bin)
+        if self.within(lead_bin, self.s1 + reference, SYNC_SLACK):
+            return ("s1",)
+        if preamble_open and self.within(peak, reference, PREAMBLE_SLACK):
+            return ("held",)
+        if self.within(peak, self.s1 + reference, SYNC_SLACK):
+            return ("s1",)
+        return ("fail",)
+
+    def preamble_by_leading(self, context, peak, lead_bin, reference):
+        if self.within(lead_bin, reference, PREAMBLE_SLACK):
+            return True
+        if not context["first_window"]:
+            return False
+
+        # First window after a detection or capture
+        above = (lead_bin - reference) % self.n_chips
+        if FIRST_WINDOW_REACH < above < self.n_chips - PREAMBLE_SLACK:
+            return False
+        return (self.within(peak, reference, PREAMBLE_SLACK)
+                or not self.within(lead_bin, self.s1 + reference, SYNC_SLACK))
+
     def sync_step(self, window, context):
-        # Integer peak bins against the reference bin r: 0, then the last preamble window's
-        reference = context["reference_bin"]
-        if context["sync_step"] == 0:
-            # After the last allowed preamble window only the sync word counts.
-            preamble_open = context["preamble"] < context["preamble_limit"]
+        """Test an aligned window by Q, then by BIN. Only a window taken as preamble by its
+        Q moves r and U'."""
+        (peak, lead_bin), pairs = self.leading_choices(window)
+        outcome = self.sync_outcome(context, peak, lead_bin, context["reference_bin"])
+        choices = {lead_bin}
+        if self.strict:
+            outcomes = {self.sync_outcome(context, k, q, reference) for k, q in pairs
+                        for reference in context["reference_choices"]}
+            if {item[0] for item in outcomes} != {outcome[0]}:
+                raise MarginalDecision(f"sync test: outcomes {sorted(outcomes)} within the "
+                                       f"margin at {window.start}")
+            choices = {item[1] for item in outcomes if item[0] == "preamble"}
+        context["first_window"] = False
 
-            def label(k):
-                if preamble_open and self.within(k, reference, PREAMBLE_SLACK):
-                    return "preamble"
-                if self.within(k, self.s1 + reference, SYNC_SLACK):
-                    return "s1"
-                return "other"
-            self.check_peak(window, label, "sync peak")
-            outcome = label(window.peak)
-            if outcome == "preamble":
-                context["preamble"] += 1
-                context["last_preamble"] = window
-                context["reference_bin"] = window.peak
-                return "wait"
-            if outcome == "s1":
-                context["sync_step"] = 1
-                return "wait"
-            return "fail"
-
-        label = lambda k: self.within(k, self.s2 + reference, SYNC_SLACK)
-        self.check_peak(window, label, "sync peak")
-        if label(window.peak):
-            return "down"
-        return "fail"
+        kind = outcome[0]
+        if kind == "preamble":
+            context["preamble"] += 1
+            context["last_preamble"] = window
+            context["reference_bin"] = lead_bin
+            context["reference_choices"] = choices
+            return "wait"
+        if kind == "held":
+            context["preamble"] += 1
+            return "wait"
+        if kind == "s1":
+            context["sync_step"] = 1
+            return "wait"
+        return "down" if kind == "down" else "fail"
 
     # Offset solution
 
@@ -753,23 +857,39 @@ class Receiver:
         f_coarse = s / 2 if s / 2 <= n_chips / 4 else s / 2 - n_chips / 2
         return s, abs(s - n_chips / 2) <= 1, f_coarse
 
-    def fine(self, f_coarse, t_coarse, whole, down_peak, c, header_peak):
-        """f and t' from the fine down peak F_D and the padding symbol's peak F_U."""
+    def fine(self, offset, f_coarse, t_coarse, whole, down_peak, c, header_peak):
+        """f and t' from the fine down peak F_D and the padding symbol's peak F_U, which
+        the header window took with g = offset removed."""
         n_chips = self.n_chips
         target = f_coarse - (t_coarse - whole) - c
         f_down = down_peak + n_chips * round((target - down_peak) / n_chips)
         f_up = signed_mod(header_peak, n_chips)
-        f = (f_up + f_down + f_coarse + c) / 2
+        f = (f_up + offset + f_down + c) / 2
         if not self.exact:
-            # The sum carries 2^-11, so the halving is shifted back to 2^-11.
+            # The sum carries 2^-10, and the halving is an arithmetic shift to 2^-11.
             f = math.floor(f * (1 << SOLUTION_BITS)) / float(1 << SOLUTION_BITS)
-        return f, whole + f_up - (f - f_coarse)
+        return f, whole + f_up + offset - f
 
-    def header_word(self, f_coarse):
-        """Header generator frequency from f_c, rounded half up to 2^-8 bin first."""
+    def header_offset(self, value):
+        """g = U' - T_c as the header windows remove it: rounded half up to 2^-8 bin, or
+        exact in the double flavour."""
         if self.exact:
-            return self.frequency_word(f_coarse)
-        return self.frequency_word(self.report(f_coarse))
+            return value
+        return self.report(value) / float(1 << REPORT_BITS)
+
+    def header_offset_others(self, value):
+        """The other g that the hardware may take when U' - T_c lies near a half of 2^-8."""
+        if self.exact or not self.strict:
+            return []
+        offset = self.header_offset(value)
+        return sorted({self.header_offset(value + step * HEADER_OFFSET_MARGIN)
+                       for step in (-1, 1)} - {offset})
+
+    def header_word(self, offset):
+        """Header generator frequency that removes g."""
+        if self.exact:
+            return self.frequency_word(offset)
+        return self.frequency_word(self.report(offset))
 
     def coarse_solution(self, context):
         """After D1: f_c, and the start of E2 near the edges or of DF otherwise."""
@@ -804,17 +924,23 @@ class Receiver:
         self.check_fine_peak(window, "fine down peak")
         context["fine_window"] = window
         header_window = first.start + 2 * n_chips - whole
+        offset = self.header_offset(u_prime - whole)
+        others = self.header_offset_others(u_prime - whole)
         context.update({"f_coarse": f_coarse, "t_coarse": t_coarse, "t_whole": whole,
                         "c": c, "fine_down": self.fine_peak(window),
-                        "header_window": header_window,
-                        "header_nu": self.header_word(f_coarse)})
+                        "header_window": header_window, "header_offset": offset,
+                        "header_offset_others": others,
+                        "header_nu": self.header_word(offset),
+                        "header_nu_others": [self.header_word(other) for other in others]})
 
     def fine_solution(self, context, window, ring):
         """At the padding symbol h_p: f, t', T, the header boundary and the OFDM start."""
         n_chips = self.n_chips
         self.check_fine_peak(window, "padding symbol peak")
-        f, t_prime = self.fine(context["f_coarse"], context["t_coarse"], context["t_whole"],
-                               context["fine_down"], context["c"], self.fine_peak(window))
+        context["padding_peak"] = self.fine_peak(window)
+        f, t_prime = self.fine(context["header_offset"], context["f_coarse"],
+                               context["t_coarse"], context["t_whole"], context["fine_down"],
+                               context["c"], context["padding_peak"])
         t = t_prime + context["alignment"]
         context.update({"f": f, "t_prime": t_prime, "t": signed_mod(t, n_chips),
                         "f_report": self.report(f), "nu": self.frequency_word(self.report(f))})
@@ -839,7 +965,7 @@ class Receiver:
         """First header symbol made only of padding bits, so of value 0."""
         return -(-tx.HEADER_BITS // (self.sf - 2))
 
-    def evaluate(self, ring, a_j, u_prime, edge=None, positive=None, whole=None):
+    def evaluate(self, ring, a_j, u_prime, edge=None, positive=None, whole=None, offset=None):
         """(f, t') from the windows at A_j taken afresh, with decisions forced where given."""
         n_chips = self.n_chips
 
@@ -866,14 +992,16 @@ class Receiver:
         else:
             down = window(a_j - whole + n_chips, SIGMA_DOWN)
             c = 0
+        if offset is None:
+            offset = self.header_offset(u_prime - whole)
         header = window(a_j + (2 + self.padding_symbol()) * n_chips - whole, SIGMA_UP,
-                        self.header_word(f_coarse))
-        return self.fine(f_coarse, t_coarse, whole, self.fine_peak(down), c,
+                        self.header_word(offset))
+        return self.fine(offset, f_coarse, t_coarse, whole, self.fine_peak(down), c,
                          self.fine_peak(header))
 
     def check_alternatives(self, context, ring):
-        """Refuse a case whose F or T moves by more than 2^-8 when a decision taken near its
-        boundary goes the other way, as it may in the hardware."""
+        """Refuse a case whose F or T moves by more than 2^-8 when a decision or rounding
+        taken near its boundary goes the other way, as it may in the hardware."""
         a_j = context["d1"].start
         u_prime = self.aligned_peak(context)
         f = context["f"]
@@ -889,6 +1017,8 @@ class Receiver:
         other_whole = self.coarse_other(context["t_coarse"])
         if other_whole is not None:
             others.append(({"whole": other_whole}, 0))
+        for offset in context["header_offset_others"]:
+            others.append(({"offset": offset}, 0))
         up_peak = context["up_peak"]
         if self.near(up_peak - math.floor(up_peak), 0.5):
             # The other R moves every aligned window by one sample.
@@ -923,20 +1053,56 @@ class Receiver:
 
     # Header
 
-    def header_done(self, context):
+    def header_symbol(self, window, others=()):
+        """The symbol value is the window's GROUP. Also returns every value that the
+        hardware may take instead: the groups within 1% of the largest sum, and those of
+        the window with g rounded the other way (others)."""
+        group, close = window.group()
+        if not self.strict:
+            return group, {group}
+        choices = set(close)
+        for other in others:
+            choices |= other.group()[1]
+        return group, choices
+
+    def decoded_header(self, values):
         width = self.sf - 2
         word = 0
-        for h, value in enumerate(context["values"]):
+        for h, value in enumerate(values):
             word |= tx.gray_encode(value) << (width * h)
-        context["header"] = word
-        header_start = context["header_start"]
+        return word
 
+    def header_good(self, word):
         crc_ok = tx.crc8_bits(tx.word_bits(word, tx.HEADER_BITS)) == 0
         mod = word & 3
         m_code = (word >> 2) & 3
         reserved = (word >> 14) & 0xF
         padding = word >> tx.HEADER_BITS
-        good = crc_ok and mod != 3 and m_code != 3 and reserved == 0 and padding == 0
+        return crc_ok and mod != 3 and m_code != 3 and reserved == 0 and padding == 0
+
+    def check_header_choices(self, context, good):
+        """Refuse a header whose word or check may come out otherwise in the hardware. A bad
+        header stands when every other choice of the close symbols is bad too."""
+        choices = context["value_choices"]
+        close = [h for h, values in enumerate(choices) if len(values) > 1]
+        if not close:
+            return
+        what = ", ".join(f"symbol {h} {sorted(choices[h])}" for h in close)
+        if good or math.prod(len(values) for values in choices) > HEADER_CHOICE_LIMIT:
+            raise MarginalDecision(f"header groups within 1%: {what}")
+        for values in itertools.product(*[sorted(v) for v in choices]):
+            if self.header_good(self.decoded_header(values)):
+                raise MarginalDecision(f"header groups within 1% may pass the check: {what}")
+
+    def header_done(self, context):
+        word = self.decoded_header(context["values"])
+        context["header"] = word
+        header_start = context["header_start"]
+        good = self.header_good(word)
+        if self.strict:
+            self.check_header_choices(context, good)
+        mod = word & 3
+        m_code = (word >> 2) & 3
         record = {"header": word, "good": good, "f": context["f"], "t": context["t"],
                   "f_report": context["f_report"], "t_report": context["t_report"],
                   "t_prime": context["t_prime"], "header_start": header_start,

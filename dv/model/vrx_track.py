@@ -265,7 +265,9 @@ def leading_offset(spectrum, peak, direction, margin=0.0):
     else 0, on the magnitude estimate of the windowed bins. u is +1 for an up-dechirped
     window and -1 for a down-dechirped one.
 
-    Also returns every l that a relative error of margin in the magnitudes could give.
+    Also returns every l that a relative error of margin in the magnitudes could give: the
+    largest offset that passes with the margin against it, and every larger one that
+    passes with the margin in its favour.
     """
     length = len(spectrum)
     magnitude = magnitude_estimate(windowed_bins(np.asarray(spectrum, dtype=np.complex128)))
@@ -273,13 +275,14 @@ def leading_offset(spectrum, peak, direction, margin=0.0):
     values = [LEADING_NUMERATOR * magnitude[(peak + lead * direction) % length]
               for lead in LEADING_OFFSETS]
 
-    def offset(slack):
-        for lead, value in zip(LEADING_OFFSETS, values):
-            if value > limit * (1 + slack):
-                return lead
-        return 0
+    def passing(slack):
+        return [lead for lead, value in zip(LEADING_OFFSETS, values)
+                if value > limit * (1 + slack)]
 
-    return offset(0.0), {offset(-margin), offset(margin)}
+    nominal = max(passing(0.0), default=0)
+    certain = max(passing(margin), default=0)
+    choices = {certain} | {lead for lead in passing(-margin) if lead > certain}
+    return nominal, choices
 
 
 def earliest_limit(m):
