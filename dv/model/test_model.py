@@ -510,6 +510,27 @@ def leading_rule():
     assert abs(window.frac_exact - (-1.75)) < 1e-3, window.frac_exact
 
 
+@check("an echo of 0.75 at 20 samples takes the strongest bin, the first path leads")
+def leading_far_echo():
+    # The first path half-way between two bins loses 3.9 dB in the rectangular window, so
+    # the echo on a whole bin is the strongest, but the windowed magnitude still ranks the
+    # first path above 3/4 of it. Both bins of the first path pass, and the farther one is q.
+    for sigma, direction, lead in ((model.SIGMA_UP, 1, 21), (model.SIGMA_DOWN, -1, 21)):
+        first = 60 + 20.5 * direction
+        ring = dechirped_tones(128, sigma, [(first, 1.0), (60, 0.75)])
+        window = model.Window(ring, 0, 128, sigma)
+        assert (window.peak, window.lead) == (60, lead), (sigma, window.peak, window.lead)
+        assert window.lead_choices == {lead}, (sigma, window.lead_choices)
+        assert window.frac_code == direction * (lead * 1024 - 512), (sigma, window.frac_code)
+        assert window.peak + window.frac_code / 1024 == first
+    # FRAC reaches 28.5 bins, which 16 signed bits hold
+    for sigma, direction in ((model.SIGMA_UP, 1), (model.SIGMA_DOWN, -1)):
+        ring = dechirped_tones(128, sigma, [(60 + 28.5 * direction, 1.0), (60, 0.75)])
+        window = model.Window(ring, 0, 128, sigma)
+        assert (window.peak, window.lead) == (60, 28), (sigma, window.peak, window.lead)
+        assert window.frac_code == direction * 29184 and 29184 < 1 << 15, window.frac_code
+
+
 @check("two paths two and three bins apart: every up and down window leads from the earlier")
 def leading_two_paths():
     length = 128
@@ -722,6 +743,124 @@ def near_paths_lead():
         assert not case.check_intent(), (number, case.check_intent())
 
 
+def echo_case(start, foff, phase, gain, turn, delay, sf=7, m=64, det_log2k=1, strict=True,
+              seed=1):
+    """One QPSK packet of one symbol over a first path of 1.0 and an echo gain e^(j 2 pi turn)
+    delay samples behind, its first preamble sample at receiver sample start, on one channel
+    with DET_LOG2K 1, CAP_K 2, CAP_THR 64 and a gap of 40 cycles."""
+    echo = gain * np.exp(2j * np.pi * turn)
+    packet = {"lead_in": int(math.floor(start)), "delay": start - math.floor(start),
+              "foff": foff, "phase": phase, "mod": "QPSK", "m": m, "nsym": 1,
+              "taps": [[0, 1.0, 0.0], [delay, echo.real, echo.imag]]}
+    spec = {"name": "echo", "build": "default", "max_cycles": 0, "sink_ready_pct": 100,
+            "seed": seed, "sf": sf, "bw": 0, "gap": 40, "tick_cycles": 40,
+            "det_log2k": det_log2k, "cap_k": 2, "cap_thr": 64, "par_thr": 160,
+            "sync_word": [16, 32], "gain": 256, "nco_freq": 0, "llr_shift": 15,
+            "amplitude": 1 << 21, "exact_channel": True, "eq_capture": False,
+            "tail": 2 * (1 << sf) + 100, "model_strict": strict, "packets": [packet]}
+    return gen_case.Case(spec)
+
+
+def received_whole(receiver, sent):
+    """The packet's only good header is the one sent, and every LLR has the sign of its bit."""
+    records = [p for p in receiver.packets if p["good"]]
+    if len(records) != 1 or records[0]["header"] != sent["header"]:
+        return False
+    values = np.concatenate(records[0]["llrs"])
+    bits = sent["bits"].reshape(-1)
+    return len(values) == len(bits) and np.array_equal((values < 0).astype(np.int64), bits) \
+        and bool(np.all(values != 0))
+
+
+def double_flavour(case):
+    plan = case.plans[0]
+    receiver = model.Receiver(plan.sf, plan.det_log2k, plan.par_thr, plan.s1, plan.s2,
+                              plan.llr_shift, cap_k=plan.cap_k, cap_thr=plan.cap_thr,
+                              precision=model.PRECISION_DOUBLE, strict=False)
+    receiver.run(case.ring)
+    return receiver
+
+
+# Start, carrier offset (bins), carrier phase (turns), echo gain, echo phase (turns) and echo
+# delay (samples) of two packets that the strongest-bin rules lost
+ECHO_PACKETS = [(297.3788, -14.8538, 0.7154, 0.7284, 0.7141, 4.4942),
+                (372.6049, 11.7600, 0.6746, 0.7516, 0.1366, 5.4034)]
+
+
+@check("two packets over a single echo that the strongest-bin rules lost are received whole")
+def echo_packets():
+    n_chips = 128
+    for number, packet in enumerate(ECHO_PACKETS):
+        case = echo_case(*packet)
+        sent = case.sent[0]
+        assert sent["header"] == 0x3040001, hex(sent["header"])
+        receiver = case.receiver
+        assert receiver.counters == {"detect": 1, "sync_fail": 0, "header_error": 0,
+                                     "packet": 1, "packet_end": 1, "capture": 0}, \
+            (number, receiver.counters)
+        assert not case.check_intent(), (number, case.check_intent())
+        assert received_whole(receiver, sent), number
+        assert received_whole(double_flavour(case), sent), number
+
+        # The echo takes BIN of a header window, but not its group
+        context = receiver.final_context
+        values = tx.header_values(sent["header"], 7)
+        peaks = []
+        for h, value in enumerate(values):
+            window = model.Window(case.ring, context["header_window"] + h * n_chips, n_chips,
+                                  model.SIGMA_UP, context["header_nu"])
+            assert window.group()[0] == value, (number, h)
+            peaks.append(window.peak)
+        assert any(((peak + 2) >> 2) % 32 != value for peak, value in zip(peaks, values)), \
+            (number, peaks)
+        if number == 0:
+            # The first aligned window takes the first path 5 bins above U, and in the second
+            # sync-word window BIN sits on the echo at s2 + r - 5 and Q at s2 + r
+            reference = context["reference_bin"]
+            assert reference == 5, reference
+            detection = receiver.detections[0]
+            window = model.Window(case.ring, detection["aligned"] + 6 * n_chips, n_chips,
+                                  model.SIGMA_UP)
+            (peak, lead_bin), _ = receiver.leading_choices(window)
+            assert (peak, lead_bin) == (32 + reference - 5, 32 + reference), (peak, lead_bin)
+
+
+ECHO_SEED = 7700
+# The spread that the OFDM windows serve at each M, and packets per M at each SF
+ECHO_SPREADS = {64: 6, 128: 13, 256: 27}
+ECHO_COUNTS = {7: 24, 8: 24, 12: 8}
+
+
+@check("single echoes of 0.5 to 0.8 within the served spread: every packet received in both "
+       "flavours at SF 7, 8 and 12")
+def random_echoes():
+    for sf, count in ECHO_COUNTS.items():
+        n_chips = 1 << sf
+        for m, spread in ECHO_SPREADS.items():
+            rng = np.random.default_rng([ECHO_SEED, sf, m])
+            received = [0, 0]
+            worst = 0.0
+            for number in range(count):
+                start = float(rng.uniform(n_chips / 2, 3 * n_chips / 2))
+                foff = float(rng.uniform(-0.24, 0.24) * n_chips)
+                packet = (start, foff, float(rng.uniform()), float(rng.uniform(0.5, 0.8)),
+                          float(rng.uniform()), float(rng.uniform(0.5, spread)))
+                case = echo_case(*packet, sf=sf, m=m, det_log2k=1 + number % 2, strict=False,
+                                 seed=ECHO_SEED + number)
+                sent = case.sent[0]
+                for flavour, receiver in enumerate((case.receiver, double_flavour(case))):
+                    if received_whole(receiver, sent):
+                        received[flavour] += 1
+                        record = [p for p in receiver.packets if p["good"]][0]
+                        worst = max(worst, abs(record["f"] - foff))
+                    else:
+                        print(f"  SF{sf} M {m} packet {number} {packet} lost in the "
+                              f"{('hardware', 'double')[flavour]} flavour")
+            print(f"  SF{sf} M {m}: received {received[0]} and {received[1]} of {count} "
+                  f"(hardware, double), worst |f error| {worst:.3f} bin")
+            assert received == [count, count], (sf, m, received)
+
+
 @check("sync-word windows are kept out of the fraction (f = 0, s1 = N/2, s2 = N/2 + 2)")
 def sync_step_bias():
     n_chips = 128
@@ -816,6 +955,172 @@ def preamble_slack_edges():
     # After 9 - K preamble windows only the sync word counts
     window = model.Window(100 * tx.up_chirp(n_chips, 1), 0, n_chips, model.SIGMA_UP)
     assert receiver.sync_step(window, sync_context(preamble=7)) == "fail"
+
+
+@check("Q = floor(BIN + FRAC + 1/2) modulo N, and both bins within 2^-8 of a half")
+def leading_bin_rounding():
+    receiver = model.Receiver(7)
+    lsb = 2.0 ** -10
+    for value, expected in ((5.5, 6), (5.5 - lsb, 5), (-0.5, 0), (-0.5 - lsb, 127),
+                            (127.5, 0), (155.25, 27), (-27.75, 100)):
+        assert receiver.leading_bin(value) == expected, (value, expected)
+    assert receiver.leading_bins(5.5 - lsb) == {5, 6}
+    assert receiver.leading_bins(5.5 + 3 * lsb) == {5, 6}
+    assert receiver.leading_bins(5.5 + 4 * lsb) == {6}
+    assert receiver.leading_bins(127.5) == {127, 0}
+    assert model.Receiver(7, strict=False).leading_bins(5.5 - lsb) == {5}
+    # The hardware flavour rounds the 2^-10 code: a tone half-way takes the upper bin
+    window = aligned_window([(5.5, 1.0)])
+    assert (window.peak, window.frac_code) == (5, 512)
+    # Bin 6 ties with the peak and reaches the same p from the other side
+    assert receiver.leading_choices(window) == ((5, 6), {(5, 5), (5, 6), (6, 5), (6, 6)})
+    # The leading offset enters Q, and a bin within 1% of the peak brings its own pair
+    window = aligned_window([(10, 1.0), (30.25, 0.9)])
+    assert window.lead == 20 and receiver.leading_choices(window) == ((10, 30), {(10, 30)})
+    window = aligned_window([(10, 1.0), (60, 0.996), (70, 0.9)])
+    nominal, pairs = receiver.leading_choices(window)
+    assert nominal == (10, 10) and pairs == {(10, 10), (60, 70)}, (nominal, pairs)
+
+
+@check("aligned windows are tested by Q, then by BIN: preamble, then the sync-word shift")
+def sync_test_order():
+    n_chips = 128
+
+    def outcome(receiver, peak, lead_bin, context):
+        return receiver.sync_outcome(context, peak, lead_bin, context["reference_bin"])
+
+    receiver = model.Receiver(7, s1=16, s2=32)
+    # Preamble by Q, also with BIN at s1 + r
+    assert outcome(receiver, 16, 1, sync_context()) == ("preamble", 1)
+    # The shift by Q before the preamble by BIN
+    assert outcome(receiver, 1, 17, sync_context()) == ("s1",)
+    # Preamble by BIN when Q passes neither, and the shift by BIN last
+    assert outcome(receiver, 2, 40, sync_context()) == ("held",)
+    assert outcome(receiver, 14, 40, sync_context()) == ("s1",)
+    assert outcome(receiver, 20, 40, sync_context()) == ("fail",)
+    # Against r = 100 both tests move with it
+    assert outcome(receiver, 97, 125, sync_context(100)) == ("held",)
+    assert outcome(receiver, 97, 113, sync_context(100)) == ("s1",)
+    # After the last preamble window neither preamble test counts
+    assert outcome(receiver, 1, 1, sync_context(preamble=7)) == ("fail",)
+    assert outcome(receiver, 1, 15, sync_context(preamble=7)) == ("s1",)
+    # The second sync-word window by Q, then by BIN
+    for peak, lead_bin, expected in ((20, 32, "down"), (30, 50, "down"), (20, 50, "fail")):
+        assert outcome(receiver, peak, lead_bin, sync_context(step=1)) == (expected,)
+
+    # Only a window taken as preamble by its Q moves r and U'
+    context = sync_context(reference=1)
+    window = aligned_window([(2, 1.0), (12, 0.9)])
+    assert receiver.sync_step(window, context) == "wait"
+    assert context["preamble"] == 1 and context["reference_bin"] == 1
+    assert context["last_preamble"] is None
+    window = aligned_window([(2, 1.0), (4.25, 0.9)])
+    assert receiver.sync_step(window, context) == "wait"
+    assert context["preamble"] == 2 and context["reference_bin"] == 4
+    assert context["last_preamble"] is window
+    # An echo five bins below the first path takes BIN in the second sync-word window
+    context = sync_context(reference=4, step=1)
+    window = aligned_window([(31, 1.0), (36, 0.9)])
+    assert (window.peak, window.lead) == (31, 5)
+    assert receiver.sync_step(window, context) == "down"
+    # With s1 = -8 a window with BIN at s1 + r and Q at r is preamble
+    receiver = model.Receiver(7, s1=n_chips - 8, s2=32)
+    window = aligned_window([(n_chips - 8, 1.0), (0, 0.9)])
+    context = sync_context()
+    assert receiver.sync_step(window, context) == "wait" and context["sync_step"] == 0
+    assert context["last_preamble"] is window
+
+
+@check("Q near a half bin is refused only where the other bin changes the outcome")
+def sync_rounding_refusals():
+    receiver = model.Receiver(7, s1=16, s2=32)
+    lsb = 2.0 ** -10
+    # Q = 3 is preamble by Q, Q = 4 only by BIN, which would leave r and U'
+    window = aligned_window([(3.5 - lsb, 1.0)])
+    try:
+        receiver.sync_step(window, sync_context())
+    except model.MarginalDecision:
+        pass
+    else:
+        raise AssertionError("no refusal at r + 3.5")
+    outcome = model.Receiver(7, strict=False).sync_step(window, sync_context())
+    assert outcome == "wait"
+    # Q = 1 or 2 are both preamble, and both are kept as r
+    context = sync_context()
+    window = aligned_window([(1.5 - lsb, 1.0)])
+    assert receiver.sync_step(window, context) == "wait"
+    assert context["reference_bin"] == 1 and context["reference_choices"] == {1, 2}
+    # Q = 4 passes against either r, Q = 5 only against r = 2
+    assert receiver.sync_step(aligned_window([(4, 1.0)]), dict(context)) == "wait"
+    try:
+        receiver.sync_step(aligned_window([(5, 1.0)]), dict(context))
+    except model.MarginalDecision:
+        pass
+    else:
+        raise AssertionError("no refusal of Q = 5 against r = 1 or 2")
+    # A leading offset within the margin of its threshold, both giving preamble by Q
+    context = sync_context()
+    window = aligned_window([(0, 1.0), (2, 0.755)])
+    assert window.lead_choices == {0, 2}, window.lead_choices
+    assert receiver.sync_step(window, context) == "wait"
+    assert context["reference_choices"] == {0, 2}, context["reference_choices"]
+
+
+@check("the first aligned window after a detection is preamble with Q from r - 3 to r + 31")
+def sync_first_window():
+    n_chips = 128
+    receiver = model.Receiver(7, s1=16, s2=32)
+
+    def outcome(peak, lead_bin, first=True, reference=0):
+        context = sync_context(reference, first=first)
+        return receiver.sync_outcome(context, peak, lead_bin, reference)
+
+    for lead_bin in (125, 0, 3, 4, 12, 20, 31):
+        assert outcome(0, lead_bin) == ("preamble", lead_bin), lead_bin
+        assert outcome(0, lead_bin, first=False)[0] == ("preamble" if lead_bin in (125, 0, 3)
+                                                        else "held"), lead_bin
+    # Outside the range it is tested like any other
+    assert outcome(8, 32) == ("fail",) and outcome(2, 32) == ("held",)
+    assert outcome(0, 124) == ("held",)
+    # Q at s1 + r is preamble only with BIN within three bins of r
+    assert outcome(2, 16) == ("preamble", 16)
+    assert outcome(4, 16) == ("s1",) and outcome(14, 16) == ("s1",)
+    assert outcome(4, 19) == ("s1",) and outcome(4, 20) == ("preamble", 20)
+    # The range wraps with r
+    assert outcome(120, 125, reference=120) == ("preamble", 125)
+    assert outcome(120, 150 % n_chips, reference=120) == ("preamble", 22)
+    assert outcome(120, 117, reference=120) == ("preamble", 117)
+
+    # Through sync_step: r and U' follow the first window, and the second is narrow again
+    context = sync_context(first=True)
+    window = aligned_window([(0, 1.0), (20, 0.9)])
+    assert receiver.sync_step(window, context) == "wait"
+    assert context["reference_bin"] == 20 and context["last_preamble"] is window
+    assert not context["first_window"]
+    window = aligned_window([(20, 1.0), (40, 0.9)])
+    assert receiver.sync_step(window, context) == "wait"
+    assert context["reference_bin"] == 20 and context["preamble"] == 2
+    # Detection and capture both open with the wider test
+    run = [model.Window(100 * tx.up_chirp(n_chips, 3), 0, n_chips, model.SIGMA_UP)]
+    receiver.detections = []
+    for captured in (False, True):
+        context = receiver.acquire(run, 0, 3.0, 2, captured)
+        assert context["first_window"] and context["reference_choices"] == {0}
+
+    # Near the edges of the range the strict model refuses
+    lsb = 2.0 ** -10
+    for tones, refused in (([(4, 1.0), (31.5 - lsb, 1.2)], True),
+                           ([(4, 1.0), (31.25, 1.2)], False),
+                           ([(125 - 0.5 + lsb, 1.0)], True),
+                           ([(125.25, 1.0)], False)):
+        window = aligned_window(tones)
+        context = sync_context(first=True)
+        try:
+            outcome = receiver.sync_step(window, context)
+        except model.MarginalDecision:
+            assert refused, tones
+        else:
+            assert not refused and outcome == "wait" and context["preamble"] == 1, tones
 
 
 @check("f = +N/4 and -N/4 resolve with the edge rule")
@@ -934,6 +1239,92 @@ def double_accuracy():
         boundary = lead_in + 12 * n_chips + delay
         assert abs(packets[0]["header_boundary"] - boundary) < 0.001, \
             (foff, delay, packets[0]["header_boundary"] - boundary)
+
+
+@check("header windows remove g = U' - T_c, and f and t' follow from F_U + g and F_D")
+def header_offset_solution():
+    n_chips = 128
+    rng = np.random.default_rng(43)
+    for foff in (-32.0, -31.3, -17.6, -4.5, 0.2, 9.75, 23.1, 31.6, 32.0):
+        for delay in (0.0, 0.3, 0.5, 0.85):
+            lead_in = int(rng.integers(64, 192))
+            ring = exact_chirp_packet(7, foff, delay, lead_in, rng)
+            boundary = lead_in + 12 * n_chips + delay
+            for precision in (model.PRECISION_HARDWARE, model.PRECISION_DOUBLE):
+                what = (foff, delay, precision)
+                receiver = model.Receiver(7, precision=precision, strict=False)
+                receiver.run(ring)
+                records = [p for p in receiver.packets if p["good"]]
+                assert len(records) == 1, what
+                record = records[0]
+                context = receiver.final_context
+                whole = context["t_whole"]
+                offset = receiver.aligned_peak(context) - whole
+                g = context["header_offset"]
+                if precision == model.PRECISION_HARDWARE:
+                    # Rounded half up to 2^-8 bin, and the word is that code shifted by 24 - SF
+                    code = math.floor(offset * 256 + 0.5)
+                    assert g * 256 == code, what
+                    assert context["header_nu"] == (-code << 17) % (1 << 32), what
+                else:
+                    assert g == offset, what
+                    assert context["header_nu"] == round(-g * 2 ** 32 / n_chips) % (1 << 32)
+                # F_U sits near 0 whatever the timing fraction, off by the error of U', which
+                # the phase step in the aligned windows makes about half a bin near B/4
+                f_up = model.signed_mod(context["padding_peak"], n_chips)
+                assert abs(f_up) < 0.6, (what, f_up)
+                # F_D is taken nearest f_c - (t_c - T_c) - c modulo N
+                c = context["c"]
+                target = context["f_coarse"] - (context["t_coarse"] - whole) - c
+                f_down = context["fine_down"]
+                f_down += n_chips * round((target - f_down) / n_chips)
+                f = (f_up + g + f_down + c) / 2
+                if precision == model.PRECISION_HARDWARE:
+                    f = math.floor(f * 2048) / 2048
+                assert abs(record["f"] - f) < 1e-9, what
+                assert abs(record["t_prime"] - (whole + f_up + g - f)) < 1e-9, what
+                # The specification's 0.001 bin for the double flavour, one report LSB for F
+                # and T of the hardware flavour
+                t_sent = model.signed_mod(-(lead_in + delay), n_chips)
+                if precision == model.PRECISION_DOUBLE:
+                    assert abs(record["f"] - foff) < 0.001, (what, record["f"])
+                    assert abs(record["header_boundary"] - boundary) < 0.001, what
+                    assert abs(model.signed_mod(record["t"] - t_sent, n_chips)) < 0.001, what
+                else:
+                    assert abs(record["f_report"] / 256 - foff) <= 2 ** -8, (what, record["f"])
+                    assert abs(record["header_boundary"] - boundary) <= 2 ** -8, what
+                    t_error = model.signed_mod(record["t_report"] / 256 - t_sent, n_chips)
+                    assert abs(t_error) <= 2 ** -8, (what, t_error)
+
+
+@check("g within 2^-10 bin of a half of 2^-8 brings the other rounding, and the strict model "
+       "compares its decisions")
+def header_offset_rounding():
+    receiver = model.Receiver(7)
+    lsb = 2.0 ** -10
+    for value, offset, others in ((3 + 2 * lsb, 3 + 4 * lsb, [3.0]),
+                                  (3 + lsb, 3.0, [3 + 4 * lsb]),
+                                  (3 + 3 * lsb, 3 + 4 * lsb, []), (3.0, 3.0, []),
+                                  (-2 * lsb, 0.0, [-4 * lsb]), (-3 * lsb, -4 * lsb, [0.0])):
+        assert receiver.header_offset(value) == offset, value
+        assert receiver.header_offset_others(value) == others, value
+    assert model.Receiver(7, strict=False).header_offset_others(3 + 2 * lsb) == []
+    double = model.Receiver(7, precision=model.PRECISION_DOUBLE)
+    assert double.header_offset(3 + lsb / 3) == 3 + lsb / 3
+    assert double.header_offset_others(3 + 2 * lsb) == []
+    # A packet whose g sits at a half: the other g is carried to the header windows, and the
+    # solution with it stays within 2^-8
+    checked = 0
+    for seed in range(40):
+        rng = np.random.default_rng(seed)
+        case = single_packet(7, float(rng.uniform(-20, 20)), int(rng.integers(100, 300)),
+                             seed=seed, delay=float(rng.uniform()))
+        context = case.receiver.final_context
+        if context["header_offset_others"]:
+            checked += 1
+            assert len(context["header_nu_others"]) == 1
+            assert not case.check_intent(), case.check_intent()
+    assert checked >= 10, checked
 
 
 @check("capture of a stronger preamble with fractional f and timing")
