@@ -5,7 +5,7 @@ MODEL_BUILD ?= $(BUILD_ROOT)/model
 MODEL_CASES := $(filter-out dv/tests/cases/tb_%.json,$(wildcard dv/tests/cases/*.json))
 MODEL_SOURCES := $(wildcard $(MODEL_DIR)/*.py)
 
-.PHONY: test-model model-cases chain-bound
+.PHONY: test-model model-cases chain-bound lead-study
 
 test-model:
 	mkdir -p $(MODEL_BUILD)
@@ -15,6 +15,11 @@ model-cases: $(patsubst dv/tests/cases/%.json,$(MODEL_BUILD)/cases/%/stim.txt,$(
 
 $(MODEL_BUILD)/cases/%/stim.txt: dv/tests/cases/%.json $(MODEL_SOURCES)
 	python3 $(MODEL_DIR)/gen_case.py $< $(@D)
+
+# Leading offsets, losses and wide f errors of single-path packets at SF7 near the 90%
+# detection point, in the double flavour
+lead-study:
+	python3 $(MODEL_DIR)/test_model.py --lead-study -5.5 -5.07 --packets 600 --jobs 2
 
 # Scheduler bounds over the chains of a packet (specification, Start bound)
 chain-bound:

@@ -2088,11 +2088,101 @@ def case_check(path):
     return run
 
 
+# Leading offsets at low SNR, for the figures of the specification (not part of the run)
+
+LEAD_STUDY_SEED = 9100
+
+
+def lead_study_packet(arguments):
+    """Outcome of one single-path packet at SF7 in the double flavour: the leading offsets
+    of its aligned windows (preamble chirps apart), detection, loss and the error of f."""
+    snr_db, number = arguments
+    sf = 7
+    n_chips = 1 << sf
+    # Every SNR draws the same packets and noise
+    rng = np.random.default_rng([LEAD_STUDY_SEED, number])
+    foff = float(rng.uniform(-4, 4))
+    delay = float(rng.uniform())
+    lead_in = int(rng.integers(n_chips // 2, 3 * n_chips // 2))
+    bits = tx.random_payload(rng, 64, tx.MOD_BPSK, 1)
+    wave, header = tx.packet(sf, 16, 32, tx.MOD_BPSK, 64, bits)
+    wave = channel.resample(wave, delay)
+    wave = channel.frequency_offset(wave, foff, n_chips, phase=rng.uniform())
+    stream = np.zeros(lead_in + len(wave) + 3 * n_chips, dtype=np.complex128)
+    stream[lead_in:lead_in + len(wave)] = wave
+    stream += channel.awgn(rng, len(stream), channel.noise_power(1.0, snr_db))
+    # Signal and noise together near a quarter of full scale, as in the detection runs
+    amplitude = int((1 << 21) / math.sqrt(1 + 10.0 ** (-snr_db / 10)))
+    x_i, x_q = channel.to_int24(stream, amplitude)
+    y_i, y_q, _ = model.ingest(x_i, x_q)
+    ring = y_i.astype(np.float64) + 1j * y_q.astype(np.float64)
+
+    start = lead_in + delay
+    leads = []
+    receiver = model.Receiver(sf, gen_case.DET_LOG2K, precision=model.PRECISION_DOUBLE,
+                              strict=False)
+    sync_step = receiver.sync_step
+
+    def recorded(window, context):
+        chirp = int(round((window.start - start) / n_chips))
+        leads.append((chirp, window.lead))
+        return sync_step(window, context)
+
+    receiver.sync_step = recorded
+    receiver.run(ring)
+    good = [p for p in receiver.packets if p["good"] and p["header"] == header]
+    return {"leads": leads, "detected": receiver.counters["detect"] > 0,
+            "sync_fail": receiver.counters["sync_fail"] > 0,
+            "header_error": receiver.counters["header_error"] > 0,
+            "received": bool(good), "f_error": good[0]["f"] - foff if good else None}
+
+
+def lead_study(snrs, packets, jobs):
+    import concurrent.futures
+    for snr_db in snrs:
+        with concurrent.futures.ProcessPoolExecutor(jobs) as pool:
+            outcomes = list(pool.map(lead_study_packet,
+                                     [(snr_db, number) for number in range(packets)],
+                                     chunksize=8))
+        # Aligned windows by the chirp they start on: preamble 0 to 7, sync word 8 and 9
+        places = (("aligned windows", lambda chirp: True),
+                  ("on preamble chirps", lambda chirp: 0 <= chirp <= 7),
+                  ("on sync-word chirps", lambda chirp: chirp in (8, 9)),
+                  ("elsewhere", lambda chirp: not 0 <= chirp <= 9))
+        for name, place in places:
+            leads = [lead for outcome in outcomes for chirp, lead in outcome["leads"]
+                     if place(chirp)]
+            near = sum(1 for lead in leads if lead in (2, 3))
+            far = sum(1 for lead in leads if lead >= 4)
+            print(f"SF7 {snr_db} dB, {name}: {len(leads)}, l = 2 or 3 in {near}, "
+                  f"l >= 4 in {far}")
+        detected = [o for o in outcomes if o["detected"]]
+        lost = [o for o in detected if not o["received"]]
+        wide = [o for o in outcomes if o["received"] and abs(o["f_error"]) > 0.5]
+        print(f"SF7 {snr_db} dB, packets: {packets} sent, {len(detected)} detected, "
+              f"{packets - len(detected)} not detected, {len(lost)} lost after detection "
+              f"({sum(o['sync_fail'] for o in lost)} with a sync failure, "
+              f"{sum(o['header_error'] for o in lost)} with a header error), "
+              f"{len(detected) - len(lost)} received, {len(wide)} with |f error| > 0.5 bin")
+        errors = [o["f_error"] for o in outcomes if o["received"] and abs(o["f_error"]) <= 0.5]
+        if errors:
+            print(f"SF7 {snr_db} dB, f error of the other received packets: RMS "
+                  f"{math.sqrt(np.mean(np.square(errors))):.4f} bin")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build/model", help="folder for the log")
     parser.add_argument("--only", help="run only the checks whose name contains this")
+    parser.add_argument("--lead-study", type=float, nargs="+", metavar="SNR",
+                        help="instead of the checks, count leading offsets and losses of "
+                        "single-path packets at SF7 at these SNRs (dB)")
+    parser.add_argument("--packets", type=int, default=600, help="packets per SNR of the study")
+    parser.add_argument("--jobs", type=int, default=2, help="processes of the study")
     args = parser.parse_args()
+    if args.lead_study:
+        lead_study(args.lead_study, args.packets, args.jobs)
+        return 0
     if not __debug__:
         print("0 passed, 1 failed: assertions are disabled (python -O)")
         return 1
