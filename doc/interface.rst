@@ -337,14 +337,14 @@ Channel registers, at ``0x400 + 0x80 c``:
      - [11:0] S1, [27:16] S2, in bins modulo N, each more than six bins
        from 0 (specification, Sync word). A shift closer to 0 is taken as
        written, and because the preamble test comes first, a sync-word window
-       that peaks within three bins of r counts as preamble.
+       whose leading bin lies within three bins of r counts as preamble.
    * - 0x08
      - CH_THRESHOLD
      - RW
      - 0x004000A0
      - [11:0] PAR_THR, Q8.4, read when the peak unit starts on each window
-       and acting from then on; [27:16] CAP_THR, Q8.4, values below 72 (4.5,
-       which includes the reset value) act as 72 and read back as written
+       and acting from then on; [27:16] CAP_THR, Q8.4, values below 88 (5.5,
+       which includes the reset value) act as 88 and read back as written
    * - 0x0C
      - CH_NCO_FREQ
      - RW
