@@ -35,19 +35,24 @@ results = []
 # The earlier path of 0.7, six samples ahead of the strongest, sits near the leading test's
 # threshold, so Q jumps by six bins between aligned windows
 EARLY_PATH_TOGGLES = ("the earlier path of 0.7 six samples ahead passes the leading test in "
-                      "some aligned windows and not in others, so Q jumps six bins from r")
+                      "some aligned windows and not in others, and within 1% of its threshold "
+                      "in one, so r and U' may or may not follow it")
 KNOWN_ISSUES = {
-    "header windows of value 0 stay more than 1 dB below the CAP_THR floor of 4.5":
-        ("with g removed a header window of value 0 sits on a bin centre and reaches 4.16 "
-         "times the reference at f 29.5 and 0.5 sample, 0.34 dB below the floor",
+    "header GROUP of a clean symbol with U' off by up to 1.5 bins either way is its value, "
+    "outside the 1% margin":
+        ("groups share bins 4v + 1 and 4v + 2 with group v + 1, so a clean peak 1 or 1.5 "
+         "bins above 4v ties between the two groups and from 0.75 to 1.5 bins the other group "
+         "has 0.90 to 1.0 of the sum, which the header drift of the SF12 +20 ppm cases reaches",
          "AssertionError"),
-    "case evm_weak_late_m64.json":
-        ("refused by the strict model: the header windows of channel 3 (f 5.5, 0.5 sample) "
-         "reach 4.47 times the reference, within 1% of the CAP_THR floor of 4.5",
-         "MarginalDecision: capture power"),
+    "header windows of value 0 stay more than 1 dB below the CAP_THR floor of 5.5":
+        ("over the exact channel a header window of value 0 reaches 4.49 times the reference "
+         "at f 29.5, 0.5 sample and lead-in 93, 0.88 dB below the floor",
+         "AssertionError"),
     "case evm_sf12_m64_early_m20.json":
-        (f"refused by the strict model, and lost at the sync word in both flavours: "
-         f"{EARLY_PATH_TOGGLES}", "MarginalDecision: sync test"),
+        (f"refused by the strict model: {EARLY_PATH_TOGGLES}. Where U' follows it, as in "
+         f"both flavours here, the header windows sit on the earlier path and the later path "
+         f"of 1.0 takes GROUP, so the header is lost. With l = 0 in the first aligned window "
+         f"the packet is received", "MarginalDecision: sync test"),
     "case evm_sf12_m64_early_p20.json":
         (f"refused by the strict model, received without it: {EARLY_PATH_TOGGLES}",
          "MarginalDecision: sync test"),
@@ -337,7 +342,7 @@ def dechirp_peak():
         assert model.Window(ring, 0, n_chips, model.SIGMA_DOWN).peak == 0
 
 
-@check("header GROUP: five-bin sums, lowest v on a tie, wrap across bin 0, shared bins")
+@check("header GROUP: six-bin sums, lowest v on a tie, wrap across bin 0, shared bins")
 def header_groups():
     def power(values, length=128):
         bins = np.zeros(length)
@@ -345,29 +350,72 @@ def header_groups():
             bins[k % length] = value
         return bins
 
-    # Bins 4v - 2 to 4v + 2 count for v, and 4v - 2 for v - 1 as well
-    for k, group in ((38, 9), (39, 10), (40, 10), (41, 10), (43, 11), (125, 31), (127, 0),
-                     (1, 0)):
+    # Bins 4v - 3 to 4v + 2 count for v, so 4v + 1 and 4v + 2 count for v + 1 as well
+    for k, group in ((36, 9), (37, 9), (38, 9), (39, 10), (40, 10), (41, 10), (42, 10),
+                     (43, 11), (124, 31), (125, 0), (126, 0), (127, 0), (0, 0), (1, 0)):
         assert model.header_group(power({k: 1.0}))[0] == group, (k, group)
-    # A bin two from 4v is shared, and the group with the rest of the path wins
+    assert model.header_group(power({41: 1.0}), 0.01) == (10, {10, 11})
+    assert model.header_group(power({125: 1.0}), 0.01) == (0, {0, 31})
+    assert model.header_group(power({40: 1.0}), 0.01) == (10, {10})
+    assert model.header_group(power({39: 1.0}), 0.01) == (10, {10})
+
+    # A shared bin goes with the group that holds the rest of the path
     assert model.header_group(power({42: 1.0, 43: 0.5}))[0] == 11
-    assert model.header_group(power({42: 1.0, 41: 0.5}))[0] == 10
-    # Alone it ties, and the lower v wins, also across the wrap (group 0 against 31)
-    assert model.header_group(power({42: 1.0}), 0.01) == (10, {10, 11})
-    assert model.header_group(power({126: 1.0}), 0.01) == (0, {0, 31})
-    assert model.header_group(power({126: 1.0, 125: 0.01}))[0] == 31
-    # Bins N - 2 and 2 both count for group 0
-    assert model.header_group(power({126: 0.4, 2: 0.4, 64: 0.7}))[0] == 0
+    assert model.header_group(power({42: 1.0, 40: 0.5}))[0] == 10
+    assert model.header_group(power({41: 1.0, 39: 0.5}))[0] == 10
+    assert model.header_group(power({126: 1.0, 124: 0.01}))[0] == 31
+    assert model.header_group(power({126: 1.0, 3: 0.01}))[0] == 0
+
+    # A later path two samples behind a split leading path reaches 4v - 3, which five bins
+    # from 4v - 2 would have left to v - 1
+    later = power({37: 0.6, 38: 0.1, 41: 0.3, 42: 0.25})
+    assert model.header_group(later)[0] == 10
+    assert sum(later[34:39]) > sum(later[38:43])
+
+    # Bins N - 3 and 2 both count for group 0
+    assert model.header_group(power({125: 0.4, 2: 0.4, 64: 0.7}))[0] == 0
+
     # Equal sums: the lower v, and both within the margin
     assert model.header_group(power({8: 1.0, 70: 0.5, 71: 0.5}), 0.01) == (2, {2, 18})
+
     # A sum within 1% of the largest is close, one 2% below is not
     assert model.header_group(power({8: 1.0, 40: 0.991}), 0.01) == (2, {2, 10})
     assert model.header_group(power({8: 1.0, 40: 0.98}), 0.01) == (2, {2})
+
     # An echo of 0.8 on a whole bin beats a first path split over two bins, its group does not
     split = power({40: 0.42, 41: 0.42, 39: 0.05, 42: 0.05, 52: 0.64})
     assert int(np.argmax(split)) == 52 and model.header_group(split)[0] == 10
-    # N = 4096 at SF 12: 1024 groups, the last one at 4092 also takes bin 4094
-    assert model.header_group(power({4094: 1.0, 4093: 0.1}, 4096))[0] == 1023
+
+    # N = 4096 at SF 12: 1024 groups, the last one at 4092 from 4089 to 4094, shared with
+    # group 0 at 4093 and 4094
+    assert model.header_group(power({4094: 1.0, 4089: 0.1}, 4096))[0] == 1023
+    assert model.header_group(power({4094: 1.0, 2: 0.1}, 4096))[0] == 0
+    assert model.header_group(power({4093: 1.0}, 4096), 0.01) == (0, {0, 1023})
+
+    # Against the sums written out bin by bin
+    rng = np.random.default_rng(34)
+    for length in (128, 512, 4096):
+        for _ in range(20):
+            values = rng.exponential(size=length)
+            sums = [sum(values[(4 * v + offset) % length] for offset in range(-3, 3))
+                    for v in range(length // 4)]
+            assert model.header_group(values)[0] == int(np.argmax(sums)), length
+
+
+@check("header GROUP of a clean symbol with U' off by up to 1.5 bins either way is its value, "
+       "outside the 1% margin")
+def header_group_offsets():
+    for sf in (7, 12):
+        n_chips = 1 << sf
+        k = np.arange(n_chips)
+        ties = []
+        for offset in np.arange(-1.5, 1.51, 0.25):
+            for value in (0, 5, n_chips // 4 - 1):
+                tone = np.exp(2j * np.pi * (4 * value + offset) * k / n_chips)
+                power = np.abs(np.fft.fft(tone)) ** 2
+                if model.header_group(power, model.MARGIN) != (value, {value}):
+                    ties.append((float(offset), value))
+        assert not ties, (sf, ties)
 
 
 @check("a peak wrapping across bin 0 averages correctly")
@@ -825,6 +873,72 @@ def echo_packets():
             assert (peak, lead_bin) == (32 + reference - 5, 32 + reference), (peak, lead_bin)
 
 
+# An echo of 0.8 at 9.5 samples that the search windows followed, and an echo of 0.68 at 13.4
+# samples whose first aligned window peaks within three bins of s1 (start, carrier offset,
+# carrier phase, echo gain, echo phase, echo delay)
+NINE_SAMPLE_ECHO = (146.4977, -18.9647, 0.9210, 0.8, 0.9777, 9.5)
+NEAR_S1_ECHO = (85.5737, 15.7389, 0.8821, 0.6765, 0.8896, 13.4364)
+
+
+def sync_trace(receiver):
+    """Record (BIN, Q, r before, sync-word step before, outcome) of every aligned window."""
+    trace = []
+    step = receiver.sync_step
+
+    def recorded(window, context):
+        (peak, lead_bin), _ = receiver.leading_choices(window)
+        before = (context["reference_bin"], context["sync_step"])
+        outcome = step(window, context)
+        trace.append((peak, lead_bin) + before + (outcome,))
+        return outcome
+
+    receiver.sync_step = recorded
+    return trace
+
+
+@check("an echo of 0.8 at 9.5 samples with the grid on the echo: the second sync-word window "
+       "passes by BIN at s2 while Q sits on the echo")
+def echo_sync_word_by_bin():
+    for det_log2k in (1, 2):
+        case = echo_case(*NINE_SAMPLE_ECHO, m=128, det_log2k=det_log2k)
+        sent = case.sent[0]
+        assert received_whole(case.receiver, sent), det_log2k
+        assert not case.check_intent(), case.check_intent()
+        assert received_whole(double_flavour(case), sent), det_log2k
+
+        plan = case.plans[0]
+        receiver = model.Receiver(plan.sf, plan.det_log2k, plan.par_thr, plan.s1, plan.s2,
+                                  plan.llr_shift, cap_k=plan.cap_k, cap_thr=plan.cap_thr)
+        trace = sync_trace(receiver)
+        receiver.run(case.ring)
+        # The first path leads ten bins above the echo that U followed, so r = 10
+        assert all(entry[:3] == (0, 10, 10) for entry in trace[1:-2]), trace
+        peak, lead_bin, reference, step, outcome = trace[-1]
+        assert (peak, lead_bin, reference, step, outcome) == (32, 32, 10, 1, "down"), trace
+        # BIN at s2 + r, as tested before, would have failed
+        assert not receiver.within(peak, 32 + reference, model.SYNC_SLACK)
+
+
+@check("a first aligned window at s1 with BIN away from 0 is held as the sync word, and the "
+       "next one at the same Q makes both preamble")
+def echo_first_window_near_s1():
+    case = echo_case(*NEAR_S1_ECHO, m=256, seed=ECHO_SEED + 20)
+    sent = case.sent[0]
+    assert received_whole(case.receiver, sent)
+    assert not case.check_intent(), case.check_intent()
+    assert received_whole(double_flavour(case), sent)
+
+    plan = case.plans[0]
+    receiver = model.Receiver(plan.sf, plan.det_log2k, plan.par_thr, plan.s1, plan.s2,
+                              plan.llr_shift, cap_k=plan.cap_k, cap_thr=plan.cap_thr)
+    trace = sync_trace(receiver)
+    receiver.run(case.ring)
+    assert trace[0] == (13, 13, 0, 0, "wait") and trace[1][:4] == (13, 13, 0, 1), trace
+    assert all(entry[2:4] == (13, 0) for entry in trace[2:-1]), trace
+    assert trace[-1][2:] == (13, 1, "down"), trace
+    assert receiver.counters["sync_fail"] == 0
+
+
 ECHO_SEED = 7700
 # The spread that the OFDM windows serve at each M, and packets per M at each SF
 ECHO_SPREADS = {64: 6, 128: 13, 256: 27}
@@ -906,7 +1020,7 @@ def sync_context(reference=0, preamble=0, limit=7, first=False, step=0):
     windows so far and the sync-word step given."""
     return {"reference_bin": reference, "reference_choices": {reference}, "first_window": first,
             "sync_step": step, "preamble": preamble, "preamble_limit": limit,
-            "last_preamble": None}
+            "last_preamble": None, "provisional": None}
 
 
 def aligned_window(tones, n_chips=128):
@@ -937,11 +1051,12 @@ def sync_word_near_zero():
         assert context["reference_bin"] == peak and context["sync_step"] == 0, s1
 
 
-@check("aligned windows within three bins of r are preamble, at four they are not")
+@check("aligned windows with Q within three bins of r or BIN within three of 0 are preamble, "
+       "at four they are not")
 def preamble_slack_edges():
     n_chips = 128
     receiver = model.Receiver(7, s1=16, s2=32)
-    for reference in (0, 2, 126):
+    for reference in (0, 2, 126, 60):
         for offset in (3, -3, 4, -4, 0):
             peak = (reference + offset) % n_chips
             window = model.Window(100 * tx.up_chirp(n_chips, peak), 0, n_chips, model.SIGMA_UP)
@@ -950,11 +1065,24 @@ def preamble_slack_edges():
             if abs(offset) <= 3:
                 assert outcome == "wait" and context["preamble"] == 1, (reference, offset)
                 assert context["reference_bin"] == peak and context["sync_step"] == 0
+                assert context["last_preamble"] is window
+            elif abs(model.signed_mod(peak, n_chips)) <= 3:
+                # Four from r but within three of 0: preamble by BIN, r and U' stay
+                assert outcome == "wait" and context["preamble"] == 1, (reference, offset)
+                assert context["reference_bin"] == reference
+                assert context["last_preamble"] is None
             else:
                 assert outcome == "fail", (reference, offset, outcome)
+
+    # BIN against 0 passes within three bins and fails at four, whatever r
+    for peak, expected in ((3, "wait"), (125, "wait"), (4, "fail"), (124, "fail")):
+        window = model.Window(100 * tx.up_chirp(n_chips, peak), 0, n_chips, model.SIGMA_UP)
+        assert receiver.sync_step(window, sync_context(60)) == expected, peak
+
     # After 9 - K preamble windows only the sync word counts
     window = model.Window(100 * tx.up_chirp(n_chips, 1), 0, n_chips, model.SIGMA_UP)
     assert receiver.sync_step(window, sync_context(preamble=7)) == "fail"
+    assert receiver.sync_step(window, sync_context(preamble=6)) == "wait"
 
 
 @check("Q = floor(BIN + FRAC + 1/2) modulo N, and both bins within 2^-8 of a half")
@@ -982,7 +1110,7 @@ def leading_bin_rounding():
     assert nominal == (10, 10) and pairs == {(10, 10), (60, 70)}, (nominal, pairs)
 
 
-@check("aligned windows are tested by Q, then by BIN: preamble, then the sync-word shift")
+@check("aligned windows are tested by Q against r and s + r, then by BIN against 0 and s")
 def sync_test_order():
     n_chips = 128
 
@@ -990,23 +1118,35 @@ def sync_test_order():
         return receiver.sync_outcome(context, peak, lead_bin, context["reference_bin"])
 
     receiver = model.Receiver(7, s1=16, s2=32)
-    # Preamble by Q, also with BIN at s1 + r
+    # Preamble by Q, also with BIN at s1
     assert outcome(receiver, 16, 1, sync_context()) == ("preamble", 1)
-    # The shift by Q before the preamble by BIN
+    # The sync word by Q before the preamble by BIN
     assert outcome(receiver, 1, 17, sync_context()) == ("s1",)
-    # Preamble by BIN when Q passes neither, and the shift by BIN last
+    # Preamble by BIN when Q passes neither, and the sync word by BIN last
     assert outcome(receiver, 2, 40, sync_context()) == ("held",)
     assert outcome(receiver, 14, 40, sync_context()) == ("s1",)
     assert outcome(receiver, 20, 40, sync_context()) == ("fail",)
-    # Against r = 100 both tests move with it
-    assert outcome(receiver, 97, 125, sync_context(100)) == ("held",)
-    assert outcome(receiver, 97, 113, sync_context(100)) == ("s1",)
+
+    # Against r = 100 the tests by Q move with r, those by BIN stay at 0 and s1
+    assert outcome(receiver, 50, 98, sync_context(100)) == ("preamble", 98)
+    assert outcome(receiver, 50, 113, sync_context(100)) == ("s1",)
+    assert outcome(receiver, 2, 125, sync_context(100)) == ("held",)
+    assert outcome(receiver, 17, 60, sync_context(100)) == ("s1",)
+    assert outcome(receiver, 97, 60, sync_context(100)) == ("fail",)
+    assert outcome(receiver, 116, 60, sync_context(100)) == ("fail",)
+
     # After the last preamble window neither preamble test counts
     assert outcome(receiver, 1, 1, sync_context(preamble=7)) == ("fail",)
     assert outcome(receiver, 1, 15, sync_context(preamble=7)) == ("s1",)
-    # The second sync-word window by Q, then by BIN
+    assert outcome(receiver, 15, 1, sync_context(preamble=7)) == ("s1",)
+
+    # The second sync-word window by Q against s2 + r, then by BIN against s2
     for peak, lead_bin, expected in ((20, 32, "down"), (30, 50, "down"), (20, 50, "fail")):
         assert outcome(receiver, peak, lead_bin, sync_context(step=1)) == (expected,)
+    for peak, lead_bin, expected in ((20, 35, "down"), (34, 90, "down"), (35, 90, "down"),
+                                     (36, 91, "fail"), (39, 50, "fail")):
+        assert outcome(receiver, peak, lead_bin, sync_context(4, step=1)) == (expected,), \
+            (peak, lead_bin)
 
     # Only a window taken as preamble by its Q moves r and U'
     context = sync_context(reference=1)
@@ -1018,12 +1158,23 @@ def sync_test_order():
     assert receiver.sync_step(window, context) == "wait"
     assert context["preamble"] == 2 and context["reference_bin"] == 4
     assert context["last_preamble"] is window
+    # BIN on the path that U followed is preamble, also with r moved by the leading path
+    window = aligned_window([(0, 1.0), (30, 0.9)])
+    assert receiver.sync_step(window, context) == "wait"
+    assert context["preamble"] == 3 and context["reference_bin"] == 4
+
     # An echo five bins below the first path takes BIN in the second sync-word window
     context = sync_context(reference=4, step=1)
     window = aligned_window([(31, 1.0), (36, 0.9)])
     assert (window.peak, window.lead) == (31, 5)
     assert receiver.sync_step(window, context) == "down"
-    # With s1 = -8 a window with BIN at s1 + r and Q at r is preamble
+    # A split first path leaves Q on the echo at s2, and BIN there passes
+    context = sync_context(reference=10, step=1)
+    window = aligned_window([(32, 1.0), (41.5, 0.6), (42.5, 0.6)])
+    assert window.peak == 32 and window.lead == 0
+    assert receiver.sync_step(window, context) == "down"
+
+    # With s1 = -8 a window with BIN at s1 and Q at r is preamble
     receiver = model.Receiver(7, s1=n_chips - 8, s2=32)
     window = aligned_window([(n_chips - 8, 1.0), (0, 0.9)])
     context = sync_context()
@@ -1066,7 +1217,8 @@ def sync_rounding_refusals():
     assert context["reference_choices"] == {0, 2}, context["reference_choices"]
 
 
-@check("the first aligned window after a detection is preamble with Q from r - 3 to r + 31")
+@check("the first aligned window after a detection is preamble with Q from r - 3 to r + 31, "
+       "or at s1 + r with BIN away from 0 the first sync-word window for now")
 def sync_first_window():
     n_chips = 128
     receiver = model.Receiver(7, s1=16, s2=32)
@@ -1079,17 +1231,40 @@ def sync_first_window():
         assert outcome(0, lead_bin) == ("preamble", lead_bin), lead_bin
         assert outcome(0, lead_bin, first=False)[0] == ("preamble" if lead_bin in (125, 0, 3)
                                                         else "held"), lead_bin
+    assert outcome(8, 31) == ("preamble", 31) and outcome(100, 125) == ("preamble", 125)
     # Outside the range it is tested like any other
     assert outcome(8, 32) == ("fail",) and outcome(2, 32) == ("held",)
-    assert outcome(0, 124) == ("held",)
-    # Q at s1 + r is preamble only with BIN within three bins of r
-    assert outcome(2, 16) == ("preamble", 16)
-    assert outcome(4, 16) == ("s1",) and outcome(14, 16) == ("s1",)
-    assert outcome(4, 19) == ("s1",) and outcome(4, 20) == ("preamble", 20)
+    assert outcome(0, 124) == ("held",) and outcome(17, 40) == ("s1",)
+
+    # Q within three of s1 + r: preamble with BIN within three of 0, else for now s1
+    assert outcome(2, 16) == ("preamble", 16) and outcome(125, 13) == ("preamble", 13)
+    for peak, lead_bin in ((4, 16), (14, 16), (124, 16), (4, 19), (4, 13), (60, 17)):
+        assert outcome(peak, lead_bin) == ("provisional", lead_bin), (peak, lead_bin)
+    assert outcome(4, 20) == ("preamble", 20) and outcome(4, 12) == ("preamble", 12)
     # The range wraps with r
     assert outcome(120, 125, reference=120) == ("preamble", 125)
     assert outcome(120, 150 % n_chips, reference=120) == ("preamble", 22)
     assert outcome(120, 117, reference=120) == ("preamble", 117)
+    assert outcome(120, 137 % n_chips, reference=120) == ("provisional", 9)
+    # A sync word beyond the range is provisional as well
+    far = model.Receiver(7, s1=64, s2=32)
+    context = sync_context(first=True)
+    assert far.sync_outcome(context, 70, 65, 0) == ("provisional", 65)
+    assert far.sync_outcome(context, 2, 65, 0) == ("s1",)
+
+    # The next window: s2 by Q or BIN first, then Q within three of the kept Q
+    def second(peak, lead_bin, kept, reference=0):
+        context = sync_context(reference, step=1)
+        return receiver.sync_outcome(context, peak, lead_bin, reference, kept)
+
+    assert second(4, 32, 16) == ("down",) and second(32, 90, 16) == ("down",)
+    assert second(4, 35, 16) == ("down",) and second(29, 90, 16) == ("down",)
+    for lead_bin in (13, 16, 19):
+        assert second(4, lead_bin, 16) == ("both", lead_bin), lead_bin
+    for lead_bin in (12, 20):
+        assert second(4, lead_bin, 16) == ("fail",), lead_bin
+    # BIN at 0 alone does not make it preamble
+    assert second(0, 40, 16) == ("fail",) and second(0, 0, 16) == ("fail",)
 
     # Through sync_step: r and U' follow the first window, and the second is narrow again
     context = sync_context(first=True)
@@ -1097,30 +1272,71 @@ def sync_first_window():
     assert receiver.sync_step(window, context) == "wait"
     assert context["reference_bin"] == 20 and context["last_preamble"] is window
     assert not context["first_window"]
-    window = aligned_window([(20, 1.0), (40, 0.9)])
+    window = aligned_window([(0, 1.0), (40, 0.9)])
     assert receiver.sync_step(window, context) == "wait"
     assert context["reference_bin"] == 20 and context["preamble"] == 2
+    window = aligned_window([(20, 1.0), (40, 0.9)])
+    assert receiver.sync_step(window, context) == "fail"
+
+    # A provisional first window followed by s2 goes on to the down-chirps
+    context = sync_context(first=True)
+    window = aligned_window([(5, 1.0), (16, 0.9)])
+    assert receiver.sync_step(window, context) == "wait"
+    assert context["sync_step"] == 1 and context["provisional"]["bin"] == 16
+    assert context["preamble"] == 0 and context["last_preamble"] is None
+    assert receiver.sync_step(aligned_window([(5, 1.0), (32, 0.9)]), context) == "down"
+    assert context["reference_bin"] == 0
+
+    # Followed by Q near the kept Q both count as preamble, and the second sets r and U'
+    context = sync_context(first=True)
+    receiver.sync_step(aligned_window([(5, 1.0), (16, 0.9)]), context)
+    window = aligned_window([(5, 1.0), (17.25, 0.9)])
+    assert receiver.sync_step(window, context) == "wait"
+    assert context["sync_step"] == 0 and context["provisional"] is None
+    assert context["preamble"] == 2 and context["reference_bin"] == 17
+    assert context["last_preamble"] is window
+    assert receiver.sync_step(aligned_window([(5, 1.0), (33, 0.9)]), context) == "wait"
+    assert context["sync_step"] == 1
+    assert receiver.sync_step(aligned_window([(45, 1.0), (49, 0.9)]), context) == "down"
+
+    # Anything else is a sync failure
+    context = sync_context(first=True)
+    receiver.sync_step(aligned_window([(5, 1.0), (16, 0.9)]), context)
+    assert receiver.sync_step(aligned_window([(0, 1.0), (25, 0.9)]), context) == "fail"
+
     # Detection and capture both open with the wider test
     run = [model.Window(100 * tx.up_chirp(n_chips, 3), 0, n_chips, model.SIGMA_UP)]
     receiver.detections = []
     for captured in (False, True):
         context = receiver.acquire(run, 0, 3.0, 2, captured)
         assert context["first_window"] and context["reference_choices"] == {0}
+        assert context["provisional"] is None
 
-    # Near the edges of the range the strict model refuses
+    # Near the edges of the range, of s1 + r and of the kept Q the strict model refuses
     lsb = 2.0 ** -10
     for tones, refused in (([(4, 1.0), (31.5 - lsb, 1.2)], True),
                            ([(4, 1.0), (31.25, 1.2)], False),
                            ([(125 - 0.5 + lsb, 1.0)], True),
-                           ([(125.25, 1.0)], False)):
+                           ([(125.25, 1.0)], False),
+                           ([(5, 1.0), (19.5 - lsb, 1.3)], True),
+                           ([(5, 1.0), (19.25, 0.9)], False)):
         window = aligned_window(tones)
         context = sync_context(first=True)
         try:
-            outcome = receiver.sync_step(window, context)
+            outcome_kind = receiver.sync_step(window, context)
         except model.MarginalDecision:
             assert refused, tones
         else:
-            assert not refused and outcome == "wait" and context["preamble"] == 1, tones
+            assert not refused and outcome_kind == "wait", tones
+    context = sync_context(first=True)
+    receiver.sync_step(aligned_window([(5, 1.0), (16.5 - lsb, 1.3)]), context)
+    assert context["provisional"]["choices"] == {16, 17}
+    try:
+        receiver.sync_step(aligned_window([(5, 1.0), (20, 0.9)]), context)
+    except model.MarginalDecision:
+        pass
+    else:
+        raise AssertionError("no refusal of Q = 20 against a kept Q of 16 or 17")
 
 
 @check("f = +N/4 and -N/4 resolve with the edge rule")
@@ -1429,8 +1645,8 @@ def capture_reference():
 
     # The first detecting window holds 16 samples of the preamble, so the run's
     # mean peak power is 0.754 of the last window's. Against the last window a
-    # preamble 4.3 times as strong stays below CAP_THR 5.0 and one 5.8 times as
-    # strong passes; against the mean both would pass.
+    # preamble 4.8 times as strong stays below CAP_THR 5.5 and one 6.3 times as
+    # strong passes, against the mean both would pass.
     def pair(ratio):
         return [
             {"lead_in": 368, "mod": "QPSK", "m": 64, "nsym": 1, "foff": 7, "level_db": -10.0,
@@ -1439,7 +1655,7 @@ def capture_reference():
              "level_db": -10.0 + 10 * math.log10(ratio)},
         ]
 
-    case = packet_case(7, pair(4.3), seed=12, cap_k=2, cap_thr=80)
+    case = packet_case(7, pair(4.8), seed=12, cap_k=2, cap_thr=88)
     receiver = case.receiver
     run = receiver.detections[0]["windows"]
     assert run[0] == 256 and len(run) == 4
@@ -1449,14 +1665,14 @@ def capture_reference():
     assert receiver.counters["capture"] == 0
     assert receiver.counters["header_error"] == 1
 
-    case = packet_case(7, pair(5.8), seed=12, cap_k=2, cap_thr=80)
+    case = packet_case(7, pair(6.3), seed=12, cap_k=2, cap_thr=88)
     assert case.receiver.counters["capture"] == 1
     assert not case.check_intent()
     good = [p for p in case.receiver.packets if p["good"]]
     assert abs(good[0]["t"] - aligned_timing(368, 7, 368 + 13 * n_chips, n_chips)) < 0.05
 
     # A third preamble in the header of the second is compared with the second's
-    # capturing window: twice as strong does not take over, 5.6 times does. Against
+    # capturing window: twice as strong does not take over, 6.3 times does. Against
     # the first packet's detection both would be 20 dB or more above.
     def chain(level_db):
         second = 300 + 13 * n_chips + 10
@@ -1468,11 +1684,11 @@ def capture_reference():
             {"at": second + 13 * n_chips + 20, "mod": "BPSK", "m": 64, "nsym": 2, "foff": 3},
         ]
 
-    case = packet_case(7, chain(-3.0), seed=12, cap_k=2, cap_thr=80)
+    case = packet_case(7, chain(-3.0), seed=12, cap_k=2, cap_thr=88)
     assert case.receiver.counters["capture"] == 1
     assert case.receiver.counters["header_error"] == 1
 
-    case = packet_case(7, chain(-7.5), seed=12, cap_k=2, cap_thr=80)
+    case = packet_case(7, chain(-8.0), seed=12, cap_k=2, cap_thr=88)
     receiver = case.receiver
     assert receiver.counters["capture"] == 2
     assert not case.check_intent()
@@ -1482,7 +1698,7 @@ def capture_reference():
                                              n_chips)) < 0.05
 
 
-@check("CAP_THR below 4.5 acts as 4.5, so a packet's own header does not capture it")
+@check("CAP_THR below 5.5 acts as 5.5, so a packet's own header does not capture it")
 def capture_floor_register():
     # SF7, f = -28.625, 0.375 sample of delay: the search windows that detect the
     # packet straddle chirp boundaries, and its own header windows reach about 3.1
@@ -1498,16 +1714,16 @@ def capture_floor_register():
 
     model.Receiver.stronger = stronger
     try:
-        for cap_thr in (0, 40, 71, 72):
+        for cap_thr in (0, 40, 72, 87, 88):
             ratios.clear()
             case = packet_case(7, packets, seed=3, cap_k=2, cap_thr=cap_thr)
-            assert case.receiver.capture_threshold() == 72
+            assert case.receiver.capture_threshold() == 88
             assert case.receiver.counters["capture"] == 0
             assert len([p for p in case.receiver.packets if p["good"]]) == 1
             assert not case.check_intent(), case.check_intent()
-        assert 3.0 < max(ratios) < 4.5 / 1.1, ratios
-        assert packet_case(7, packets, seed=3, cap_k=2, cap_thr=80).receiver \
-            .capture_threshold() == 80
+        assert 3.0 < max(ratios) < 5.5 / 1.1, ratios
+        assert packet_case(7, packets, seed=3, cap_k=2, cap_thr=89).receiver \
+            .capture_threshold() == 89
 
         # The register value taken as it stands captures the packet's own header
         floor = model.CAP_THR_FLOOR
@@ -1522,13 +1738,13 @@ def capture_floor_register():
         model.Receiver.stronger = original
 
 
-@check("header windows of value 0 stay more than 1 dB below the CAP_THR floor of 4.5")
+@check("header windows of value 0 stay more than 1 dB below the CAP_THR floor of 5.5")
 def capture_floor():
     # The reference is the last detecting search window, which loses power to the
     # fraction of the peak, to fractional timing and near B/4 to the band edge,
     # while the aligned header windows do not. These noise-free cases are the worst
-    # of sweeps of f, timing and grid phase at SF7 and SF12, the last one since the header
-    # windows remove g.
+    # of sweeps of f, timing and grid phase at SF7 and SF12, the last two since the header
+    # windows remove g, one of them over the exact channel.
     ratios = []
 
     def record(receiver, window, reference):
@@ -1540,19 +1756,27 @@ def capture_floor():
     model.Receiver.stronger = record
     worst = {}
     try:
-        for sf, foff, delay, lead_in in ((7, -31.375, 0.625, 87), (7, -31.625, 0.375, 89),
-                                         (7, -28.375, 0.75, 80), (12, -1023.5, 0.0, 4731),
-                                         (7, 29.5, 0.5, 93)):
+        for sf, foff, delay, lead_in, exact in ((7, -31.375, 0.625, 87, False),
+                                                (7, -31.625, 0.375, 89, False),
+                                                (7, -28.375, 0.75, 80, False),
+                                                (12, -1023.5, 0.0, 4731, False),
+                                                (7, 29.5, 0.5, 93, False),
+                                                (7, 29.5, 0.5, 93, True)):
             ratios.clear()
-            case = single_packet(sf, foff, lead_in, seed=41, delay=delay)
+            packet = {"lead_in": lead_in, "mod": "BPSK", "m": 64, "nsym": 1, "foff": foff,
+                      "delay": delay}
+            case = packet_case(sf, [packet], 41, exact_channel=exact)
             assert len([p for p in case.receiver.packets if p["good"]]) == 1
             assert ratios, (sf, foff)
-            worst[(sf, foff, delay, lead_in)] = max(ratios)
-            print(f"  SF{sf} f {foff} delay {delay} lead-in {lead_in}: value-0 header windows "
-                  f"up to {max(ratios):.2f} times the reference")
+            worst[(sf, foff, delay, lead_in, exact)] = max(ratios)
+            print(f"  SF{sf} f {foff} delay {delay} lead-in {lead_in}"
+                  f"{' exact channel' if exact else ''}: value-0 header windows up to "
+                  f"{max(ratios):.2f} times the reference")
     finally:
         model.Receiver.stronger = stronger
-    assert max(worst.values()) < 4.5 / 10 ** 0.1, worst
+    floor = model.CAP_THR_FLOOR / 16
+    assert floor == 5.5
+    assert max(worst.values()) < floor / 10 ** 0.1, worst
 
 
 @check("disable in the payload cuts the packet with DISABLED")

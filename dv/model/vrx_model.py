@@ -14,8 +14,8 @@ PHASE_MOD = 1 << 32
 PREFIX_BACKOFF = None
 MARGIN = 0.01
 CAPTURE_MARGIN = 0.1
-# CAP_THR values below 4.5 (Q8.4) act as 4.5
-CAP_THR_FLOOR = 72
+# CAP_THR values below 5.5 (Q8.4) act as 5.5
+CAP_THR_FLOOR = 88
 # An aligned window may peak this many bins from r and still be preamble, and a sync-word
 # window this many from s + r, because a second path can move the peak of a chirp and of
 # the last preamble window apart by up to three bins.
@@ -284,11 +284,11 @@ def average_peak(first, fine_peaks, n_chips, log2_count=None):
 
 
 def header_group(power, margin=0.0):
-    """GROUP of a header window: the v of the largest S_v = P[4v-2] + ... + P[4v+2]
+    """GROUP of a header window: the v of the largest S_v = P[4v-3] + ... + P[4v+2]
     (indices modulo N), the lowest v on a tie. Also returns every v whose sum comes within
     a relative margin of the largest."""
     power = np.asarray(power, dtype=np.float64)
-    sums = sum(np.roll(power, 2 - offset)[::4] for offset in range(5))
+    sums = sum(np.roll(power, 3 - offset)[::4] for offset in range(6))
     group = int(np.argmax(sums))
     close = {int(v) for v in np.nonzero(sums >= (1 - margin) * sums[group])[0]}
     return group, close | {group}
@@ -687,14 +687,14 @@ class Receiver:
         return {"up_peak": up_peak, "alignment": rounded, "u_prime": up_peak - rounded,
                 "aligned": aligned, "preamble": 0, "preamble_limit": 9 - count, "sync_step": 0,
                 "reference_bin": 0, "reference_choices": {0}, "first_window": True,
-                "levels": levels, "detection": detection, "reference": windows[-1],
-                "last_preamble": None}
+                "provisional": None, "levels": levels, "detection": detection,
+                "reference": windows[-1], "last_preamble": None}
 
     # Capture of a stronger preamble
 
     def capture_threshold(self):
         """CAP_THR as it acts. The detecting windows can sit 6.3 dB below a clean window, and
-        a packet's own header windows then reach up to about 4.3 times the reference."""
+        a packet's own header windows then reach up to about 4.5 times the reference."""
         return max(self.cap_thr, CAP_THR_FLOOR)
 
     def stronger(self, window, reference):
@@ -764,62 +764,74 @@ class Receiver:
         # A_{j+2+h} = H_h + T_c on the dropped packet's aligned grid stands for S_d.
         return self.acquire([window], position + whole, up_peak, self.cap_k, captured=True)
 
-    def sync_outcome(self, context, peak, lead_bin, reference):
-        """Outcome of an aligned window with strongest bin peak and leading bin Q against r:
-        ("preamble", Q) by Q, ("held",) for preamble by BIN, ("s1",), ("down",) or ("fail",)."""
+    def sync_outcome(self, context, peak, lead_bin, reference, kept=None):
+        """Outcome of an aligned window with strongest bin peak and leading bin Q against r,
+        and against the kept Q of a provisional first sync-word window: ("preamble", Q) by Q,
+        ("held",) for preamble by BIN, ("s1",), ("provisional", Q), ("both", Q) when a
+        provisional window and this one turn out preamble, ("down",) or ("fail",)."""
         if context["sync_step"]:
-            if any(self.within(k, self.s2 + reference, SYNC_SLACK) for k in (lead_bin, peak)):
+            if (self.within(lead_bin, self.s2 + reference, SYNC_SLACK)
+                    or self.within(peak, self.s2, SYNC_SLACK)):
                 return ("down",)
+            if kept is not None and self.within(lead_bin, kept, PREAMBLE_SLACK):
+                return ("both", lead_bin)
             return ("fail",)
+
         # After the last allowed preamble window only the sync word counts.
         preamble_open = context["preamble"] < context["preamble_limit"]
-        if preamble_open and self.preamble_by_leading(context, peak, lead_bin, reference):
+        if context["first_window"]:
+            # Held as the sync word for one window wherever s1 lies, also beyond r + 31
+            if (self.within(lead_bin, self.s1 + reference, SYNC_SLACK)
+                    and not self.within(peak, 0, PREAMBLE_SLACK)):
+                return ("provisional", lead_bin)
+            above = (lead_bin - reference) % self.n_chips
+            wide = above <= FIRST_WINDOW_REACH or above >= self.n_chips - PREAMBLE_SLACK
+            if preamble_open and wide:
+                return ("preamble", lead_bin)
+        elif preamble_open and self.within(lead_bin, reference, PREAMBLE_SLACK):
             return ("preamble", lead_bin)
         if self.within(lead_bin, self.s1 + reference, SYNC_SLACK):
             return ("s1",)
-        if preamble_open and self.within(peak, reference, PREAMBLE_SLACK):
+        if preamble_open and self.within(peak, 0, PREAMBLE_SLACK):
             return ("held",)
-        if self.within(peak, self.s1 + reference, SYNC_SLACK):
+        if self.within(peak, self.s1, SYNC_SLACK):
             return ("s1",)
         return ("fail",)
-
-    def preamble_by_leading(self, context, peak, lead_bin, reference):
-        if self.within(lead_bin, reference, PREAMBLE_SLACK):
-            return True
-        if not context["first_window"]:
-            return False
-
-        # First window after a detection or capture
-        above = (lead_bin - reference) % self.n_chips
-        if FIRST_WINDOW_REACH < above < self.n_chips - PREAMBLE_SLACK:
-            return False
-        return (self.within(peak, reference, PREAMBLE_SLACK)
-                or not self.within(lead_bin, self.s1 + reference, SYNC_SLACK))
 
     def sync_step(self, window, context):
         """Test an aligned window by Q, then by BIN. Only a window taken as preamble by its
         Q moves r and U'."""
         (peak, lead_bin), pairs = self.leading_choices(window)
-        outcome = self.sync_outcome(context, peak, lead_bin, context["reference_bin"])
+        provisional = context.get("provisional")
+        kept = provisional["bin"] if provisional else None
+        outcome = self.sync_outcome(context, peak, lead_bin, context["reference_bin"], kept)
         choices = {lead_bin}
         if self.strict:
-            outcomes = {self.sync_outcome(context, k, q, reference) for k, q in pairs
-                        for reference in context["reference_choices"]}
+            kept_choices = provisional["choices"] if provisional else {None}
+            outcomes = {self.sync_outcome(context, k, q, reference, other)
+                        for k, q in pairs for reference in context["reference_choices"]
+                        for other in kept_choices}
             if {item[0] for item in outcomes} != {outcome[0]}:
                 raise MarginalDecision(f"sync test: outcomes {sorted(outcomes)} within the "
                                        f"margin at {window.start}")
-            choices = {item[1] for item in outcomes if item[0] == "preamble"}
+            choices = {item[1] for item in outcomes if len(item) > 1}
         context["first_window"] = False
+        context["provisional"] = None
 
         kind = outcome[0]
-        if kind == "preamble":
-            context["preamble"] += 1
+        if kind in ("preamble", "both"):
+            context["preamble"] += 1 if kind == "preamble" else 2
+            context["sync_step"] = 0
             context["last_preamble"] = window
             context["reference_bin"] = lead_bin
             context["reference_choices"] = choices
             return "wait"
         if kind == "held":
             context["preamble"] += 1
+            return "wait"
+        if kind == "provisional":
+            context["sync_step"] = 1
+            context["provisional"] = {"bin": lead_bin, "choices": choices}
             return "wait"
         if kind == "s1":
             context["sync_step"] = 1
