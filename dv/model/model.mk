@@ -18,8 +18,10 @@ $(MODEL_BUILD)/cases/%/stim.txt: dv/tests/cases/%.json $(MODEL_SOURCES)
 
 # Leading offsets, losses and wide f errors of single-path packets at SF7 near the 90%
 # detection point, in the double flavour
+LEAD_PACKETS ?= 600
+
 lead-study:
-	python3 $(MODEL_DIR)/test_model.py --lead-study -5.5 -5.07 --packets 600 --jobs 2
+	python3 $(MODEL_DIR)/test_model.py --lead-study -5.5 -5.07 --packets $(LEAD_PACKETS) --jobs 2
 
 # Scheduler bounds over the chains of a packet (specification, Start bound)
 chain-bound:

@@ -2343,6 +2343,7 @@ def lead_study_packet(arguments):
 
     start = lead_in + delay
     leads = []
+    steps = []
     receiver = model.Receiver(sf, gen_case.DET_LOG2K, precision=model.PRECISION_DOUBLE,
                               strict=False)
     sync_step = receiver.sync_step
@@ -2350,15 +2351,39 @@ def lead_study_packet(arguments):
     def recorded(window, context):
         chirp = int(round((window.start - start) / n_chips))
         leads.append((chirp, window.lead))
-        return sync_step(window, context)
+        before = context["sync_step"]
+        outcome = sync_step(window, context)
+        steps.append((chirp, before, context["sync_step"], context["provisional"] is not None,
+                      outcome))
+        return outcome
 
     receiver.sync_step = recorded
     receiver.run(ring)
     good = [p for p in receiver.packets if p["good"] and p["header"] == header]
-    return {"leads": leads, "detected": receiver.counters["detect"] > 0,
+    return {"leads": leads, "steps": steps, "detected": receiver.counters["detect"] > 0,
             "sync_fail": receiver.counters["sync_fail"] > 0,
             "header_error": receiver.counters["header_error"] > 0,
             "received": bool(good), "f_error": good[0]["f"] - foff if good else None}
+
+
+def sync_failure_cause(steps):
+    """Where the first sync failure of a packet came from, by the chirp each aligned window
+    starts on (preamble 0 to 7, sync word 8 and 9)."""
+    if steps and steps[0][0] >= 9:
+        return "first aligned window after the first sync-word chirp"
+    for number, (chirp, before, after, provisional, outcome) in enumerate(steps):
+        if outcome != "fail":
+            continue
+        earlier = steps[:number]
+        if any(p for _, _, _, p, _ in earlier):
+            return "after a provisional first window"
+        if any(c <= 7 and b == 0 and a == 1 for c, b, a, _, _ in earlier):
+            return "sync word taken in the preamble"
+        if before == 0:
+            return "preamble window failed" if chirp <= 7 else f"window on chirp {chirp} failed"
+        return "second sync-word window failed" if chirp == 9 else \
+            f"sync-word step on chirp {chirp} failed"
+    return "no failing window"
 
 
 def lead_study(snrs, packets, jobs):
@@ -2388,6 +2413,15 @@ def lead_study(snrs, packets, jobs):
               f"({sum(o['sync_fail'] for o in lost)} with a sync failure, "
               f"{sum(o['header_error'] for o in lost)} with a header error), "
               f"{len(detected) - len(lost)} received, {len(wide)} with |f error| > 0.5 bin")
+        causes = {}
+        for outcome in lost:
+            cause = (sync_failure_cause(outcome["steps"]) if outcome["sync_fail"]
+                     else "header error" if outcome["header_error"] else "other")
+            causes[cause] = causes.get(cause, 0) + 1
+        print(f"SF7 {snr_db} dB, lost after detection by cause: "
+              + ", ".join(f"{cause} {count}" for cause, count in sorted(causes.items())))
+        provisional = sum(1 for o in detected if any(p for *_, p, _ in o["steps"]))
+        print(f"SF7 {snr_db} dB, detected packets with a provisional first window: {provisional}")
         errors = [o["f_error"] for o in outcomes if o["received"] and abs(o["f_error"]) <= 0.5]
         if errors:
             print(f"SF7 {snr_db} dB, f error of the other received packets: RMS "
