@@ -38,16 +38,6 @@ EARLY_PATH_TOGGLES = ("the earlier path of 0.7 six samples ahead passes the lead
                       "some aligned windows and not in others, and within 1% of its threshold "
                       "in one, so r and U' may or may not follow it")
 KNOWN_ISSUES = {
-    "header GROUP of a clean symbol with U' off by up to 1.5 bins either way is its value, "
-    "outside the 1% margin":
-        ("groups share bins 4v + 1 and 4v + 2 with group v + 1, so a clean peak 1 or 1.5 "
-         "bins above 4v ties between the two groups and from 0.75 to 1.5 bins the other group "
-         "has 0.90 to 1.0 of the sum, which the header drift of the SF12 +20 ppm cases reaches",
-         "AssertionError"),
-    "header windows of value 0 stay more than 1 dB below the CAP_THR floor of 5.5":
-        ("over the exact channel a header window of value 0 reaches 4.49 times the reference "
-         "at f 29.5, 0.5 sample and lead-in 93, 0.88 dB below the floor",
-         "AssertionError"),
     "case evm_sf12_m64_early_m20.json":
         (f"refused by the strict model: {EARLY_PATH_TOGGLES}. Where U' follows it, as in "
          f"both flavours here, the header windows sit on the earlier path and the later path "
@@ -342,7 +332,8 @@ def dechirp_peak():
         assert model.Window(ring, 0, n_chips, model.SIGMA_DOWN).peak == 0
 
 
-@check("header GROUP: six-bin sums, lowest v on a tie, wrap across bin 0, shared bins")
+@check("header GROUP: five-bin sums, the group above within 1.25 dB, lowest v on a tie, "
+       "wrap across bin 0")
 def header_groups():
     def power(values, length=128):
         bins = np.zeros(length)
@@ -350,30 +341,41 @@ def header_groups():
             bins[k % length] = value
         return bins
 
-    # Bins 4v - 3 to 4v + 2 count for v, so 4v + 1 and 4v + 2 count for v + 1 as well
-    for k, group in ((36, 9), (37, 9), (38, 9), (39, 10), (40, 10), (41, 10), (42, 10),
-                     (43, 11), (124, 31), (125, 0), (126, 0), (127, 0), (0, 0), (1, 0)):
+    # Bins 4v - 2 to 4v + 2 count for v. A lone bin 4v + 2 ties v and v + 1, and the group
+    # above then counts.
+    for k, group in ((36, 9), (37, 9), (38, 10), (39, 10), (40, 10), (41, 10), (42, 11),
+                     (43, 11), (124, 31), (125, 31), (126, 0), (127, 0), (0, 0), (1, 0),
+                     (2, 1)):
         assert model.header_group(power({k: 1.0}))[0] == group, (k, group)
-    assert model.header_group(power({41: 1.0}), 0.01) == (10, {10, 11})
-    assert model.header_group(power({125: 1.0}), 0.01) == (0, {0, 31})
-    assert model.header_group(power({40: 1.0}), 0.01) == (10, {10})
-    assert model.header_group(power({39: 1.0}), 0.01) == (10, {10})
+    assert model.header_group(power({41: 1.0}), 0.01) == (10, {10})
+    assert model.header_group(power({42: 1.0}), 0.01) == (11, {11})
+    assert model.header_group(power({38: 1.0}), 0.01) == (10, {10})
 
-    # A shared bin goes with the group that holds the rest of the path
+    # The group above at exactly 3/4 does not count, and within 1% either may come out
+    assert model.header_group(power({40: 1.0, 44: 0.75}), 0.01) == (10, {10, 11})
+    assert model.header_group(power({40: 1.0, 44: 0.76}))[0] == 11
+    assert model.header_group(power({40: 1.0, 44: 0.74}), 0.01) == (10, {10})
+    assert model.header_group(power({40: 1.0, 44: 0.77}), 0.01) == (11, {11})
+
+    # The group below never counts
+    assert model.header_group(power({40: 1.0, 36: 0.99}))[0] == 10
+
+    # A shared bin goes with the group that holds the rest of the path, unless the group
+    # above comes within 1.25 dB
     assert model.header_group(power({42: 1.0, 43: 0.5}))[0] == 11
     assert model.header_group(power({42: 1.0, 40: 0.5}))[0] == 10
-    assert model.header_group(power({41: 1.0, 39: 0.5}))[0] == 10
-    assert model.header_group(power({126: 1.0, 124: 0.01}))[0] == 31
-    assert model.header_group(power({126: 1.0, 3: 0.01}))[0] == 0
+    assert model.header_group(power({42: 1.0, 40: 0.3}))[0] == 11
+    assert model.header_group(power({126: 1.0, 124: 0.5}))[0] == 31
+    assert model.header_group(power({126: 1.0, 2: 0.01}))[0] == 0
 
-    # A later path two samples behind a split leading path reaches 4v - 3, which five bins
-    # from 4v - 2 would have left to v - 1
-    later = power({37: 0.6, 38: 0.1, 41: 0.3, 42: 0.25})
+    # A later path two samples behind a split leading path puts its lower lobe on 4v - 3,
+    # and its group v - 1 comes out stronger
+    later = power({37: 0.5, 38: 0.3, 39: 0.2, 41: 0.2})
     assert model.header_group(later)[0] == 10
     assert sum(later[34:39]) > sum(later[38:43])
 
-    # Bins N - 3 and 2 both count for group 0
-    assert model.header_group(power({125: 0.4, 2: 0.4, 64: 0.7}))[0] == 0
+    # Bins N - 2 and 2 both count for group 0
+    assert model.header_group(power({126: 0.4, 2: 0.4, 64: 0.7}))[0] == 0
 
     # Equal sums: the lower v, and both within the margin
     assert model.header_group(power({8: 1.0, 70: 0.5, 71: 0.5}), 0.01) == (2, {2, 18})
@@ -382,40 +384,77 @@ def header_groups():
     assert model.header_group(power({8: 1.0, 40: 0.991}), 0.01) == (2, {2, 10})
     assert model.header_group(power({8: 1.0, 40: 0.98}), 0.01) == (2, {2})
 
+    # Two close sums that decide alike are not a refusal
+    assert model.header_group(power({40: 1.0, 44: 0.995}), 0.01) == (11, {11})
+
     # An echo of 0.8 on a whole bin beats a first path split over two bins, its group does not
     split = power({40: 0.42, 41: 0.42, 39: 0.05, 42: 0.05, 52: 0.64})
     assert int(np.argmax(split)) == 52 and model.header_group(split)[0] == 10
 
-    # N = 4096 at SF 12: 1024 groups, the last one at 4092 from 4089 to 4094, shared with
-    # group 0 at 4093 and 4094
-    assert model.header_group(power({4094: 1.0, 4089: 0.1}, 4096))[0] == 1023
+    # N = 4096 at SF 12: 1024 groups, the last one at 4092 from 4090 to 4094, shared with
+    # group 0 at 4094, and the group above 1023 is 0
+    assert model.header_group(power({4094: 1.0, 4090: 0.5}, 4096))[0] == 1023
     assert model.header_group(power({4094: 1.0, 2: 0.1}, 4096))[0] == 0
-    assert model.header_group(power({4093: 1.0}, 4096), 0.01) == (0, {0, 1023})
+    assert model.header_group(power({4094: 1.0}, 4096), 0.01) == (0, {0})
+    assert model.header_group(power({4092: 1.0, 0: 0.75}, 4096), 0.01) == (1023, {0, 1023})
+    assert model.header_group(power({4092: 1.0, 0: 0.8}, 4096))[0] == 0
 
-    # Against the sums written out bin by bin
+    # Against the rule written out bin by bin
     rng = np.random.default_rng(34)
+    moved = 0
     for length in (128, 512, 4096):
-        for _ in range(20):
+        count = length // 4
+        for _ in range(40):
             values = rng.exponential(size=length)
-            sums = [sum(values[(4 * v + offset) % length] for offset in range(-3, 3))
-                    for v in range(length // 4)]
-            assert model.header_group(values)[0] == int(np.argmax(sums)), length
+            values[rng.integers(length)] += rng.uniform(0, 3 * length / 128)
+            sums = [sum(values[(4 * v + offset) % length] for offset in range(-2, 3))
+                    for v in range(count)]
+            strongest = max(range(count), key=lambda v: (sums[v], -v))
+            above = (strongest + 1) % count
+            expected = above if 4 * sums[above] > 3 * sums[strongest] else strongest
+            moved += expected != strongest
+            assert model.header_group(values)[0] == expected, length
+    assert moved > 0
 
 
-@check("header GROUP of a clean symbol with U' off by up to 1.5 bins either way is its value, "
-       "outside the 1% margin")
+def clean_tone_group(n_chips, value, offset, margin=0.0):
+    k = np.arange(n_chips)
+    tone = np.exp(2j * np.pi * (4 * value + offset) * k / n_chips)
+    return model.header_group(np.abs(np.fft.fft(tone)) ** 2, margin)
+
+
+def clean_tone_edge(n_chips, value, start, stop):
+    """Offset from 4v at which the GROUP of a clean tone stops being v, by bisection between
+    an offset decided right (start) and one decided otherwise (stop)."""
+    for _ in range(50):
+        middle = (start + stop) / 2
+        if clean_tone_group(n_chips, value, middle)[0] == value:
+            start = middle
+        else:
+            stop = middle
+    return start
+
+
+# A clean tone leaves group v where 4 S_(v+1) = 3 S_v
+CLEAN_TONE_EDGE = 1.6098
+
+
+@check(f"header GROUP of a clean symbol from -1.5 to +{CLEAN_TONE_EDGE:.4f} bins of 4v is its "
+       f"value, outside the 1% margin from -1.5 to +1.55")
 def header_group_offsets():
     for sf in (7, 12):
         n_chips = 1 << sf
-        k = np.arange(n_chips)
-        ties = []
-        for offset in np.arange(-1.5, 1.51, 0.25):
-            for value in (0, 5, n_chips // 4 - 1):
-                tone = np.exp(2j * np.pi * (4 * value + offset) * k / n_chips)
-                power = np.abs(np.fft.fft(tone)) ** 2
-                if model.header_group(power, model.MARGIN) != (value, {value}):
-                    ties.append((float(offset), value))
-        assert not ties, (sf, ties)
+        wrong = []
+        for value in (0, 5, n_chips // 4 - 1):
+            for offset in np.arange(-1.5, 1.5501, 0.05):
+                if clean_tone_group(n_chips, value, offset, model.MARGIN) != (value, {value}):
+                    wrong.append((round(float(offset), 2), value))
+            upper = clean_tone_edge(n_chips, value, 1.5, 2.0)
+            assert abs(upper - CLEAN_TONE_EDGE) < 1e-4, (sf, value, upper)
+            assert clean_tone_group(n_chips, value, upper + 1e-4)[0] == (value + 1) % (n_chips // 4)
+            lower = clean_tone_edge(n_chips, value, -1.5, -3.0)
+            assert abs(lower - (CLEAN_TONE_EDGE - 4)) < 1e-4, (sf, value, lower)
+        assert not wrong, (sf, wrong)
 
 
 @check("a peak wrapping across bin 0 averages correctly")
@@ -1645,7 +1684,7 @@ def capture_reference():
 
     # The first detecting window holds 16 samples of the preamble, so the run's
     # mean peak power is 0.754 of the last window's. Against the last window a
-    # preamble 4.8 times as strong stays below CAP_THR 5.5 and one 6.3 times as
+    # preamble 5.0 times as strong stays below CAP_THR 6.0 and one 7.0 times as
     # strong passes, against the mean both would pass.
     def pair(ratio):
         return [
@@ -1655,7 +1694,7 @@ def capture_reference():
              "level_db": -10.0 + 10 * math.log10(ratio)},
         ]
 
-    case = packet_case(7, pair(4.8), seed=12, cap_k=2, cap_thr=88)
+    case = packet_case(7, pair(5.0), seed=12, cap_k=2, cap_thr=96)
     receiver = case.receiver
     run = receiver.detections[0]["windows"]
     assert run[0] == 256 and len(run) == 4
@@ -1665,14 +1704,14 @@ def capture_reference():
     assert receiver.counters["capture"] == 0
     assert receiver.counters["header_error"] == 1
 
-    case = packet_case(7, pair(6.3), seed=12, cap_k=2, cap_thr=88)
+    case = packet_case(7, pair(7.0), seed=12, cap_k=2, cap_thr=96)
     assert case.receiver.counters["capture"] == 1
     assert not case.check_intent()
     good = [p for p in case.receiver.packets if p["good"]]
     assert abs(good[0]["t"] - aligned_timing(368, 7, 368 + 13 * n_chips, n_chips)) < 0.05
 
     # A third preamble in the header of the second is compared with the second's
-    # capturing window: twice as strong does not take over, 6.3 times does. Against
+    # capturing window: twice as strong does not take over, 10 times does. Against
     # the first packet's detection both would be 20 dB or more above.
     def chain(level_db):
         second = 300 + 13 * n_chips + 10
@@ -1684,11 +1723,11 @@ def capture_reference():
             {"at": second + 13 * n_chips + 20, "mod": "BPSK", "m": 64, "nsym": 2, "foff": 3},
         ]
 
-    case = packet_case(7, chain(-3.0), seed=12, cap_k=2, cap_thr=88)
+    case = packet_case(7, chain(-3.0), seed=12, cap_k=2, cap_thr=96)
     assert case.receiver.counters["capture"] == 1
     assert case.receiver.counters["header_error"] == 1
 
-    case = packet_case(7, chain(-8.0), seed=12, cap_k=2, cap_thr=88)
+    case = packet_case(7, chain(-10.0), seed=12, cap_k=2, cap_thr=96)
     receiver = case.receiver
     assert receiver.counters["capture"] == 2
     assert not case.check_intent()
@@ -1698,7 +1737,7 @@ def capture_reference():
                                              n_chips)) < 0.05
 
 
-@check("CAP_THR below 5.5 acts as 5.5, so a packet's own header does not capture it")
+@check("CAP_THR below 6.0 acts as 6.0, so a packet's own header does not capture it")
 def capture_floor_register():
     # SF7, f = -28.625, 0.375 sample of delay: the search windows that detect the
     # packet straddle chirp boundaries, and its own header windows reach about 3.1
@@ -1714,16 +1753,16 @@ def capture_floor_register():
 
     model.Receiver.stronger = stronger
     try:
-        for cap_thr in (0, 40, 72, 87, 88):
+        for cap_thr in (0, 40, 72, 95, 96):
             ratios.clear()
             case = packet_case(7, packets, seed=3, cap_k=2, cap_thr=cap_thr)
-            assert case.receiver.capture_threshold() == 88
+            assert case.receiver.capture_threshold() == 96
             assert case.receiver.counters["capture"] == 0
             assert len([p for p in case.receiver.packets if p["good"]]) == 1
             assert not case.check_intent(), case.check_intent()
-        assert 3.0 < max(ratios) < 5.5 / 1.1, ratios
-        assert packet_case(7, packets, seed=3, cap_k=2, cap_thr=89).receiver \
-            .capture_threshold() == 89
+        assert 3.0 < max(ratios) < 6.0 / 1.1, ratios
+        assert packet_case(7, packets, seed=3, cap_k=2, cap_thr=97).receiver \
+            .capture_threshold() == 97
 
         # The register value taken as it stands captures the packet's own header
         floor = model.CAP_THR_FLOOR
@@ -1738,7 +1777,7 @@ def capture_floor_register():
         model.Receiver.stronger = original
 
 
-@check("header windows of value 0 stay more than 1 dB below the CAP_THR floor of 5.5")
+@check("header windows of value 0 stay more than 1 dB below the CAP_THR floor of 6.0")
 def capture_floor():
     # The reference is the last detecting search window, which loses power to the
     # fraction of the peak, to fractional timing and near B/4 to the band edge,
@@ -1775,7 +1814,7 @@ def capture_floor():
     finally:
         model.Receiver.stronger = stronger
     floor = model.CAP_THR_FLOOR / 16
-    assert floor == 5.5
+    assert floor == 6.0
     assert max(worst.values()) < floor / 10 ** 0.1, worst
 
 

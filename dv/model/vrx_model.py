@@ -14,8 +14,8 @@ PHASE_MOD = 1 << 32
 PREFIX_BACKOFF = None
 MARGIN = 0.01
 CAPTURE_MARGIN = 0.1
-# CAP_THR values below 5.5 (Q8.4) act as 5.5
-CAP_THR_FLOOR = 88
+# CAP_THR values below 6.0 (Q8.4) act as 6.0
+CAP_THR_FLOOR = 96
 # An aligned window may peak this many bins from r and still be preamble, and a sync-word
 # window this many from s + r, because a second path can move the peak of a chirp and of
 # the last preamble window apart by up to three bins.
@@ -255,7 +255,7 @@ class Window:
         self.fine_checked = True
 
     def group(self):
-        """GROUP of a header window and the groups whose sums come within 1% of its own."""
+        """GROUP of a header window and the values it may take within the 1% margin."""
         if not hasattr(self, "group_choices"):
             self.group_value, self.group_choices = header_group(self.power, MARGIN)
         return self.group_value, self.group_choices
@@ -284,14 +284,30 @@ def average_peak(first, fine_peaks, n_chips, log2_count=None):
 
 
 def header_group(power, margin=0.0):
-    """GROUP of a header window: the v of the largest S_v = P[4v-3] + ... + P[4v+2]
-    (indices modulo N), the lowest v on a tie. Also returns every v whose sum comes within
-    a relative margin of the largest."""
+    """GROUP of a header window from the five-bin sums S_v = P[4v-2] + ... + P[4v+2]
+    (indices modulo N): the strongest group w, the lowest v on a tie, or w + 1 when
+    4 S_(w+1) > 3 S_w. Also returns every value that the hardware may take instead, where
+    a sum within a relative margin of the largest could be w or 4 S_(w+1) lies within the
+    margin of 3 S_w."""
     power = np.asarray(power, dtype=np.float64)
-    sums = sum(np.roll(power, 3 - offset)[::4] for offset in range(6))
-    group = int(np.argmax(sums))
-    close = {int(v) for v in np.nonzero(sums >= (1 - margin) * sums[group])[0]}
-    return group, close | {group}
+    sums = sum(np.roll(power, 2 - offset)[::4] for offset in range(5))
+    count = len(sums)
+
+    def decide(strongest):
+        above = (strongest + 1) % count
+        upper = 4 * sums[above]
+        lower = 3 * sums[strongest]
+        value = above if upper > lower else strongest
+        if abs(upper - lower) <= margin * lower:
+            return value, {strongest, above}
+        return value, {value}
+
+    strongest = int(np.argmax(sums))
+    group = decide(strongest)[0]
+    close = {group}
+    for candidate in np.nonzero(sums >= (1 - margin) * sums[strongest])[0]:
+        close |= decide(int(candidate))[1]
+    return group, close
 
 
 def round_half_away(x):
@@ -1067,8 +1083,8 @@ class Receiver:
 
     def header_symbol(self, window, others=()):
         """The symbol value is the window's GROUP. Also returns every value that the
-        hardware may take instead: the groups within 1% of the largest sum, and those of
-        the window with g rounded the other way (others)."""
+        hardware may take instead: those of close sums and comparisons within 1%, and those
+        of the window with g rounded the other way (others)."""
         group, close = window.group()
         if not self.strict:
             return group, {group}
