@@ -43,7 +43,10 @@ evm-cases:
 path-sweep:
 	python3 dv/evm/path_sweep.py
 
-# Packets over the reported two-path channel, near-equal paths and single echoes
+# Packets over the reported two-path channel, near-equal paths, weak single echoes and
+# echoes of 0.5 to 0.8 at each M. SYNC_ECHO_FLAGS sets the counts and --jobs.
+SYNC_ECHO_FLAGS ?=
+
 sync-echo-study:
 	mkdir -p $(BUILD_ROOT)
-	set -o pipefail; python3 dv/evm/sync_echo_study.py | tee $(BUILD_ROOT)/sync_echo_study.log
+	set -o pipefail; python3 dv/evm/sync_echo_study.py $(SYNC_ECHO_FLAGS) | tee $(BUILD_ROOT)/sync_echo_study.log

@@ -16,8 +16,13 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 import gen_case  # noqa: E402
 import vrx_model as model  # noqa: E402
 
-SYNC_WORDS = {7: [16, 32], 9: [300, 77], 12: [1000, 3000]}
+SYNC_WORDS = {7: [16, 32], 8: [16, 32], 9: [300, 77], 12: [1000, 3000]}
 TIMING_FRACTIONS = (0.0, 0.25, 0.5, 0.75)
+# Delay spread that the OFDM windows serve at each M
+SERVED_SPREAD = {64: 6, 128: 13, 256: 27}
+SUBCARRIERS = (64, 128, 256)
+# Bound of the cases on f and the header start over an echo, in bins and samples
+OFFSET_BOUND = 0.3
 OUTCOMES = ("received", "received, zero LLRs", "bit errors", "sync word", "header", "other")
 
 
@@ -65,13 +70,7 @@ def near_paths_case(name, seed, channels, per_channel):
             packets.append(packet)
         spec["channels"].append({"channel": channel, "det_log2k": 1 + channel % 2,
                                  "packets": packets})
-    case = gen_case.Case(spec)
-    problems = case.check_intent()
-    if problems:
-        raise ValueError("; ".join(problems))
-    case.stim_lines()
-    spec["max_cycles"] = -(-case.required_cycles // 100000) * 100000
-    return spec
+    return checked(spec)
 
 
 def single_echoes(sf, count, seed):
@@ -89,16 +88,76 @@ def single_echoes(sf, count, seed):
     return trials
 
 
+def strong_echo(rng, sf, m, number):
+    """1.0 and an echo of 0.5 to 0.8 at any phase, 0.5 samples to the spread served at M
+    behind it, any timing fraction and an offset within 0.24 N"""
+    n_chips = 1 << sf
+    echo = rng.uniform(0.5, 0.8) * np.exp(2j * np.pi * rng.uniform())
+    spread = rng.uniform(0.5, SERVED_SPREAD[m])
+    return {"sf": sf, "m": m, "det_log2k": 1 + number % 2, "gap": 48,
+            "lead_in": int(rng.integers(n_chips // 2, 3 * n_chips)),
+            "delay": rng.uniform(), "foff": rng.uniform(-0.24, 0.24) * n_chips,
+            "phase": rng.uniform(), "nsym": 2,
+            "taps": [[0, 1.0, 0.0], [spread, float(echo.real), float(echo.imag)]]}
+
+
+def strong_echoes(sf, m, count, seed):
+    rng = np.random.default_rng([seed, sf, m])
+    return [strong_echo(rng, sf, m, number) for number in range(count)]
+
+
+def strong_echo_case(name, seed, sf, channels, per_channel):
+    """Top-level case of strong echoes at one SF, the packets taking M = 64, 128 and 256
+    in turn over the channels"""
+    rng = np.random.default_rng([seed, sf])
+    n_chips = 1 << sf
+    # Search windows alone fill three quarters of the FFT's time. A transform below 256
+    # points takes as long as one of 256, so SF 7 needs the longest gap.
+    gap = -(-4 * channels * gen_case.job_cycles(sf) // (3 * n_chips * 8)) * 8
+    spec = {"name": name, "build": "default", "max_cycles": 0, "sink_ready_pct": 100,
+            "seed": seed, "sf": sf, "gap": gap, "sync_word": SYNC_WORDS[sf], "par_thr": 160,
+            "gain": 256, "llr_shift": 15, "amplitude": 1700000, "exact_channel": True,
+            "tail": 2 * n_chips, "channels": []}
+    for channel in range(channels):
+        packets = []
+        for number in range(per_channel):
+            m = SUBCARRIERS[(channel * per_channel + number) % len(SUBCARRIERS)]
+            trial = strong_echo(rng, sf, m, number)
+            packet = {key: trial[key] for key in ("lead_in", "delay", "foff", "phase", "taps")}
+            packet.update({"mod": "QPSK", "m": m, "nsym": 1, "offset_tolerance": OFFSET_BOUND})
+            packets.append(packet)
+        # The channels start N/channels samples apart, so that their search windows
+        # become ready in turn. At SF12 the ring holds only N/2 samples beyond a
+        # window, and the last of three windows ready at once would be overwritten.
+        start = channel * (n_chips // channels) * gap + channel * gap // channels
+        spec["channels"].append({"channel": channel, "det_log2k": 1 + channel % 2,
+                                 "phase": start, "packets": packets})
+    return checked(spec)
+
+
+def checked(spec):
+    """The spec with its max_cycles, once the strict model receives every packet as intended"""
+    case = gen_case.Case(spec)
+    problems = case.check_intent()
+    if problems:
+        raise ValueError("; ".join(problems))
+    case.stim_lines()
+    spec["max_cycles"] = -(-case.required_cycles // 100000) * 100000
+    return spec
+
+
 def spec_of(trial, seed):
     sf = trial["sf"]
     packet = {key: trial[key] for key in ("lead_in", "delay", "foff", "nsym", "taps")}
-    packet.update({"mod": "QPSK", "m": 64})
+    packet.update({"mod": "QPSK", "m": trial.get("m", 64)})
     if "phase" in trial:
         packet["phase"] = trial["phase"]
+    # A lost packet can be detected again on its own later chirps, which keeps the channel
+    # out of SEARCH for several windows after the packet, so the tail is long
     return {"name": "sync_echo_study", "build": "default", "max_cycles": 1 << 40,
             "sink_ready_pct": 100, "seed": seed, "sf": sf, "gap": trial["gap"],
             "det_log2k": trial["det_log2k"], "sync_word": SYNC_WORDS[sf], "par_thr": 160,
-            "gain": 256, "llr_shift": 15, "amplitude": 1700000, "tail": 4 * (1 << sf),
+            "gain": 256, "llr_shift": 15, "amplitude": 1700000, "tail": 12 * (1 << sf),
             "exact_channel": True, "model_strict": False, "packets": [packet]}
 
 
@@ -122,12 +181,23 @@ def outcome(receiver, bits):
     return "other"
 
 
+def offset_errors(receiver, sent, n_chips):
+    """How far f and the header start of a received packet lie from what was sent"""
+    good = [p for p in receiver.packets if p["good"]]
+    if not good:
+        return None
+    boundary = gen_case.intended_boundary(sent, n_chips)
+    return abs(good[0]["f"] - sent["foff"]), abs(good[0]["header_boundary"] - boundary)
+
+
 def run_trial(arguments):
-    """Outcomes of one packet for each flavour, and whether strict refuses it"""
+    """Outcomes of one packet for each flavour, whether strict refuses it, and the offset
+    errors of the strict model"""
     trial, seed = arguments
     case = gen_case.Case(spec_of(trial, seed))
     session = case.sessions()[0]
     bits = session.sent[0]["bits"]
+    errors = None
     results = {}
     for precision in (model.PRECISION_HARDWARE, model.PRECISION_DOUBLE):
         receiver = model.Receiver(trial["sf"], trial["det_log2k"], 160, *SYNC_WORDS[trial["sf"]],
@@ -139,9 +209,10 @@ def run_trial(arguments):
                                 15)
         strict.run(session.ring)
         results["strict"] = outcome(strict, bits)
+        errors = offset_errors(strict, session.sent[0], session.n_chips)
     except model.MarginalDecision:
         results["strict"] = "refused"
-    return trial, results
+    return trial, results, errors
 
 
 def main():
@@ -150,11 +221,18 @@ def main():
                         help="packets over near-equal paths")
     parser.add_argument("--echoes", type=int, nargs=3, default=[200, 100, 40],
                         metavar=("SF7", "SF9", "SF12"), help="packets with a single echo")
+    parser.add_argument("--strong", type=int, nargs=3, default=[300, 300, 100],
+                        metavar=("SF7", "SF8", "SF12"),
+                        help="packets with an echo of 0.5 to 0.8, at each M")
     parser.add_argument("--seed", type=int, default=2700)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--show", action="store_true", help="print every packet's outcomes")
     parser.add_argument("--write-case", metavar="PATH",
-                        help="write a top-level case of near-path packets on --seed instead")
+                        help="write a top-level case on --seed or the first seed after it "
+                        "instead")
+    parser.add_argument("--case-set", choices=("near", "strong"), default="near",
+                        help="near-path packets at SF7, or echoes of 0.5 to 0.8 at --case-sf")
+    parser.add_argument("--case-sf", type=int, choices=(7, 8, 12), default=7)
     parser.add_argument("--case-size", type=int, nargs=2, default=[4, 8],
                         metavar=("CHANNELS", "PACKETS"), help="channels and packets of each")
     args = parser.parse_args()
@@ -164,7 +242,10 @@ def main():
         path = pathlib.Path(args.write_case)
         for seed in range(args.seed, args.seed + 100):
             try:
-                spec = near_paths_case(path.stem, seed, *args.case_size)
+                if args.case_set == "strong":
+                    spec = strong_echo_case(path.stem, seed, args.case_sf, *args.case_size)
+                else:
+                    spec = near_paths_case(path.stem, seed, *args.case_size)
             except (model.MarginalDecision, ValueError) as error:
                 print(f"seed {seed}: {error}")
                 continue
@@ -179,13 +260,24 @@ def main():
               ("near paths SF12, any phase", near_paths(args.near[1], args.seed, False, 12))]
     for sf, count in zip((7, 9, 12), args.echoes):
         groups.append((f"single echo SF{sf}", single_echoes(sf, count, args.seed)))
+    for sf, count in zip((7, 8, 12), args.strong):
+        for m in SUBCARRIERS:
+            groups.append((f"echo of 0.5 to 0.8 SF{sf} M{m}", strong_echoes(sf, m, count,
+                                                                             args.seed)))
     with concurrent.futures.ProcessPoolExecutor(args.jobs) as pool:
         for name, trials in groups:
+            if not trials:
+                continue
             jobs = [(trial, args.seed + number) for number, trial in enumerate(trials)]
             tallies = collections.defaultdict(collections.Counter)
-            for trial, results in pool.map(run_trial, jobs):
+            largest = [0.0, 0.0]
+            beyond = 0
+            for trial, results, errors in pool.map(run_trial, jobs):
                 for key, value in results.items():
                     tallies[key][value] += 1
+                if errors:
+                    largest = [max(pair) for pair in zip(largest, errors)]
+                    beyond += max(errors) > OFFSET_BOUND
                 if args.show:
                     print(f"  {name}: {trial} {results}")
             print(f"{name}, {len(trials)} packets")
@@ -193,6 +285,8 @@ def main():
                 counts = ", ".join(f"{tallies[key][value]} {value}"
                                    for value in OUTCOMES + ("refused",) if tallies[key][value])
                 print(f"  {key}: {counts}")
+            print(f"  strict, received: f up to {largest[0]:.3f} bin and header start up to "
+                  f"{largest[1]:.3f} sample off, {beyond} beyond {OFFSET_BOUND}")
     return 0
 
 
