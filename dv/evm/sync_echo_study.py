@@ -249,6 +249,11 @@ def main():
             except (model.MarginalDecision, ValueError) as error:
                 print(f"seed {seed}: {error}")
                 continue
+            command = (f"sync_echo_study.py --write-case {path.name} --case-set {args.case_set} "
+                       f"--case-sf {args.case_sf} --case-size {args.case_size[0]} "
+                       f"{args.case_size[1]} --seed {seed}, do not edit")
+            spec = {"name": spec["name"], "generated_by": command,
+                    **{key: value for key, value in spec.items() if key != "name"}}
             path.write_text(json.dumps(spec, indent=2) + "\n")
             print(f"seed {seed}: written to {path}, max_cycles {spec['max_cycles']}")
             return 0
