@@ -868,6 +868,39 @@ def double_flavour(case):
     return receiver
 
 
+# Carrier offset (bins), timing fraction and taps (delay, gain) of the failing cases of the
+# design review of the leading path, the preamble slack and the floored T_c
+REVIEW_CASES = [(29.445, 0.493, [(0, 1.0), (2, 0.602 - 0.731j)]),
+                (31.649, 0.605, [(0, 0.91), (1.292, -0.39)]),
+                (-29.985, 0.514, [(0, 0.795 - 0.472j), (2, 1.0)]),
+                (31.989, 0.825, [(0, 1.0), (2, -0.299 + 0.949j)])]
+
+
+@check("the failing channels of the review of the leading path are received at eight lead-ins")
+def review_cases():
+    for foff, fraction, taps in REVIEW_CASES:
+        for number in range(8):
+            packet = {"lead_in": 200 + 17 * number, "delay": fraction, "foff": foff,
+                      "phase": number / 8, "mod": "QPSK", "m": 64, "nsym": 1,
+                      "taps": [[delay, complex(gain).real, complex(gain).imag]
+                               for delay, gain in taps]}
+            spec = {"name": "review", "build": "default", "max_cycles": 0,
+                    "sink_ready_pct": 100, "seed": number, "sf": 7, "gap": 40,
+                    "det_log2k": 1 + number % 2, "par_thr": 160, "sync_word": [16, 32],
+                    "gain": 256, "llr_shift": 15, "amplitude": 1 << 21, "exact_channel": True,
+                    "tail": 356, "model_strict": False, "packets": [packet]}
+            case = gen_case.Case(spec)
+            sent = case.sent[0]
+            for receiver in (case.receiver, double_flavour(case)):
+                records = [p for p in receiver.packets if p["good"]]
+                assert len(records) == 1 and records[0]["header"] == sent["header"], \
+                    (foff, number, receiver.counters)
+                values = np.concatenate(records[0]["llrs"])
+                bits = sent["bits"].reshape(-1)
+                # A zero LLR at the channel's notch is an erasure, only a wrong sign fails
+                assert np.all((values == 0) | ((values < 0) == (bits == 1))), (foff, number)
+
+
 # Start, carrier offset (bins), carrier phase (turns), echo gain, echo phase (turns) and echo
 # delay (samples) of two packets that the strongest-bin rules lost
 ECHO_PACKETS = [(297.3788, -14.8538, 0.7154, 0.7284, 0.7141, 4.4942),
