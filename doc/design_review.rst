@@ -938,23 +938,23 @@ RTL was merged. The rows marked open are listed in the README's known issues.
        two samples apart lose 1.0 to 1.4 % of packets over f, 4.5 to 9 % for
        f within 1.5 bins of B/4, single echoes about 0.1 %
      - high
-     - open: decide every header symbol after h_p, relative to the leading
-       peak of that known-zero symbol, by the largest power of a four-bin
-       group (0 to 0.03 % in the reviewer's model)
-     - open; ``make sync-echo-study`` counts header losses
+     - fixed: header windows remove ``g = U' - T_c``, so the leading path peaks
+       near 4v whatever the timing fraction, and each symbol is decided from
+       five-bin power sums and the group above (specification, Header, and
+       the review of the leading bin and the header groups below)
+     - ``test-model`` (the row's channel at eight lead-ins),
+       ``make sync-echo-study`` (near-equal paths)
    * - the floor puts a single path's or a weak echo's header peak at
        ``[0, 1)`` bin, and a U' error near B/4 adds up to 0.9 bin, where the
        decision fails (0.91 and -0.39 at 1.292 samples, f = 31.649, fraction
        0.605: 5 symbols wrong; echoes at SF 7 with f in [-32, -30.5]: 8 of
        600 lost, none with T_c rounded)
      - medium
-     - open at SF 7 to 10, with the row above. A prototype of the rules on
-       the project's model, with its own draw, received 200 of 200 such echo
-       packets at SF 7 and 100 of 100 at SF 9 with f within 3 bins of B/4, and
-       lost 9 of 200 near-equal packets there with T_c rounded against 1 with
-       the floor, so the floor stays at those SFs. At SF 11 and 12 T_c is
-       rounded again (next row)
-     - ``make sync-echo-study``
+     - fixed with the row above: the header windows remove the timing
+       fraction with g, so T_c no longer places the peak within its bins.
+       T_c stays floored at SF 7 to 10 and rounded at SF 11 and 12
+     - ``test-model`` (the row's channel at eight lead-ins),
+       ``make sync-echo-study``
    * - found after the review by the model on the ``evm_sf12_*_p20`` cases:
        at SF 12 and +20 ppm the sample clock moves the header peaks by about
        0.4 bin before the header and 0.08 bin a symbol during it, so with the
@@ -962,8 +962,9 @@ RTL was merged. The rows marked open are listed in the README's known issues.
        cases lost their header
      - high
      - T_c is ``floor(t_c + 1/2)`` at SF 11 and 12, where the drift at 20 ppm
-       reaches 0.5 and 1.1 bins; a path two samples behind an equal leading
-       one then loses header decisions there (specification, Header)
+       reaches 0.5 and 1.1 bins. Since the header windows remove g, the five-bin
+       groups take the drift, and near-equal paths at SF 12 are no longer lost
+       at the header (specification, Header)
      - ``test-evm`` (``evm_sf12_m64_single_p20``, ``evm_sf12_m256_late_p20``),
        ``make sync-echo-study`` (near-equal paths at SF 12)
    * - near B/4 a D1 on two near-equal paths sits 1.2 bins high, or l
@@ -981,18 +982,20 @@ RTL was merged. The rows marked open are listed in the README's known issues.
        samples: the second sync-word window four bins off, 2 of 1,000
        packets with f in [-32, -29])
      - medium
-     - open: test the power at the expected bins, as in the review of the
-       sync-word slack
-     - open
+     - fixed: the sync word is tested by the leading bin Q and, failing that,
+       by BIN against the path the grid was aligned on (specification, Sync
+       word)
+     - ``test-model`` (the row's channel at eight lead-ins)
    * - the noise figure of the leading test named an SNR 6 dB above the 90 %
        detection point, but the lowest RMS SNR is about 0.5 dB above it, where
        a clean window gives l > 0 in about 10^-4 of windows (3 of 8,000
        packets at SF 7 and -5.07 dB with f 1 to 1.4 bins off, RMS 0.0648
        against 0.0655)
      - low
-     - the specification states the rate at that SNR
-     - not run on this RTL (the ``frac-full`` RMS figures predate the
-       leading path)
+     - the specification states the rates at the 90 % detection point, now
+       for offsets up to 28 (Leading path)
+     - ``make lead-study`` (model); the ``frac-full`` RMS figures predate the
+       leading path and were not run again
    * - sync-word shifts of 5 and 6, legal before, have no stated outcome;
        with S1 = 5 near-equal packets fail the sync stage in 218 of 1,500
      - low
@@ -1000,3 +1003,126 @@ RTL was merged. The rows marked open are listed in the README's known issues.
        that the preamble test comes first
      - ``sync_shift_near_zero_is_preamble``, ``sync_shift_plus6_is_preamble``
        and ``sync_shift_minus6_is_preamble`` in ``test-sync``
+
+Review of the leading bin, the header groups and g
+---------------------------------------------------
+
+Clean packets over a single echo of 0.5 to 0.8 of the first path, within the
+spread that the OFDM windows serve, were lost at the sync word or at the
+header CRC, because the sync-word tests and the header decision took the
+strongest integer bin. The leading-path test was widened to 28 bins, the
+aligned windows are tested by their leading bin Q with BIN as the fallback,
+the header windows remove g, and the header is decided over five-bin groups.
+The changed specification was checked against the requirements with a NumPy
+rendering of its integer rules on closed-form chirps over delayed paths. The
+first three rows are the failing cases that started the change. The others
+came from that reading and from the model, and the specification was changed
+for each before the RTL was finished.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SF 7, start 297.3788, f = -14.8538, phase 0.7154 turn, taps 1.0 and
+       0.7284 e^(j 2 pi 0.7141) at 4.4942 samples: U followed the echo, the
+       first aligned window peaked five bins above r = 0, and a later
+       detection failed its second sync-word window at ``s2 + r - 5``; four
+       sync failures and no packet
+     - high
+     - the aligned windows are tested by Q first, the first aligned window
+       takes Q up to 31 bins above r (specification, Sync word)
+     - ``echo_sync_word_sf7`` (``test-top``), ``test-model``
+   * - SF 7, start 372.6049, f = 11.76, phase 0.6746 turn, taps 1.0 and
+       0.7516 e^(j 2 pi 0.1366) at 5.4034 samples: the echo took the
+       strongest bin of five header windows at ``4v - 5``, and the header
+       CRC failed
+     - high
+     - header windows remove g, and the symbol is the five-bin group of the
+       leading path (specification, Header)
+     - ``echo_header_sf7`` (``test-top``), ``test-model``
+   * - single echoes of 0.5 to 0.8 at any phase within the served spread: 5 to
+       8 of 60 packets lost at SF 7 and M = 64, 2 to 6 at SF 8 and M = 128,
+       1 to 5 at SF 8 and M = 256 in the model
+     - high
+     - all of the above
+     - ``echo_set_sf7``, ``echo_set_sf8`` (``test-top``), ``echo_set_sf12``
+       (``test-top-full``), ``test-model`` (168 packets at SF 7, 8 and 12),
+       ``make sync-echo-study``
+   * - groups of five bins without the group above lose two near-equal paths
+       two samples apart when both are split by a header chirp's wrap: the
+       later path's lower lobe at ``4v - 3`` makes group ``v - 1`` the
+       strongest (SF 7, f = -29.1, start 370.701, taps 1.0 and 0.9 - 0.283j
+       at two samples; 17 of 400 at SF 7, 203 of 300 at SF 12 and -20 ppm)
+     - high
+     - GROUP is the group above the strongest when its sum is within
+       1.25 dB. Six-bin groups were tried first and dropped, because a clean
+       peak one bin above 4v then ties with the next group, which failed the
+       SF 12 cases at +20 ppm in the model
+     - ``test-model`` (group rule, clean-tone tolerance, the evm_sf12 cases),
+       ``make sync-echo-study``
+   * - with the grid aligned on an echo and r moved to the first path, the
+       second sync-word window splits the first path, Q falls back to the
+       echo at s2 and BIN was tested against ``s2 + r`` (SF 7, f = -22.87,
+       start 311.471, taps 1.0 and -0.182 + 0.779j at 9.5 samples; 36 of 800
+       echoes of 0.8 at 3 to 27 samples)
+     - high
+     - BIN is tested against 0 and s, the path that U followed
+     - ``test-model`` (the 9.5-sample echo), ``test-sync``
+   * - an echo whose delay lies within three samples of s1 puts the first
+       path of a normal first aligned window near ``s1 + r``, which the first
+       rule took for the sync word (SF 7, f = 1.897, start 343.546, taps 1.0
+       and 0.095 + 0.663j at 14.631 samples; 7 to 10 % of 0.8 echoes at 13 to
+       19 samples)
+     - high
+     - such a first window is held as a provisional sync-word window and the
+       next window decides
+     - ``test-model`` (an echo near s1), ``test-sync``
+   * - noise can pass the leading test at a far bin; with the sync-word test
+       by Q ahead of the preamble test by BIN, an offset near s1 = 16 ends the
+       preamble early (13 of 5,528 detected packets at SF 7 and -5.5 dB)
+     - medium
+     - none: the order is needed for echoes near s1. The specification states
+       the cost, and the losses after detection at that SNR stay as before
+       (122 against 121 of 6,000 packets)
+     - ``make lead-study`` (model)
+   * - near B/4 with an echo of 0.8 at 20 to 27 samples, the aligned windows
+       keep l = 0 on the echo while D1 finds the first path, so s misses the
+       edge test and f comes out on the wrong side (SF 7, f = -31.954, start
+       333.459, taps 1.0 and -0.747 + 0.286j at 24.682 samples; 2 of 400)
+     - medium
+     - open: fix l once per packet, or refuse a solution whose windows led
+       on different paths
+     - open (README known issues)
+   * - T_CSS kept the three reads of the leading test, while 28 reads hold the
+       buffer 25 cycles longer
+     - medium
+     - T_CSS, T_max and B_start follow the measured release, 40 cycles after
+       the last bin; the chain bounds were run again
+     - ``test-peak`` (release cycles), ``make chain-bound``, the start-bound
+       assertion in ``test-top``
+   * - the unit document still gave FRAC as 13 bits and the three reads
+     - low
+     - updated with the record
+     - none (text)
+   * - the reach of the shifted earliest-path map was given as ``30 - l``
+     - low
+     - ``32 - l``, which covers e = 27 for l up to 5
+     - none (text)
+   * - once g removes the fraction, a packet's own header windows of value 0
+       sit on a bin centre and reach 4.49 times the capture reference, within
+       0.4 dB of the floor of 4.5 (SF 7, f = 29.5, timing fraction 0.5)
+     - medium
+     - the CAP_THR floor is 6.0 (96)
+     - ``test-model`` (floor margin of 1 dB), ``capture_floor`` (``test-top``)
+   * - an earlier path of 0.7 six samples ahead of a path of 1.0 sits at the
+       3/4 threshold of the leading test in the first aligned window, and
+       when it leads, U' follows it while the stronger path takes the header
+       groups two groups low (``evm_sf12_m64_early_m20``)
+     - medium
+     - open: the model refuses the case at the threshold, and it is listed
+       as a known issue
+     - ``test-model`` (known issue)
