@@ -1,9 +1,9 @@
 // Five-bin groups of a header window. We add the powers as they stream past, and
 // group v closes at bin 4v + 2, which also opens group v + 1. Group 0 wraps, so its
-// first three powers wait in a register and close it after bin L - 1. GROUP is the
-// v of the largest sum, the lowest v on a tie. The 34-bit sums and compares are cut
-// into halves over two cycles, which the stream allows because a power arrives
-// only every other cycle.
+// first three powers wait in a register and close it after bin L - 1. The strongest
+// group w is the v of the largest sum, the lowest v on a tie, and GROUP is w + 1 when
+// 4 S_(w+1) > 3 S_w, else w. The 34-bit sums and compares are cut into halves over
+// two cycles, which the stream allows because a power arrives only every other cycle.
 `include "vrx_defs.vh"
 
 module vrx_peak_group (
@@ -56,6 +56,20 @@ module vrx_peak_group (
   reg  [ HALF_W-1:0] best_low_reg;
   reg  [ HALF_W-1:0] best_high_reg;
   reg  [GROUP_W-1:0] group_reg;
+
+  // The sum of the group above the strongest, and of group 1 for a strongest group 0
+  reg                next_pending_reg;
+  reg  [ HALF_W-1:0] next_low_reg;
+  reg  [ HALF_W-1:0] next_high_reg;
+  reg  [ HALF_W-1:0] one_low_reg;
+  reg  [ HALF_W-1:0] one_high_reg;
+
+  // Stages E and F: 3 S_w against 4 S_(w+1) once group 0 has been compared
+  reg                last_compare_reg;
+  reg                above_valid_reg;
+  reg  [  SUM_W+1:0] best_three_reg;
+  reg  [  SUM_W+1:0] next_four_reg;
+  reg  [GROUP_W-1:0] group_final_reg;
 
   wire               stage_a;
   wire               closing;
@@ -154,6 +168,53 @@ module vrx_peak_group (
     end
   end
 
-  assign group = group_reg;
+  // The group that closes after a new strongest one is the group above it, except
+  // after group 0, which closes last and takes group 1 from its own register
+  always @(posedge clk) begin
+    if (start) begin
+      next_pending_reg <= 1'b0;
+      next_low_reg <= {HALF_W{1'b0}};
+      next_high_reg <= {HALF_W{1'b0}};
+    end else if (compare_valid_reg && wins) begin
+      next_pending_reg <= (compare_index_reg != {GROUP_W{1'b0}});
+      if (compare_index_reg == {GROUP_W{1'b0}}) begin
+        next_low_reg  <= one_low_reg;
+        next_high_reg <= one_high_reg;
+      end
+    end else if (compare_valid_reg && next_pending_reg) begin
+      next_pending_reg <= 1'b0;
+      next_low_reg <= sum_low_reg;
+      next_high_reg <= sum_high_reg;
+    end
+    if (compare_valid_reg && compare_index_reg == {{(GROUP_W - 1) {1'b0}}, 1'b1}) begin
+      one_low_reg  <= sum_low_reg;
+      one_high_reg <= sum_high_reg;
+    end
+  end
+
+  // Stages E and F
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      last_compare_reg <= 1'b0;
+      above_valid_reg  <= 1'b0;
+    end else begin
+      last_compare_reg <= compare_valid_reg & (compare_index_reg == {GROUP_W{1'b0}});
+      above_valid_reg  <= last_compare_reg;
+    end
+    if (last_compare_reg) begin
+      best_three_reg <= {1'b0, best_high_reg, best_low_reg, 1'b0} +
+          {2'b00, best_high_reg, best_low_reg};
+      next_four_reg <= {next_high_reg, next_low_reg, 2'b00};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) group_final_reg <= {GROUP_W{1'b0}};
+    else if (above_valid_reg)
+      group_final_reg <= (next_four_reg > best_three_reg) ?
+          (group_reg + 1'b1) & last[AW-1:2] : group_reg;
+  end
+
+  assign group = group_final_reg;
 
 endmodule
