@@ -68,7 +68,9 @@
 `define VRX_CTX_CAP_BIN 705:694
 `define VRX_CTX_STATE 708:706
 `define VRX_CTX_STATE_LSB 706
-`define VRX_CTX_W 709
+`define VRX_CTX_HELD 709
+`define VRX_CTX_HELD_Q 721:710
+`define VRX_CTX_W 722
 
 // Widths of the fixed-point fields
 `define VRX_CTX_FRAC_BITS 10

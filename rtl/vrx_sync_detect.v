@@ -63,6 +63,8 @@ module vrx_sync_detect (
   reg [BIN_W-1:0] lead_pre_next;
   reg [BIN_W-1:0] lead_shift_reg;
   reg [BIN_W-1:0] lead_shift_next;
+  reg [BIN_W-1:0] lead_held_reg;
+  reg [BIN_W-1:0] lead_held_next;
   reg [BIN_W-1:0] bin_pre_reg;
   reg [BIN_W-1:0] bin_pre_next;
   reg [BIN_W-1:0] bin_shift_reg;
@@ -83,6 +85,8 @@ module vrx_sync_detect (
   wire [BIN_W-1:0] b0 = work_in[`VRX_CTX_B0];
   wire [SUM_W-1:0] run_sum = work_in[`VRX_CTX_RUN_SUM];
   wire [BIN_W-1:0] ref_bin = work_in[`VRX_CTX_REF];
+  wire held = work_in[`VRX_CTX_HELD];
+  wire [BIN_W-1:0] held_lead = work_in[`VRX_CTX_HELD_Q];
   wire [3:0] pre_limit = work_in[`VRX_CTX_PRE_LIMIT];
   wire [2:0] state = work_in[`VRX_CTX_STATE];
 
@@ -148,11 +152,13 @@ module vrx_sync_detect (
     end
   endfunction
 
-  // Sync-word tests. The expected shift is s1 + r in ALIGN and s2 + r in SYNC.
-  // The first aligned window after a detection or a capture is also preamble
-  // when Q lies from r - 3 to r + 31 and either BIN lies near r or Q does not
-  // lie near s1 + r. The search windows keep l = 0, so U can sit on an echo up
-  // to 28 bins below the leading path.
+  // Sync-word tests. Q is tested against r and s + r, BIN against 0 and s, the
+  // path the grid was aligned on, with s = s1 in ALIGN and s2 in SYNC. The first
+  // aligned window after a detection or a capture is also preamble when Q lies
+  // from r - 3 to r + 31, because the search windows keep l = 0 and U can sit on
+  // an echo up to 28 bins below the leading path. Such a window with Q near
+  // s1 + r and BIN away from 0 may instead be the first sync-word chirp of a late
+  // detection, so it is held as one with its Q kept, and the next window decides.
   wire aligning = (state == `VRX_STATE_ALIGN);
   wire [11:0] shift = aligning ? s1 : s2;
   wire preamble_open = aligning && (count < pre_limit);
@@ -163,15 +169,18 @@ module vrx_sync_detect (
   wire bin_expected = near_slack(bin_shift_reg, n_mask);
   wire lead_reach = (lead_pre_reg <= FIRST_REACH) |
       (lead_pre_reg >= n_mask - (ALIGNED_SLACK - 1'b1));
-  wire lead_wide = first_window & lead_reach & (bin_near | ~lead_expected);
+  wire first_held = first_window & lead_expected & ~bin_near;
+  wire lead_wide = first_window & lead_reach & ~first_held;
   wire lead_preamble = preamble_open & (lead_near | lead_wide);
   wire bin_preamble = preamble_open & bin_near;
+  wire held_preamble = held & near_slack(lead_held_reg, n_mask);
 
   always @(*) begin
     step_next = step_reg;
     diff_a_next = diff_a_reg;
     lead_next = lead_reg;
     lead_pre_next = lead_pre_reg;
+    lead_held_next = lead_held_reg;
     lead_shift_next = lead_shift_reg;
     bin_pre_next = bin_pre_reg;
     bin_shift_next = bin_shift_reg;
@@ -245,6 +254,7 @@ module vrx_sync_detect (
         work_out[`VRX_CTX_B0] = up_round;
         work_out[`VRX_CTX_UPRIME] = up_prime;
         work_out[`VRX_CTX_REF] = {BIN_W{1'b0}};
+        work_out[`VRX_CTX_HELD] = 1'b0;
         conv_start = 1'b1;
         step_next = D_DETECT_CONV;
       end
@@ -274,8 +284,9 @@ module vrx_sync_detect (
       D_SYNC_DIFF: begin
         lead_pre_next = (lead_reg - ref_bin) & n_mask;
         lead_shift_next = (lead_reg - shift - ref_bin) & n_mask;
-        bin_pre_next = (rec_bin - ref_bin) & n_mask;
-        bin_shift_next = (rec_bin - shift - ref_bin) & n_mask;
+        lead_held_next = (lead_reg - held_lead) & n_mask;
+        bin_pre_next = rec_bin & n_mask;
+        bin_shift_next = (rec_bin - shift) & n_mask;
         step_next = D_SYNC_CHECK;
       end
 
@@ -290,17 +301,30 @@ module vrx_sync_detect (
           work_out[`VRX_CTX_UPRIME] = rec_signed;
         end else if (bin_preamble && !lead_expected) begin
           work_out[`VRX_CTX_COUNT] = count + 4'd1;
+        end else if (first_held) begin
+          work_out[`VRX_CTX_STATE]  = `VRX_STATE_SYNC;
+          work_out[`VRX_CTX_HELD]   = 1'b1;
+          work_out[`VRX_CTX_HELD_Q] = lead_reg;
         end else if (aligning && (lead_expected || bin_expected)) begin
           work_out[`VRX_CTX_STATE] = `VRX_STATE_SYNC;
         end else if (state == `VRX_STATE_SYNC && (lead_expected || bin_expected)) begin
           work_out[`VRX_CTX_STATE] = `VRX_STATE_DOWN;
           work_out[`VRX_CTX_COUNT] = 4'd0;
+          work_out[`VRX_CTX_HELD]  = 1'b0;
           plan_out[`VRX_PLAN_MODE] = `VRX_MODE_DOWN;
           plan_out[`VRX_PLAN_DIST] = {1'b0, n_dist[DIST_W-1:1]} + {2'b00, n_dist[DIST_W-1:2]};
           plan_out[`VRX_PLAN_PAIR] = 1'b1;
+        end else if (state == `VRX_STATE_SYNC && held_preamble) begin
+          // The held window and this one were both preamble
+          work_out[`VRX_CTX_STATE]  = `VRX_STATE_ALIGN;
+          work_out[`VRX_CTX_COUNT]  = count + 4'd2;
+          work_out[`VRX_CTX_REF]    = lead_reg;
+          work_out[`VRX_CTX_UPRIME] = rec_signed;
+          work_out[`VRX_CTX_HELD]   = 1'b0;
         end else begin
           work_out[`VRX_CTX_STATE] = `VRX_STATE_SEARCH;
           work_out[`VRX_CTX_COUNT] = 4'd0;
+          work_out[`VRX_CTX_HELD] = 1'b0;
           plan_out[`VRX_PLAN_TYPE] = `VRX_TYPE_SEARCH;
           plan_out[`VRX_PLAN_NOTE_LSB+`VRX_NOTE_SYNC_FAIL] = 1'b1;
         end
@@ -319,6 +343,7 @@ module vrx_sync_detect (
       lead_reg <= {BIN_W{1'b0}};
       lead_pre_reg <= {BIN_W{1'b0}};
       lead_shift_reg <= {BIN_W{1'b0}};
+      lead_held_reg <= {BIN_W{1'b0}};
       bin_pre_reg <= {BIN_W{1'b0}};
       bin_shift_reg <= {BIN_W{1'b0}};
       up_reg <= {PEAK_W{1'b0}};
@@ -328,6 +353,7 @@ module vrx_sync_detect (
       lead_reg <= lead_next;
       lead_pre_reg <= lead_pre_next;
       lead_shift_reg <= lead_shift_next;
+      lead_held_reg <= lead_held_next;
       bin_pre_reg <= bin_pre_next;
       bin_shift_reg <= bin_shift_next;
       up_reg <= up_next;

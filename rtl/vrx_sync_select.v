@@ -39,7 +39,7 @@ module vrx_sync_select #(
   localparam [1:0] RATE_MAX = 2'd2;
   localparam [1:0] LOG2K_MIN = 2'd1;
   localparam [1:0] LOG2K_MAX = 2'd2;
-  localparam [11:0] CAP_THR_MIN = 12'd72;
+  localparam [11:0] CAP_THR_MIN = 12'd96;
 
   // One-hot AND-OR selects over the channels
   reg [3:0] sf;
