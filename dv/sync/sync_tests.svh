@@ -1961,6 +1961,19 @@ task automatic run_tests();
     done(away ? "first_window_r_minus3_bin_away" : "first_window_r_minus3_bin_near");
   end
 
+  // At Q = r - 4 (124, BIN 124) the first window is below the wide range and
+  // fails every test, and the next job is a search window. An up window's Q
+  // never lies below its BIN, so its BIN cannot lie near r.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  ov_bin[5] = 124;
+  want_packets[0] = -1;
+  want_ends[0] = -1;
+  go();
+  expect_at_least("sync failures", got_ev_sync_fail[0], 1);
+  expect_kind(6, `VRX_TYPE_SEARCH);
+  done("first_window_r_minus4_fails");
+
   // Q near s1 + r in the first window: BIN 0 with FRAC +16 bins is preamble
   // and r = 16, with the later windows at 16 and the sync word at s + 16. U' =
   // 16 gives T_c = 3 and g = 13, the header windows are given the sent

@@ -355,7 +355,6 @@ module tb_sync;
   int ov_hdr_frac[int];
   int ov_frac_add[int];
   int ov_frac[int];
-  int ov_group[int];
   int ov_hdr_group[int];
   longint ov_peak[int];
   int ov_early[int];
@@ -434,15 +433,16 @@ module tb_sync;
   // Cases of the sync-word, header and capture rules that the reference met,
   // over every test. Each listed case must be reached by the end of the run.
   int reached[string];
-  localparam int REACH_COUNT = 24;
+  localparam int REACH_COUNT = 25;
   localparam string REACH_NAMES[REACH_COUNT] = '{
-      "Q rounded up from exactly +1/2 on a decisive aligned window",
+      "Q rounded up from an exact half bin on a decisive aligned window",
       "preamble by Q while BIN passes the expected shift",
       "expected shift by Q while BIN passes preamble",
       "preamble by BIN alone",
       "expected shift by BIN alone",
       "first window at Q = r - 3, BIN near r",
       "first window at Q = r - 3, BIN away from r",
+      "first window at Q = r - 4",
       "first window at Q = r + 31, BIN near r",
       "first window at Q = r + 31, BIN away from r",
       "first window at Q = r + 32, BIN near r",
@@ -777,6 +777,7 @@ module tb_sync;
           string near_r;
           near_r = within_three(bin - r_ref[ch], n) ? "BIN near r" : "BIN away from r";
           if (reach_offset == n - 3) reach({"first window at Q = r - 3, ", near_r});
+          if (reach_offset == n - 4) reach("first window at Q = r - 4");
           if (reach_offset == 31) reach({"first window at Q = r + 31, ", near_r});
           if (reach_offset == 32) reach({"first window at Q = r + 32, ", near_r});
           if (within_three(q - sc[ch].s1 - r_ref[ch], n))
@@ -788,8 +789,8 @@ module tb_sync;
                       !within_three(q - sc[ch].s1 - r_ref[ch], n))) begin
           reach("later window that the wide range would take");
         end
-        if ((q_pre || (!q_pre && q_shift)) && pmod(frac, 1024) == 512)
-          reach("Q rounded up from exactly +1/2 on a decisive aligned window");
+        if ((q_pre || q_shift) && pmod(frac, 1024) == 512)
+          reach("Q rounded up from an exact half bin on a decisive aligned window");
         if (q_pre) begin
           if (bin_shift) reach("preamble by Q while BIN passes the expected shift");
           r_count[ch]++;
@@ -1560,7 +1561,6 @@ module tb_sync;
         p.total = p.total >> (2 * (ov_exp[key] - p.e));
         p.e = ov_exp[key];
       end
-      if (ov_group.exists(key)) p.group = ov_group[key];
       if (r_state[ch] == ST_HEADER && ov_hdr_group.exists(ch * 1000 + r_count[ch]))
         p.group = ov_hdr_group[ch * 1000 + r_count[ch]];
       if (ov_peak.exists(key)) p.peak = ov_peak[key];
@@ -2004,7 +2004,6 @@ module tb_sync;
     ov_hdr_frac.delete();
     ov_frac_add.delete();
     ov_frac.delete();
-    ov_group.delete();
     ov_hdr_group.delete();
     ov_peak.delete();
     ov_early.delete();
