@@ -235,6 +235,8 @@ def main():
     parser.add_argument("--case-sf", type=int, choices=(7, 8, 12), default=7)
     parser.add_argument("--case-size", type=int, nargs=2, default=[4, 8],
                         metavar=("CHANNELS", "PACKETS"), help="channels and packets of each")
+    parser.add_argument("--case-full", action="store_true",
+                        help="mark the case full, so that it runs in test-top-full only")
     args = parser.parse_args()
 
     # The first seed from --seed on whose packets the strict model accepts and receives
@@ -251,9 +253,12 @@ def main():
                 continue
             command = (f"sync_echo_study.py --write-case {path.name} --case-set {args.case_set} "
                        f"--case-sf {args.case_sf} --case-size {args.case_size[0]} "
-                       f"{args.case_size[1]} --seed {seed}, do not edit")
+                       f"{args.case_size[1]} --seed {seed}"
+                       f"{' --case-full' if args.case_full else ''}, do not edit")
             spec = {"name": spec["name"], "generated_by": command,
                     **{key: value for key, value in spec.items() if key != "name"}}
+            if args.case_full:
+                spec["full"] = True
             path.write_text(json.dumps(spec, indent=2) + "\n")
             print(f"seed {seed}: written to {path}, max_cycles {spec['max_cycles']}")
             return 0
