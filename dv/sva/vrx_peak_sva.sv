@@ -229,7 +229,8 @@ module vrx_peak_sva #(
 
   // GROUP: the v of the largest P[4v-2] + ... + P[4v+2], the lowest v on a tie
   function automatic int group_model(int size);
-    longint best, sum;
+    longint best, sum, above;
+    longint sums[1024];
     int group;
     best  = -1;
     group = 0;
@@ -248,11 +249,15 @@ module vrx_peak_sva #(
             word[31:16]
         ));
       end
+      sums[v] = sum;
       if (sum > best) begin
         best  = sum;
         group = v;
       end
     end
+    // The group above the strongest takes GROUP when 4 S_(w+1) > 3 S_w
+    above = sums[(group+1)%(size/4)];
+    if (4 * above > 3 * best) group = (group + 1) % (size / 4);
     return group;
   endfunction
 
