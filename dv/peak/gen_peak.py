@@ -135,6 +135,13 @@ DEEP_BEYOND = ((4, 0.3), (9, 0.2))
 HEADER_NOISE = 1500
 HEADER_RANDOM = {64: 12, 128: 8, 4096: 3}
 HEADER_TRIES = 20
+# Two groups whose sums differ by one, one of them spread over three bins and the other on
+# one bin, so that the carries between the halves of the sums decide. Pairs as (first,
+# second, second minus first), group -1 being the last one.
+NEAR_PAIRS = ((3, 9, 1), (3, 9, -1), (0, 6, 1), (0, 6, -1), (5, -1, 1), (5, -1, -1),
+              (0, -1, -1), (6, 0, 1))
+NEAR_LENGTHS = (64, 128, 4096)
+NEAR_TRIES = 200
 def packet_spec(sf, foff, delay, ppm=0, taps=()):
     settings = SF_SETTINGS[sf]
     packet = {"lead_in": settings["lead_in"], "mod": "BPSK", "m": 64, "nsym": 1,
@@ -615,8 +622,44 @@ def placed(length, bins):
     return real, imag
 
 
+def two_squares(total):
+    """(r, s) with r^2 + s^2 = total and both within the mantissas, or None."""
+    for real_part in range(min(math.isqrt(total), MANTISSA_LIMIT), -1, -1):
+        rest = total - real_part * real_part
+        imag_part = math.isqrt(rest)
+        if imag_part > MANTISSA_LIMIT or imag_part > real_part:
+            return None
+        if imag_part * imag_part == rest:
+            return real_part, imag_part
+    return None
+
+
+def near_tie(length, first, second, difference, rng):
+    """One bin 4 b with a random value and bins 4 a - 1 to 4 a + 1 whose powers add up to
+    its power less difference, or None."""
+    for _ in range(NEAR_TRIES):
+        single = complex(*rng.integers(-30000, 30001, 2))
+        spread = {4 * first + offset: complex(*rng.integers(-12000, 12001, 2))
+                  for offset in (-1, 1)}
+        rest = int(single.real) ** 2 + int(single.imag) ** 2 - difference
+        rest -= sum(int(value.real) ** 2 + int(value.imag) ** 2 for value in spread.values())
+        parts = two_squares(rest) if rest > 0 else None
+        if parts is None:
+            continue
+        bins = dict(spread)
+        bins[4 * first] = complex(*parts)
+        bins[4 * second] = single
+        real, imag = placed(length, bins)
+        peak = int(np.argmax(real * real + imag * imag))
+        lead = model_lead(real, imag, peak, 1)
+        if lead is not None:
+            return real, imag, lead
+    return None
+
+
 def header_windows(problems):
-    """Random spectra, then ties, groups across the wrap and shared bins written directly."""
+    """Random spectra, then ties, near ties, groups across the wrap and shared bins written
+    directly."""
     cases = []
     for length, count in HEADER_RANDOM.items():
         rng = np.random.default_rng(5000 + length)
@@ -668,6 +711,18 @@ def header_windows(problems):
                 problems.append(f"header_{label}_L{length}: the offset is not decided")
                 continue
             cases.append((f"header_{label}_L{length}", real, imag, lead))
+
+    for length in NEAR_LENGTHS:
+        rng = np.random.default_rng(6000 + length)
+        for first, second, difference in NEAR_PAIRS:
+            first %= length // 4
+            second %= length // 4
+            name = f"header_near_{first}_{second}_{difference:+d}_L{length}"
+            found = near_tie(length, first, second, difference, rng)
+            if found is None:
+                problems.append(f"{name}: no bin has the power asked")
+                continue
+            cases.append((name,) + found)
     return cases
 
 

@@ -52,7 +52,7 @@ module tb_peak;
   int clamp_windows = 0, early_shifted_far = 0;
   int lead_by_one = 0, farther_level = 0, farther_below = 0;
   int header_jobs = 0, header_windows = 0, group_ties = 0, group_zero_ties = 0;
-  int group_wrapped = 0, group_last = 0, group_shared = 0;
+  int group_wrapped = 0, group_last = 0, group_shared = 0, group_by_one = 0;
   int latency_lead_max = 0;
   int release_min = 1 << 30, release_max = 0;
   // Operand mode and type of the next job, random when negative
@@ -287,13 +287,15 @@ module tb_peak;
     return 0;
   endfunction
 
-  // GROUP: the v of the largest P[4v-2] + ... + P[4v+2], the lowest v on a tie, and how many
-  // groups reach that sum
-  function automatic void group_reference(int l, output int group, output int ties);
+  // GROUP: the v of the largest P[4v-2] + ... + P[4v+2], the lowest v on a tie, how many
+  // groups reach that sum and by how much it passes the largest of the others
+  function automatic void group_reference(int l, output int group, output int ties,
+                                          output longint lead_margin);
     int L;
-    longint best;
+    longint best, second;
     L = 1 << l;
     best = -1;
+    second = -1;
     group = 0;
     ties = 0;
     for (int v = 0; v < L / 4; v++) begin
@@ -301,13 +303,17 @@ module tb_peak;
       sum = 0;
       for (int m = 4 * v - 2; m <= 4 * v + 2; m++) sum += pw(mem[(m+L)%L]);
       if (sum > best) begin
-        best  = sum;
-        group = v;
-        ties  = 1;
+        second = best;
+        best   = sum;
+        group  = v;
+        ties   = 1;
       end else if (sum == best) begin
         ties++;
+      end else if (sum > second) begin
+        second = sum;
       end
     end
+    lead_margin = (ties > 1) ? 0 : best - second;
   endfunction
 
   // e, the largest i up to M/8 - M/64 - 1 whose bit is set, or 0
@@ -524,10 +530,12 @@ module tb_peak;
     // GROUP of header windows, zero in every other record
     begin
       int ties;
-      group_reference(l, reference_group, ties);
+      longint lead_margin;
+      group_reference(l, reference_group, ties, lead_margin);
       if (res_desc[`VRX_JOB_TYPE] == `VRX_TYPE_HEADER) begin
         header_jobs++;
         if (ties > 1) group_ties++;
+        if (lead_margin == 1) group_by_one++;
         if (ties > 1 && reference_group == 0) group_zero_ties++;
         if (reference_group == 0 && kb >= L - 2) group_wrapped++;
         if (reference_group == L / 4 - 1) group_last++;
@@ -943,6 +951,7 @@ module tb_peak;
         "header windows",
         "ties between groups",
         "ties won by group 0",
+        "groups larger than all others by one",
         "group 0 with the peak in bin L-2 or L-1",
         "group L/4 - 1",
         "header peaks on a bin that two groups share"
@@ -965,6 +974,7 @@ module tb_peak;
         header_windows,
         group_ties,
         group_zero_ties,
+        group_by_one,
         group_wrapped,
         group_last,
         group_shared
