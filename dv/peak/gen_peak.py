@@ -302,7 +302,8 @@ def model_lead(real, imag, peak, direction):
     length = len(real)
     for lead in track.LEADING_OFFSETS:
         other = (peak + lead * direction) % length
-        gap = track.LEADING_NUMERATOR * magnitude[other] - track.LEADING_DENOMINATOR * magnitude[peak]
+        gap = (track.LEADING_NUMERATOR * magnitude[other]
+               - track.LEADING_DENOMINATOR * magnitude[peak])
         if not (exact[other] and exact[peak]) and abs(gap) <= LEAD_SLACK:
             return None
     return track.leading_offset(values, peak, direction)[0]
@@ -456,7 +457,8 @@ def threshold_windows(problems):
                 for peak in peaks:
                     where = "up" if side > 0 else "down"
                     label = f"_helper{helper[0]}" if helper else ""
-                    name = f"threshold_{mode}_{where}{distance}{label}_m{target:+d}_k{peak}_L{length}"
+                    name = (f"threshold_{mode}_{where}{distance}{label}_m{target:+d}_k{peak}"
+                            f"_L{length}")
                     found = threshold_window(length, direction, side, distance, target, peak,
                                              helper, expected)
                     if found is None:
@@ -474,7 +476,8 @@ def clamped_windows(problems):
         for length in CLAMP_LENGTHS:
             for mode, direction in DIRECTIONS.items():
                 for peak in (0, 5, length - 1):
-                    name = f"clamp_{mode}_l{lead}_{'away' if sense > 0 else 'back'}_k{peak}_L{length}"
+                    side = "away" if sense > 0 else "back"
+                    name = f"clamp_{mode}_l{lead}_{side}_k{peak}_L{length}"
                     other = (peak + lead * direction) % length
                     rng = np.random.default_rng(7000 + length + 10 * peak + direction + 100 * lead
                                                 + sense)

@@ -1,4 +1,4 @@
-// Peak unit testbench: random buffers, tones, model, leading-path and header windows against the record
+// Peak unit testbench: random buffers, tones, model, leading-path and header windows
 `timescale 1ns / 1ps
 `include "vrx_defs.vh"
 module tb_peak;
@@ -907,9 +907,8 @@ module tb_peak;
       if (early_windows == 0 || early_corners == 0 || lead_windows == 0 || clamp_windows == 0 ||
           header_windows == 0) begin
         errors++;
-        $display(
-            "ERROR %s holds %0d windows, %0d of them corners, %0d leading, %0d clamped and %0d header",
-            path, early_windows, early_corners, lead_windows, clamp_windows, header_windows);
+        $display("ERROR %s holds %0d windows, %0d corners, %0d leading, %0d clamped, %0d header",
+                 path, early_windows, early_corners, lead_windows, clamp_windows, header_windows);
       end
     end
 
