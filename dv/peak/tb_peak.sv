@@ -53,6 +53,7 @@ module tb_peak;
   int lead_by_one = 0, farther_level = 0, farther_below = 0;
   int header_jobs = 0, header_windows = 0, group_ties = 0, group_zero_ties = 0;
   int group_wrapped = 0, group_last = 0, group_shared = 0, group_by_one = 0;
+  int group_above = 0, group_not_above = 0;
   int latency_lead_max = 0;
   int release_min = 1 << 30, release_max = 0;
   // Operand mode and type of the next job, random when negative
@@ -287,12 +288,14 @@ module tb_peak;
     return 0;
   endfunction
 
-  // GROUP: the v of the largest P[4v-2] + ... + P[4v+2], the lowest v on a tie, how many
-  // groups reach that sum and by how much it passes the largest of the others
+  // GROUP: w, the v of the largest P[4v-2] + ... + P[4v+2] (the lowest v on a tie), or
+  // w + 1 when 4 S_(w+1) > 3 S_w; how many groups reach the largest sum, by how much it
+  // passes the largest of the others, and by how much 4 S_(w+1) passes 3 S_w
   function automatic void group_reference(int l, output int group, output int ties,
-                                          output longint lead_margin);
+                                          output longint lead_margin, output longint above_margin);
     int L;
     longint best, second;
+    longint sums[1024];
     L = 1 << l;
     best = -1;
     second = -1;
@@ -302,6 +305,7 @@ module tb_peak;
       longint sum;
       sum = 0;
       for (int m = 4 * v - 2; m <= 4 * v + 2; m++) sum += pw(mem[(m+L)%L]);
+      sums[v] = sum;
       if (sum > best) begin
         second = best;
         best   = sum;
@@ -313,7 +317,9 @@ module tb_peak;
         second = sum;
       end
     end
-    lead_margin = (ties > 1) ? 0 : best - second;
+    lead_margin  = (ties > 1) ? 0 : best - second;
+    above_margin = 4 * sums[(group+1)%(L/4)] - 3 * best;
+    if (above_margin > 0) group = (group + 1) % (L / 4);
   endfunction
 
   // e, the largest i up to M/8 - M/64 - 1 whose bit is set, or 0
@@ -530,12 +536,14 @@ module tb_peak;
     // GROUP of header windows, zero in every other record
     begin
       int ties;
-      longint lead_margin;
-      group_reference(l, reference_group, ties, lead_margin);
+      longint lead_margin, above_margin;
+      group_reference(l, reference_group, ties, lead_margin, above_margin);
       if (res_desc[`VRX_JOB_TYPE] == `VRX_TYPE_HEADER) begin
         header_jobs++;
         if (ties > 1) group_ties++;
         if (lead_margin == 1) group_by_one++;
+        if (above_margin > 0) group_above++;
+        if (above_margin <= 0 && above_margin > -(lead_margin + 1)) group_not_above++;
         if (ties > 1 && reference_group == 0) group_zero_ties++;
         if (reference_group == 0 && kb >= L - 2) group_wrapped++;
         if (reference_group == L / 4 - 1) group_last++;
@@ -953,7 +961,9 @@ module tb_peak;
         "groups larger than all others by one",
         "group 0 with the peak in bin L-2 or L-1",
         "group L/4 - 1",
-        "header peaks on a bin that two groups share"
+        "header peaks on a bin that two groups share",
+        "groups above the strongest within 1.25 dB",
+        "groups above the strongest short of 1.25 dB by less than the strongest leads"
       };
       counts = {
         counts,
@@ -976,7 +986,9 @@ module tb_peak;
         group_by_one,
         group_wrapped,
         group_last,
-        group_shared
+        group_shared,
+        group_above,
+        group_not_above
       };
       foreach (counts[c]) begin
         $display("peak: %0d %s", counts[c], names[c]);
