@@ -46,10 +46,13 @@ SRAM macros.
   sync-word check, and a fractional frequency and timing solution over plus
   or minus B/4. The peak unit forms a three-bin complex-ratio fraction with
   its bias correction on the leading path, the earliest path within 2.5 dB of
-  the strongest two or three samples before it, so that up and down windows
-  over two near-equal paths give the same path. The solution takes a down
-  window and a header padding symbol that both start on a chirp boundary. Header decode with CRC
-  and field checks, and capture of a stronger preamble during the header.
+  the strongest up to 28 samples before it, so that up and down windows over
+  an echo or two near-equal paths give the same path. The sync word is tested
+  by that leading bin and by the strongest bin. The solution takes a down
+  window and a header padding symbol that both start on a chirp boundary.
+  Header windows remove the up-chirp peak's fraction, and each symbol is
+  decided from five-bin power groups. Header decode with CRC and field
+  checks, and capture of a stronger preamble during the header.
 - Channel estimate from the two training symbols, transformed twice: the
   phase between the first pair gives the residual frequency, which is removed
   before the second pair forms the estimate. Pilot tracking of the phase slope
@@ -150,8 +153,10 @@ same deadlines in ticks. The test plan names them.
 | Packets detected at the model's 90% point, 64 trials | SF7 59 at -5.5 dB, SF8 58 at -8.9 dB, both equal to the model's count and inside its counts at -0.5 and +0.5 dB | within 0.5 dB of the model | `test-frac` |
 | Post-equalization EVM at +-20 ppm, multipath within the prefix, 1,024 symbols, SF7, exact channel | -42.4 to -43.7 dB at M = 64 (6-sample spread, both tap orders), -42.2 to -43.5 dB at M = 128 (13 samples), -41.0 and -41.5 dB at M = 256 (20 samples), -40.4 and -40.7 dB at M = 256 (27 samples), -40.8 dB with a 0.02-bin residual | -35 dB or better | `evm-full` |
 | Post-equalization EVM, the same cases cut to 32 symbols, and across a slip and a repeat | -41.3 to -44.0 dB, and -45.7 and -46.1 dB | -35 dB or better | `test-evm` |
+| Clean packets received over a single echo of 0.5 to 0.8 within the served spread (6, 13 and 27 samples at M = 64, 128 and 256), model | SF7 and SF8 300 of 300 at each M, SF12 100 of 100 at each M, both flavours | every packet | `sync-echo-study` |
 | Clean packets received over a single echo of 0.3 to 0.5 at 0.5 to 3 samples, model | SF7 200 of 200, SF9 100 of 100, SF12 40 of 40 | every packet | `sync-echo-study` |
-| Clean packets received over two near-equal paths two samples apart, f within +-20 bins, model | SF7 400 of 400 (two draws of 200), SF12 386 of 400 (14 lost at the header, all at a timing fraction of 0.5) | every packet | `sync-echo-study` |
+| Clean packets received over two near-equal paths two samples apart, f within +-20 bins, model | SF7 400 of 400 (two draws of 200), SF12 400 of 400 | every packet | `sync-echo-study` |
+| Packets received over a single echo at the port | the two directed packets and 24 random packets at SF7 and SF8 (`echo_sync_word_sf7`, `echo_header_sf7`, `echo_set_sf7`, `echo_set_sf8`), 3 at SF12 (`echo_set_sf12`), LLRs as the model's | every packet | `test-top`, `test-top-full` |
 | Packets received over two near-equal paths two samples apart at the port, SF7, four channels | 32 of 32, LLRs as the model's | every packet | `test-top` (`near_paths_sf7_set`) |
 | Wrong window moves at 5 dB SNR in the model, 12 packets of 1,024 symbols, M = 64 to 256, +-20 ppm | 0.098% of symbols (the former single-reading rule 7.07%) | none set | `slip-study` |
 | OFDM payload symbol with tracking, hand-off cycles | 1,393 at M = 64, 5,274 at M = 256 | 10,800 at M = 64 (eight 500 kHz channels) | `test-ofdm` |
@@ -209,33 +214,52 @@ weakness found by a test, a probe or a review, with its reason.
   samples is mapped to the nearer bin, so e can be half a sample short of the
   earliest path, which the window placement's budget does not count (design
   review).
-- The sync word and the preamble windows are tested where their peaks fall,
-  with three bins of slack. A strong echo further than about three samples
-  can move a peak further (0.9 six samples behind moved a sync-word peak by
-  7 bins), and near B/4 two near-equal paths two samples apart can move one
-  by four bins (2 of 1,000 such packets in the design review's model). A test
-  of the power at the expected bins is not built (design review).
-- The header symbols are decided from the timing of the last aligned preamble
-  window, whose chirp boundary biases U', and the wrap of a shifted header
-  chirp spreads its peak by about a bin at timing fractions near 1/2. Over two
-  near-equal paths two samples apart the design review's model loses 1.0 to
-  1.4 % of packets at the header at SF 7 over f, 4.5 to 9 % with f within
-  1.5 bins of B/4, and single echoes about 0.1 %. At SF 11 and 12, where T_c
-  is rounded so that a 20 ppm sample clock keeps the peaks inside their bins,
-  the model loses 14 of 400 such packets at SF 12, all at a timing fraction of
-  1/2 (`make sync-echo-study`). Deciding every symbol after the known-zero
-  symbol h_p, from its leading peak, would remove both and is not built.
+- A few clean packets over a single strong echo are still lost in the model
+  (`make sync-echo-study` with `--strong 1000 1000 300 --seed 3100`, about 2 in
+  2,300). An echo of 0.77 less than a sample behind the first path can pull U'
+  and the header peaks far enough that every header symbol is decided one
+  group high (`echo_close_header_sf7`), and with M = 256 an echo of 0.75 at
+  17.8 samples, near s1, can put both Q and BIN of the first sync-word window
+  on the echo within the preamble slack, so the sync word fails
+  (`echo_near_s1_sf7`). Both cases fail their intent in `test-top`, and their
+  lines in `dv/tests/known_failures.txt` name the miss. Received packets over
+  such echoes can also carry f up to 0.9 bin and the header start up to 0.6
+  sample off the sent values.
+- Near B/4 with an echo of 0.8 at 20 to 27 samples, the aligned windows can
+  keep l = 0 on the echo while D1 leads on the first path, so s misses the
+  edge test and f comes out on the wrong side (2 of 400 such packets in the
+  design review's model). Fixing l once per packet is not built (design
+  review).
+- Noise can pass the leading test at a far bin. At the 90 % detection point of
+  SF 7 (-5.5 dB) a noise offset near s1 ends the preamble early in about 1
+  detected packet in 400, and one in DF or header symbol h_p moves f by half
+  of it in about 1 received packet in 500, against 1 packet in 5,400 with the
+  strongest-bin tests (`make lead-study`, model, 6,000 packets). The packets
+  lost after detection stay as before (122 against 121).
+- An earlier path near 3/4 of a stronger one and more than three samples
+  ahead of it passes the leading test in some windows and not others. When
+  the first aligned window takes it, U' follows the earlier path while the
+  stronger one takes the header groups two groups low, and the header is
+  lost. The strict model refuses `evm_sf12_m64_early_m20` and
+  `evm_sf12_m64_early_p20` (0.7 six samples ahead of 1.0) at that threshold,
+  which `test-model` lists as known issues, and their `test-top-full` runs,
+  which passed before this change, were not run on this RTL.
+- A detection so late that its first aligned window holds the first
+  sync-word chirp is taken as preamble when s1 lies within 31 bins above 0
+  and its BIN lies within three bins of 0, which an echo whose delay is near
+  s1 can cause, and the packet is then lost (specification, Sync word).
+- With a leading offset l above 5, the earliest-path map reaches only
+  ``32 - l`` bins below the leading bin, so a third path earlier still and
+  further than that is not mapped (specification, Earliest path).
 - Near B/4, two near-equal paths can move D1 or the leading offsets of U' and
   D1 apart, so that s misses the edge test and f comes out about N/2 off (6
   of 3,200 packets per tap order with f in [30, 32] bins at SF 7 in the
-  design review's model). A wider edge test with E1 and E2 compared over
-  three bins is not built (design review).
+  design review's model, before the leading test reached 28 bins). A wider
+  edge test with E1 and E2 compared over three bins is not built (design
+  review).
 - A second path near 3/4 of the strongest, two or three samples earlier, can
   pass the leading test in one window and fail it in another, so f can come
-  out off by half the path distance. No target counts how often. A path more than three samples
-  earlier than a stronger one is not taken as leading, so its up and down
-  peaks can still fall on different paths (design review of the sync-word
-  slack).
+  out off by half the path distance. No target counts how often.
 - At 5 dB SNR the noise on the training symbols biases the reference of the
   drift readings by up to 0.26 sample, and the filtered slip decision follows
   the readings, so a window may sit 0.90 sample from its training position,
@@ -367,8 +391,8 @@ weakness found by a test, a probe or a review, with its reason.
   meets an exact tie of DRIFT's rounding, so the tie rule is not exercised.
   `track_drift_m64` runs at 80 rather than 48 cycles per sample, because its
   two channels' tracked symbols no longer fit a symbol at 48.
-- The reset value of CAP_THR (4.0) lies below the floor of 4.5 and acts as
-  4.5. The register reads back what was written.
+- The reset value of CAP_THR (4.0) lies below the floor of 6.0 and acts as
+  6.0. The register reads back what was written.
 
 ## Repository
 
