@@ -59,7 +59,12 @@ Unit tests
        from r tested as the sync word, two preamble windows that move r to 3
        and then 6, a shift within six bins of 0 taken as written, also at
        exactly plus and minus six, FRAC with leading offsets on U', D1, DF,
-       h_p and a capture, and FRAC at +3584 up and -3584 down, against
+       h_p and a capture, FRAC at +29184 up and -29184 down, the
+       sync-word tests by Q first and by BIN against 0 and s, Q rounded at
+       exactly half a bin, the wide first window at r - 3, r + 31 and r + 32,
+       the held first window followed by s2, by the same Q and by anything
+       else, g in the header frequency and the solution, GROUP as the header
+       value, the capture run by Q and the CAP_THR floor of 6.0, against
        hand-worked window starts, F and T, t_c just below and above
        an integer at SF 7, 10 and 11 (floored, then rounded), t_c = -5.5
        at SF 11 and 12 (rounded up to T_c = -5), and
@@ -100,22 +105,21 @@ Unit tests
        windows followed by small ones, where EARLY must equal the model's map.
        The leading offset, the bin its fraction is taken on and the shifted
        map are checked on every window against the testbench's own rendering.
-       Two-path windows from ``gen_peak.py`` put the second path 2, 3 and 4
-       bins above and below the strongest at ``4 V_i - 3 V_0`` of +1, 0 and
-       -1, with peaks at bins 0, 1, L - 2 and L - 1 for L = 64 and 128 and at
-       0 and L - 1 for L = 4096. Every window with l = 2 or 3 is sent again as
-       a search window and as a rotation, where l must be 0, and single tones
-       swept in fraction must give l = 0 as well. Further windows with l = 3
-       put the second path half a bin out, so that the estimate at q is
-       clamped and FRAC must equal the generator's +3584 (up) or -3584
-       (down). Down windows with l = 2 and 3 carry a path 33 to 32 + l bins
-       below k or a path between ``|Y[q]|/8`` and ``|Y[k]|/8``, so that a map
-       counted from q or tested against ``|Y[q]|`` gives another EARLY. Up
-       windows with the far path must still give EARLY = 0. The testbench counts l = 2 and 3 in
-       each direction, q across the wrap, shifted maps with a bit set, search
-       windows and rotations that keep l = 0 with a passing path, FRAC of
-       +3584 and -3584, and maps that either mistaken rule would change, and
-       it fails when any count is zero. The record's latency after the last
+       Two-path windows from ``gen_peak.py`` put a second path 2 to 28 bins
+       above and below the strongest, level with ``4 V_i = 3 V_0``, one above
+       and one below it, with leading bins across the wrap. Every window with a
+       leading offset is sent again as a search window and as a rotation,
+       where l must be 0, and single tones swept in fraction must give l = 0
+       as well. Windows with l = 28 and the estimate clamped give FRAC of
+       +29184 and -29184, and down windows carry paths that tell the shifted
+       map from a map counted from q or thresholded on ``|Y[q]|``. Header jobs
+       check GROUP against the testbench's own five-bin sums and the group
+       above, on random spectra, ties (group 0 across the wrap among them),
+       the last group, peaks on a shared bin, groups that lead by one LSB and
+       groups above within and just short of 1.25 dB, and every other record
+       must carry GROUP 0. The testbench counts each of these cases and fails
+       when any count is zero. The buffer is released 40 cycles after the last
+       bin of the stream, and the record's latency after the last
        bin is checked against 100 cycles
    * - ``test-ofdm``
      - vrx_ofdm, vrx_recip
@@ -134,10 +138,17 @@ Unit tests
      - reference model
      - CRC, Gray mapping, LFSR, constellations, that a delayed or drifted
        packet keeps its last receiver sample, the header windows of value 0
-       against the CAP_THR floor in the worst noise-free cases, that CAP_THR
-       below 4.5 acts as 4.5 (a packet whose own header windows reach 3.1
-       times the reference is received at CAP_THR 0, 2.5 and 4.4 and dropped
-       when the register value is taken as it stands), that the model
+       against the CAP_THR floor in the worst noise-free cases (1 dB below
+       6.0), that CAP_THR below 6.0 acts as 6.0 (register values 0, 40, 72, 95
+       and 96), the leading offset from 2 to 28 and its threshold, FRAC up to
+       28.5 bins, the header groups (ties, the wrap, shared bins, the group
+       above at exactly 3/4 and a clean tone decided from -1.5 to +1.61 bins),
+       Q and the order of the sync-word tests, the wide and the held first
+       aligned window, g and the fine solution on 36 noise-free packets, the
+       two echo packets of ``echo_sync_word_sf7`` and ``echo_header_sf7``, 168
+       random echoes of 0.5 to 0.8 within the served spread at SF 7, 8 and 12
+       and each M in both flavours, and the failing channels of the design
+       review of the leading path at eight lead-ins, that the model
        receives every case's transmitted packets, the earliest-path map on a
        made-up spectrum (bin k - 1 left out, the magnitude estimate rather than
        the magnitude, a bin exactly at the threshold not set), a clear map on a
@@ -255,8 +266,8 @@ ring overwrites D1 before the FFT can start it. The SF12 packet cases use 64.
      - a preamble 10 dB stronger arrives during a header and takes over
    * - ``capture_floor``
      - CAP_THR 2.5 and CAP_K 2 at SF7 with f = -28.625 and 0.375 sample of
-       delay, where the packet's own header windows reach about 3.1 times the
-       detecting window's peak. CAP_THR acts as 4.5, so the packet must be
+       delay, where the packet's own header windows reach about 3.4 times the
+       detecting window's peak. CAP_THR acts as 6.0, so the packet must be
        received with its LLRs and no capture counted
    * - ``chain_sf12`` (full)
      - eight SF12 channels at 500 kHz in real time. Six receive a packet each,
@@ -366,6 +377,26 @@ ring overwrites D1 before the FFT can start it. The SF12 packet cases use 64.
        to 0.2 bin or sample, so these cases bound both to 0.3
        (``offset_tolerance``) instead of 0.05. The SF12 case runs in
        ``test-top-full``
+   * - ``echo_sync_word_sf7``, ``echo_header_sf7``
+     - one SF7 packet each, M = 64, QPSK, header word 0x3040001, over 1.0 and
+       an echo of 0.7284 e^(j 2 pi 0.7141) at 4.4942 samples (start 297.3788,
+       f = -14.8538) and of 0.7516 e^(j 2 pi 0.1366) at 5.4034 samples (start
+       372.6049, f = 11.76), at 40 cycles per sample. The strongest-bin tests
+       lost the first at the sync word and the second at the header CRC. Each
+       packet must be received with its LLRs, and CH_SYNC_FAIL and
+       CH_HEADER_ERROR must read zero
+   * - ``echo_set_sf7``, ``echo_set_sf8``, ``echo_set_sf12`` (full)
+     - random single echoes of 0.5 to 0.8 at any phase within the served
+       spread, two packets on each of six channels at SF7 and SF8 and one on
+       each of three at SF12, M = 64, 128 and 256 in turn, drawn by
+       ``dv/evm/sync_echo_study.py --write-case`` on the first seed whose
+       packets the strict model accepts. Every packet must be received with
+       its LLRs, f and the header start within 0.3 of the sent values
+   * - ``echo_close_header_sf7``, ``echo_near_s1_sf7``
+     - an echo of 0.77 at 0.857 samples, whose header is decided one group
+       high, and an echo of 0.75 at 17.8 samples with M = 256, whose first
+       sync-word window falls on the echo near s1. Both lose their packet in
+       the model and are known failures
    * - ``snr5_long_m64``
      - two channels at SF7, M = 64, QPSK, 1,024 symbols at 5 dB SNR, at +20
        and -20 ppm. Every LLR must match the model, except the symbols
