@@ -133,8 +133,8 @@ module vrx_sync_offset (
   wire sum_low = (sum_wide <= half_fine);
 
   // t_c = U' - f_c. T_c = floor(t_c) drops its fraction bits, but at SF 11 and 12
-  // it is floor(t_c + 1/2), because the sample clock can move the header peaks by
-  // a bin there and they must start centred.
+  // it is floor(t_c + 1/2), which keeps the header windows within about a sample
+  // of the symbol boundaries while the sample clock drifts over the header.
   wire [VAL_W-1:0] time_coarse = up_double - coarse_reg;
   wire time_centred = (sf > 4'd10);
   /* verilator lint_off UNUSEDSIGNAL */
