@@ -4,9 +4,11 @@
 
 // Channel context, one word per channel. Peaks and U' are kept in 2^-10 bin,
 // FC and the down sum F_D + g + c in 2^-11, F and T in 2^-8. After a
-// detection B0 holds R, and REF the sync-word reference bin r. FC holds s and
-// then f_c while the down windows run, and g = U' - T_c, rounded to 2^-8 bin,
-// from the end of the down windows on.
+// detection B0 holds R, and REF the sync-word reference bin r. HELD marks a
+// first aligned window held as the first sync-word window, and HELD_Q keeps
+// its Q for the next window. FC holds s and then f_c while the down windows
+// run, and g = U' - T_c, rounded to 2^-8 bin, from the end of the down
+// windows on.
 `define VRX_CTX_OPEN 0
 `define VRX_CTX_RESERVED 1
 `define VRX_CTX_SEQUENCE 33:2

@@ -1,9 +1,10 @@
 // Search run, detection and sync-word steps of the shared receive machine. A
 // search record extends or restarts the channel's run, and the K-th window of
 // a run gives the fractional up-chirp peak U, the preamble levels and the
-// aligned grid at R = round(U). Aligned records are tested against the
-// reference bin r by their leading bin Q first and by BIN after it, and only a
-// window taken as preamble by Q moves r to Q and replaces U' with its peak.
+// aligned grid at R = round(U). Aligned records are tested by their leading
+// bin Q against the reference bin r first and by BIN against bin 0 after it,
+// and only a window taken as preamble by Q moves r to Q and replaces U' with
+// its peak.
 `include "vrx_defs.vh"
 `include "vrx_sync_ctx.vh"
 
@@ -275,7 +276,7 @@ module vrx_sync_detect (
         end
       end
 
-      // Remaining preamble and the sync word against r, by Q and by BIN
+      // Remaining preamble and the sync word, Q against r and BIN against 0
       D_SYNC_LEAD: begin
         lead_next = rec_lead;
         step_next = D_SYNC_DIFF;
