@@ -81,7 +81,19 @@ Unit tests
        slips, a steady drift of one sample slips at the eighth record, a
        repeat, capture mode, a fresh level after a new packet and after a
        re-enable, and a DRIFT held at its limit for 700 symbols each way,
-       which stops the slip count at 127 and -128 while the windows move on
+       which stops the slip count at 127 and -128 while the windows move on.
+       The sync-word cases test BIN against 0 and s with r moved to 10 (a
+       preamble at BIN 0 and a sync word at BIN s1 and s2 pass, BIN near r or
+       near s + r alone fails), a first aligned window held as the first
+       sync-word window and decided by the next (s2, a window within three
+       bins of the kept Q that makes both preamble with count 2 and r and U'
+       from the second, or a failure), also with s1 beyond r + 31, HELD
+       cleared by a detection after an abort and by a capture, and CAP_THR 95
+       and 96 at the floor of 96. The reference counts every case of these
+       rules, and the run fails when one is never reached
+       (``rule_cases_reached``). The checker asserts that HELD is stored only
+       in SYNC, SEARCH and IDLE, is set only on the first aligned window, and
+       lasts for one window
    * - ``test-peak``
      - vrx_peak
      - peak bin, powers, TOTAL, PAR and FRAC of random buffers and tones

@@ -50,6 +50,7 @@ bind vrx_sync vrx_sync_sva #(
     .work_count          (work[`VRX_CTX_COUNT]),
     .work_sigma          (work[`VRX_CTX_SIGMA]),
     .work_level          (work[`VRX_CTX_SLIP_LEVEL]),
+    .work_held           (work[`VRX_CTX_HELD]),
     .store_outstanding   (u_store.outstanding_reg),
     .store_held          (u_store.held_reg)
 );

@@ -51,6 +51,7 @@ module vrx_sync_sva #(
     input logic [               3:0] work_count,
     input logic [               7:0] work_sigma,
     input logic [              13:0] work_level,
+    input logic                      work_held,
     input logic [  NUM_CHANNELS-1:0] store_outstanding,
     input logic [  NUM_CHANNELS-1:0] store_held
 );
@@ -63,6 +64,7 @@ module vrx_sync_sva #(
   localparam int ACTIVATION_LIMIT = 256;
   localparam int CHECK_STEP = 2;
   localparam int STORE_STEP = 11;
+  localparam int EVENT_OFF = 1;
   localparam int EVENT_SYMBOL = 4;
   localparam int BIN = 1024;
   localparam int HALF_BIN = 512;
@@ -178,11 +180,13 @@ module vrx_sync_sva #(
   logic [7:0] sigma_loaded;
   logic [2:0] state_loaded;
   logic [3:0] count_loaded;
+  logic held_loaded;
   always @(posedge clk) begin
     if (proc_reg == CHECK_STEP) begin
       sigma_loaded <= work_sigma;
       state_loaded <= work_state;
       count_loaded <= work_count;
+      held_loaded  <= work_held;
     end
   end
   wire [7:0] sigma_change = work_sigma - sigma_loaded;
@@ -200,6 +204,26 @@ module vrx_sync_sva #(
   assert property (symbol_store && state_loaded == `VRX_STATE_TRAINING &&
                    work_state == `VRX_STATE_PAYLOAD |-> work_sigma == 8'd0 &&
                    count_loaded == 4'd3);
+
+  // A held first sync-word window. HELD is set only on the first aligned
+  // window, which moves to SYNC, and the next record leaves SYNC: to DOWN, to
+  // ALIGN with both windows counted as preamble, or to SEARCH. An abort or a
+  // disable can leave the flag in SEARCH or IDLE, where it is never read.
+  wire context_store = proc_reg == STORE_STEP;
+  a_held_state :
+  assert property (context_store && work_held |-> work_state == `VRX_STATE_SYNC ||
+                   work_state == `VRX_STATE_SEARCH || work_state == `VRX_STATE_IDLE)
+  else $error("vrx_sync: HELD stored in state %0d", work_state);
+  a_held_first :
+  assert property (context_store && work_held && !held_loaded |->
+                   state_loaded == `VRX_STATE_ALIGN && count_loaded == 4'd0 &&
+                   work_state == `VRX_STATE_SYNC);
+  a_held_one_window :
+  assert property (context_store && held_loaded && state_loaded == `VRX_STATE_SYNC &&
+                   event_reg != EVENT_OFF |-> work_state != `VRX_STATE_SYNC);
+  a_held_both_preamble :
+  assert property (context_store && held_loaded && state_loaded == `VRX_STATE_SYNC &&
+                   work_state == `VRX_STATE_ALIGN |-> work_count == count_loaded + 4'd2);
 
   // The slip level starts at 0. A record that moves nothing leaves it within
   // the limits of 1280. A slip takes 2048 off a level from 1281 to 1632, and a

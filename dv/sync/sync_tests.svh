@@ -291,7 +291,9 @@ task automatic run_tests();
   done("preamble_one_too_many");
 
   // The reference bin r follows the aligned preamble: windows 9 and 10 peak at
-  // bins 1 and 2, so the sync word must peak at s1 + 2 and s2 + 2
+  // bins 1 and 2, and the sync word at s1 + 2 and s2 + 2 passes by Q. Its BIN
+  // lies near s as well, and sync_reference_follows_two_moves moves r too far
+  // for that.
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
   ov_bin[9] = 1;
@@ -700,12 +702,15 @@ task automatic run_tests();
   for (int c = 0; c < NC; c++) want_packets[c] = 0;
   done("enable_all_within_256");
 
-  // Capture of a stronger preamble that starts in header window 2
+  // Capture of a stronger preamble that starts in header window 2. The
+  // detecting window holds a whole chirp, and header window 2 holds 78 of 128
+  // samples of the stronger one, so 20 times the power puts that window 7.4
+  // times above the reference, past the floor of 6.
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
   sc[0].cap_lead = sc[0].lead + 14 * N7 + 50;
   sc[0].cap_f = -9;
-  sc[0].cap_amp = sc[0].amp * 16;
+  sc[0].cap_amp = sc[0].amp * 20;
   sc[0].budget = 74;
   go();
   if (got_ev_capture[0] != 1) fail($sformatf("%0d captures, expected 1", got_ev_capture[0]));
@@ -994,7 +999,7 @@ task automatic run_tests();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
   sc[0].cap_lead = sc[0].lead + 14 * N7 + 50;
   sc[0].cap_f = -9;
-  sc[0].cap_amp = sc[0].amp * 16;
+  sc[0].cap_amp = sc[0].amp * 20;
   sc[0].budget = 74;
   ov_frac[10] = 3;
   ov_frac[19] = 508;
@@ -1550,15 +1555,17 @@ task automatic run_tests();
   expect_kind(13, `VRX_TYPE_SEARCH);
   done("sync_shift_near_zero_is_preamble");
 
-  // After a preamble window at r + 3 the first sync-word window three bins
-  // below s1 + r, at s1 itself, still passes, and s2 sits three bins above s2 + r.
-  // U' = 2.5 moves the header peaks as far, so the header windows are given
-  // the sent GROUPs.
+  // After a preamble window at r + 3 the first sync-word window with Q three
+  // bins below s1 + r still passes. Its BIN 12 with FRAC +4 bins lies four
+  // bins from s1, so only Q can pass it. s2 sits three bins above s2 + r. U' =
+  // 2.5 moves the header peaks as far, so the header windows are given the
+  // sent GROUPs.
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
   ov_bin[10]  = 3;
   ov_frac[10] = -512;
-  ov_bin[11]  = 16;
+  ov_bin[11]  = 12;
+  ov_frac[11] = 4 * 1024;
   ov_bin[12]  = 32 + 6;
   header_groups_as_sent(0);
   go();
@@ -1630,7 +1637,7 @@ task automatic run_tests();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
   sc[0].cap_lead = sc[0].lead + 14 * N7 + 50;
   sc[0].cap_f = -9;
-  sc[0].cap_amp = sc[0].amp * 16;
+  sc[0].cap_amp = sc[0].amp * 20;
   sc[0].budget = 74;
   ov_delta[18] = -3;
   ov_delta[19] = -3;
@@ -1817,8 +1824,8 @@ task automatic run_tests();
   end
 
   // Order of the tests. With s1 = 108, the s1 window (job 11) with FRAC +20
-  // bins has Q = 0 near r and BIN at s1 + r. Preamble by Q comes first, so it
-  // is the seventh preamble window, and job 12 then fails as s1.
+  // bins has Q = 0 near r and BIN at s1. Preamble by Q comes first, so it is
+  // the seventh preamble window, and job 12 then fails as s1.
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
   sc[0].s1 = 108;
@@ -1833,7 +1840,7 @@ task automatic run_tests();
   done("order_preamble_by_q_before_shift_by_bin");
 
   // The s1 window (job 11) at BIN 0 with FRAC +16 bins has Q at s1 + r and BIN
-  // near r. The expected shift by Q comes before preamble by BIN, so the
+  // near 0. The expected shift by Q comes before preamble by BIN, so the
   // packet is received.
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
@@ -1855,8 +1862,8 @@ task automatic run_tests();
 
   // Job 9 at BIN 1 sets r = 1 and U' = 1. Job 10 at BIN 2 with FRAC +10 bins
   // has Q = 12, which is neither near r nor near s1 + r, so it is preamble by
-  // BIN alone and leaves r and U'. The sync word three bins below s + 1
-  // passes from r = 1 only. U' = 1 gives s = 11, f_c = 5.5, t_c = -4.5 and
+  // BIN alone and leaves r and U'. The sync word three bins above s + 1, four
+  // above s, passes from r = 1 only. U' = 1 gives s = 11, f_c = 5.5, t_c = -4.5 and
   // T_c = -5, so DF starts at 1829 and H_0 at 1957, and the fine solution
   // gives back f = 5 and T = -37.
   begin_test();
@@ -1864,8 +1871,8 @@ task automatic run_tests();
   ov_bin[9]   = 1;
   ov_bin[10]  = 2;
   ov_frac[10] = 10 * 1024;
-  ov_bin[11]  = 16 + 1 - 3;
-  ov_bin[12]  = 32 + 1 - 3;
+  ov_bin[11]  = 16 + 1 + 3;
+  ov_bin[12]  = 32 + 1 + 3;
   go();
   if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
   if (r_ref[0] != 1 || r_u_prime[0] != 1.0)
@@ -1895,7 +1902,7 @@ task automatic run_tests();
   done("preamble_by_bin_alone_counts");
 
   // First aligned window (job 5) from r + 4 to r + 31. At Q = 31, with BIN 3
-  // near r or BIN 10 away from it (Q far from s1 + r), it is preamble and r =
+  // near 0 or BIN 10 away from it (Q far from s1 + r), it is preamble and r =
   // 31. The later preamble windows peak at 31 and the sync word at s + 31.
   // U' = 31 is far from the packet on air, so only the windows are checked.
   for (int away = 0; away <= 1; away++) begin
@@ -1916,7 +1923,7 @@ task automatic run_tests();
     done(away ? "first_window_r_plus31_bin_away" : "first_window_r_plus31_bin_near");
   end
 
-  // At Q = 32 the first window is past the wide range. With BIN 3 near r it is
+  // At Q = 32 the first window is past the wide range. With BIN 3 near 0 it is
   // preamble by BIN alone, r stays 0 and the packet is received. With BIN 10
   // it fails every test, and the next job is a search window.
   for (int away = 0; away <= 1; away++) begin
@@ -1963,7 +1970,7 @@ task automatic run_tests();
 
   // At Q = r - 4 (124, BIN 124) the first window is below the wide range and
   // fails every test, and the next job is a search window. An up window's Q
-  // never lies below its BIN, so its BIN cannot lie near r.
+  // never lies below its BIN, so its BIN cannot lie near 0.
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
   ov_bin[5] = 124;
@@ -1978,8 +1985,8 @@ task automatic run_tests();
   // and r = 16, with the later windows at 16 and the sync word at s + 16. U' =
   // 16 gives T_c = 3 and g = 13, the header windows are given the sent
   // GROUPs, and the fine solution gives back f = 5 and T = -37. BIN 8 with
-  // FRAC +8 bins is taken as s1 instead, and the preamble window after it
-  // fails as s2.
+  // FRAC +8 bins is held as the first sync-word window instead, and the
+  // preamble window after it, neither s2 nor near the kept Q, fails.
   for (int away = 0; away <= 1; away++) begin
     begin_test();
     packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
@@ -2035,7 +2042,7 @@ task automatic run_tests();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
   sc[0].cap_lead = sc[0].lead + 14 * N7 + 50;
   sc[0].cap_f = -9;
-  sc[0].cap_amp = sc[0].amp * 16;
+  sc[0].cap_amp = sc[0].amp * 20;
   sc[0].budget = 74;
   ov_bin[20]  = 2;
   ov_frac[20] = 20 * 1024;
@@ -2113,7 +2120,7 @@ task automatic run_tests();
     packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
     sc[0].cap_lead = sc[0].lead + 14 * N7 + 50;
     sc[0].cap_f = -9;
-    sc[0].cap_amp = sc[0].amp * 16;
+    sc[0].cap_amp = sc[0].amp * 20;
     sc[0].budget = 74;
     ov_delta[job] = -3;
     ov_frac_add[job] = 3072;
@@ -2142,6 +2149,242 @@ task automatic run_tests();
   expect_kind(21, `VRX_TYPE_HEADER);
   expect_kind(22, `VRX_TYPE_SYNC);
   done("capture_run_broken_by_q");
+
+  // BIN is tested against 0 and s whatever r is. The first window (job 5) at
+  // BIN 10 is preamble by Q from the wide range and moves r to 10. The later
+  // preamble windows at BIN 0 are then preamble by BIN alone, and the sync word
+  // at BIN s1 and s2 passes by BIN, its Q lying ten bins below s + r. U' = 10
+  // moves the header peaks as far, so the header windows are given the sent
+  // GROUPs.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  ov_bin[5] = 10;
+  header_groups_as_sent(0);
+  go();
+  if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
+  if (r_ref[0] != 10) fail($sformatf("r = %0d, expected 10", r_ref[0]));
+  expect_step(13, 3 * N7 / 4);
+  done("bin_at_zero_and_s_with_r_moved");
+
+  // With r = 10 as above, a preamble window (job 6) at BIN 10 with FRAC +10
+  // bins has Q = 20, six bins from s1 + r. Its BIN lies near r but not near 0,
+  // so it fails every test, and job 7 is a search window.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  ov_bin[5] = 10;
+  ov_bin[6] = 10;
+  ov_frac[6] = 10 * 1024;
+  want_packets[0] = -1;
+  want_ends[0] = -1;
+  go();
+  expect_at_least("sync failures", got_ev_sync_fail[0], 1);
+  expect_kind(6, `VRX_TYPE_SYNC);
+  expect_kind(7, `VRX_TYPE_SEARCH);
+  done("bin_near_r_not_zero_fails");
+
+  // With r = 10 and the preamble at 10, a sync-word window at BIN s + r with
+  // FRAC +10 bins has Q ten bins above s + r and BIN ten bins from s, so it
+  // fails: the s1 window (job 11) in the first case, the s2 window (job 12)
+  // after an s1 window at s1 + r in the second.
+  for (int job = 11; job <= 12; job++) begin
+    begin_test();
+    packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+    for (int j = 5; j <= 10; j++) ov_bin[j] = 10;
+    ov_bin[11] = 16 + 10;
+    ov_bin[12] = 32 + 10;
+    ov_frac[job] = 10 * 1024;
+    want_packets[0] = -1;
+    want_ends[0] = -1;
+    go();
+    expect_at_least("sync failures", got_ev_sync_fail[0], 1);
+    expect_kind(job, `VRX_TYPE_SYNC);
+    expect_kind(job + 1, `VRX_TYPE_SEARCH);
+    done($sformatf("bin_near_s%0d_plus_r_not_s%0d_fails", job - 10, job - 10));
+  end
+
+  // A detection on the last two preamble windows (jobs 9 and 10) makes the s1
+  // chirp the first aligned window (job 11). Its Q lies at s1 + r and its BIN
+  // away from 0, so it is held, and the s2 window (job 12) takes the channel
+  // to the down-chirps with E1 3N/4 later.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  for (int j = 3; j <= 8; j++) ov_par[j] = 0;
+  go();
+  if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
+  expect_kind(12, `VRX_TYPE_SYNC);
+  expect_step(13, 3 * N7 / 4);
+  done("held_first_window_then_s2");
+
+  // The first window (job 5) at BIN 16 is held, and job 6 at BIN 19 is neither
+  // s2 nor away from the kept Q, so both count as preamble and job 6 sets r =
+  // 19. Jobs 7 to 10 at 22 lie within three bins of 19 but not of 16, and the
+  // sync word sits three bins above s + 22. U' = 22 moves the header peaks as
+  // far, so the header windows are given the sent GROUPs.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  ov_bin[5] = 16;
+  ov_bin[6] = 19;
+  for (int j = 7; j <= 10; j++) ov_bin[j] = 22;
+  ov_bin[11] = 16 + 22 + 3;
+  ov_bin[12] = 32 + 22 + 3;
+  header_groups_as_sent(0);
+  go();
+  if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
+  if (r_ref[0] != 22) fail($sformatf("r = %0d, expected 22", r_ref[0]));
+  expect_step(13, 3 * N7 / 4);
+  done("held_first_window_then_kept_q");
+
+  // U' comes from the second window of the pair: job 5 at BIN 17 is held, and
+  // job 6 at BIN 20 with FRAC +200 sets r = 20 and U' = 20 + 200/1024. The
+  // later preamble windows at BIN 0 are preamble by BIN alone and the sync
+  // word passes by BIN, so none of them moves U' again, and the down windows
+  // follow from it.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  ov_bin[5] = 17;
+  ov_bin[6] = 20;
+  ov_frac[6] = 200;
+  header_groups_as_sent(0);
+  sc[0].truth_geometry = 0;
+  go();
+  if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
+  if (r_ref[0] != 20 || r_u_prime[0] != 20.0 + 200.0 / 1024.0)
+    fail($sformatf("r = %0d and U' = %f, expected 20 and 20 + 200/1024", r_ref[0], r_u_prime[0]));
+  expect_step(13, 3 * N7 / 4);
+  done("held_then_kept_q_sets_u_prime");
+
+  // The held window and the one after it count as two preamble windows. Job 5
+  // at BIN 17 is held, and jobs 6 to 11 at 20 make job 11 the seventh
+  // preamble window, so job 12 at 20, four bins from s1, is one too many and
+  // fails.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  ov_bin[5] = 17;
+  for (int j = 6; j <= 12; j++) ov_bin[j] = 20;
+  want_packets[0] = -1;
+  want_ends[0] = -1;
+  go();
+  expect_at_least("sync failures", got_ev_sync_fail[0], 1);
+  expect_kind(12, `VRX_TYPE_SYNC);
+  expect_kind(13, `VRX_TYPE_SEARCH);
+  done("held_then_kept_q_counts_two");
+
+  // Four bins from the kept Q the window after a held one fails
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  ov_bin[5] = 16;
+  ov_bin[6] = 20;
+  want_packets[0] = -1;
+  want_ends[0] = -1;
+  go();
+  expect_at_least("sync failures", got_ev_sync_fail[0], 1);
+  expect_kind(6, `VRX_TYPE_SYNC);
+  expect_kind(7, `VRX_TYPE_SEARCH);
+  done("held_then_kept_q_plus4_fails");
+
+  // A first window is held wherever s1 lies. With s1 = 40 and s2 = 80, job 5 at
+  // BIN 40 lies beyond r + 31 and is held, and job 6 at 41 counts both as
+  // preamble with r = 41. The sync word follows at s + 41.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  sc[0].s1 = 40;
+  sc[0].s2 = 80;
+  sc[0].s1_tx = 40;
+  sc[0].s2_tx = 80;
+  ov_bin[5] = 40;
+  for (int j = 6; j <= 10; j++) ov_bin[j] = 41;
+  ov_bin[11] = 40 + 41;
+  ov_bin[12] = 80 + 41;
+  header_groups_as_sent(0);
+  sc[0].truth_geometry = 0;
+  want_packets[0] = -1;
+  want_ends[0] = -1;
+  go();
+  if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
+  if (r_ref[0] != 41) fail($sformatf("r = %0d, expected 41", r_ref[0]));
+  expect_step(13, 3 * N7 / 4);
+  done("held_first_window_beyond_reach");
+
+  // A detection clears HELD. The held s1 window of a late detection (job 11)
+  // is followed by an abort of job 12, which leaves HELD set in SEARCH. The
+  // rest of the packet is kept from a detection (jobs 13 to 27), and a second
+  // packet is detected on jobs 28 and 29. Its s1 window (job 35) passes and its
+  // s2 window (job 36) is put at the kept Q of 16: it must fail.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  for (int j = 3; j <= 8; j++) ov_par[j] = 0;
+  for (int j = 13; j <= 27; j++) ov_par[j] = 0;
+  sc[0].lead2 = sc[0].lead + packet_length(0) + 300;
+  sc[0].trig_state = ST_SYNC;
+  sc[0].trig_index = 0;
+  sc[0].trig_kind = TRIG_ABORT;
+  sc[0].trig_cause = `VRX_ABORT_OVERWRITE;
+  ov_bin[36] = 16;
+  sc[0].budget = 45;
+  want_packets[0] = -1;
+  want_ends[0] = -1;
+  go();
+  expect_at_least("detections", got_ev_detect[0], 2);
+  expect_at_least("sync failures", got_ev_sync_fail[0], 1);
+  expect_kind(35, `VRX_TYPE_SYNC);
+  expect_kind(36, `VRX_TYPE_SYNC);
+  expect_kind(37, `VRX_TYPE_SEARCH);
+  done("detection_clears_held");
+
+  // A capture clears HELD. No legal sequence reaches HEADER with HELD set, so
+  // the flag and a kept Q of 50 are written into the context before the
+  // capturing record (job 19). The captured packet's s1 window (job 26)
+  // passes and its s2 window (job 27) is put at 50: it must fail.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  sc[0].cap_lead = sc[0].lead + 14 * N7 + 50;
+  sc[0].cap_f = -9;
+  sc[0].cap_amp = sc[0].amp * 20;
+  sc[0].budget = 40;
+  ov_stale_held[19] = 50;
+  ov_bin[27] = 50;
+  sc[0].truth_geometry = 0;
+  want_packets[0] = -1;
+  want_ends[0] = -1;
+  go();
+  if (got_ev_capture[0] != 1) fail($sformatf("%0d captures, expected 1", got_ev_capture[0]));
+  expect_at_least("sync failures", got_ev_sync_fail[0], 1);
+  expect_kind(20, `VRX_TYPE_SYNC);
+  expect_kind(27, `VRX_TYPE_SYNC);
+  expect_kind(28, `VRX_TYPE_SEARCH);
+  done("capture_clears_held");
+
+  // CAP_THR floor. The detecting window (job 4) is set to 2^24 at exponent 5,
+  // and header windows 3 and 4 (jobs 19 and 20) of a preamble 8 times
+  // stronger are set to 95.5 or 96.5 times 2^20 at exponent 5, so that 16 P
+  // is 95.5 or 96.5 times the reference. Header window 2 holds too little of
+  // the new preamble, and the later windows are 8 times stronger. With
+  // CAP_THR 95, which acts as 96, the pair at 95.5 is not stronger and the
+  // capture comes on job 22. With CAP_THR 96 the pair at 96.5 is stronger and
+  // the capture comes on job 20.
+  for (int thr = 95; thr <= 96; thr++) begin
+    begin_test();
+    packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+    sc[0].cap_lead = sc[0].lead + 14 * N7 + 50;
+    sc[0].cap_f = -9;
+    sc[0].cap_amp = sc[0].amp * 8;
+    sc[0].cap_thr = thr;
+    sc[0].budget = 40;
+    ov_exp[4] = 5;
+    ov_peak[4] = longint'(1) << 24;
+    for (int j = 19; j <= 20; j++) begin
+      ov_exp[j] = 5;
+      ov_peak[j] = (thr == 95) ? 191 * (longint'(1) << 19) : 193 * (longint'(1) << 19);
+    end
+    sc[0].truth_geometry = 0;
+    want_packets[0] = -1;
+    want_ends[0] = -1;
+    go();
+    if (got_ev_capture[0] != 1) fail($sformatf("%0d captures, expected 1", got_ev_capture[0]));
+    expect_kind((thr == 95) ? 22 : 20, `VRX_TYPE_HEADER);
+    expect_kind((thr == 95) ? 23 : 21, `VRX_TYPE_SYNC);
+    done($sformatf("cap_thr_floor_%0d", thr));
+  end
 
   // Every case of the rules above must have been reached, in this build's run
   begin

@@ -358,6 +358,7 @@ module tb_sync;
   int ov_hdr_group[int];
   longint ov_peak[int];
   int ov_early[int];
+  int ov_stale_held[int];
   // DRIFT of payload symbol j, keyed by channel * 1000 + j
   int ov_drift[int];
   int freeze_at[NC];
@@ -429,28 +430,46 @@ module tb_sync;
   int r_cap_run[NC];
   int r_cap_bin[NC];
   int r_cap_first_bin[NC];
+  // First aligned window still to come, and a held first sync-word window with its Q
+  bit r_first[NC];
+  bit r_held[NC];
+  int r_held_q[NC];
 
   // Cases of the sync-word, header and capture rules that the reference met,
   // over every test. Each listed case must be reached by the end of the run.
   int reached[string];
-  localparam int REACH_COUNT = 25;
+  localparam int REACH_COUNT = 39;
   localparam string REACH_NAMES[REACH_COUNT] = '{
       "Q rounded up from an exact half bin on a decisive aligned window",
       "preamble by Q while BIN passes the expected shift",
       "expected shift by Q while BIN passes preamble",
       "preamble by BIN alone",
       "expected shift by BIN alone",
-      "first window at Q = r - 3, BIN near r",
-      "first window at Q = r - 3, BIN away from r",
+      "preamble by BIN at 0 with r moved away",
+      "s1 by BIN with r moved away",
+      "s2 by BIN with r moved away",
+      "BIN near r but not near 0 with r moved away, not preamble",
+      "BIN near s1 + r but not near s1, failing",
+      "BIN near s2 + r but not near s2, failing",
+      "first window at Q = r - 3, BIN near 0",
+      "first window at Q = r - 3, BIN away from 0",
       "first window at Q = r - 4",
-      "first window at Q = r + 31, BIN near r",
-      "first window at Q = r + 31, BIN away from r",
-      "first window at Q = r + 32, BIN near r",
-      "first window at Q = r + 32, BIN away from r",
-      "first window with Q near s1 + r, BIN near r",
-      "first window with Q near s1 + r, BIN away from r",
+      "first window at Q = r + 31, BIN near 0",
+      "first window at Q = r + 31, BIN away from 0",
+      "first window at Q = r + 32, BIN near 0",
+      "first window at Q = r + 32, BIN away from 0",
+      "first window with Q near s1 + r, BIN near 0, taken as preamble",
+      "first window with Q near s1 + r, BIN away from 0, held",
+      "held first window with Q beyond r + 31",
+      "held window followed by s2",
+      "held window followed by Q near the kept Q",
+      "held window followed by a sync failure",
+      "detection clears a HELD left by an abort",
+      "capture clears a HELD left in the context",
       "later window that the wide range would take",
       "first window after a capture taken above r + 3",
+      "CAP_THR below 96 decides as 96",
+      "CAP_THR of 96 decides as written",
       "g at an exact half of 2^-8 above zero",
       "g at an exact half of 2^-8 below zero",
       "negative g",
@@ -536,14 +555,23 @@ module tb_sync;
     return 1 << log2k;
   endfunction
 
-  // 16 P 4^e against CAP_THR P_preamble 4^e_preamble, exactly, with CAP_THR below 72 as 72
-  function automatic bit capture_stronger(input int ch, input longint peak, input int e);
+  // 16 P 4^e against CAP_THR P_preamble 4^e_preamble, exactly, with CAP_THR below 96 as 96
+  function automatic bit capture_level(input int ch, input longint peak, input int e,
+                                       input int threshold);
     bit [127:0] window_level, preamble_level;
-    int threshold;
-    threshold = (sc[ch].cap_thr < 72) ? 72 : sc[ch].cap_thr;
     window_level = 128'(peak) << (4 + 2 * e);
     preamble_level = (128'(threshold) * 128'(r_pre_peak[ch])) << (2 * r_pre_exp[ch]);
     return window_level > preamble_level;
+  endfunction
+
+  function automatic bit capture_stronger(input int ch, input longint peak, input int e);
+    bit stronger;
+    stronger = capture_level(ch, peak, e, (sc[ch].cap_thr < 96) ? 96 : sc[ch].cap_thr);
+    if (sc[ch].cap_thr < 96 && stronger != capture_level(ch, peak, e, sc[ch].cap_thr))
+      reach("CAP_THR below 96 decides as 96");
+    if (sc[ch].cap_thr == 96 && stronger != capture_level(ch, peak, e, 97))
+      reach("CAP_THR of 96 decides as written");
+    return stronger;
   endfunction
 
   function automatic int r_m(input int ch);
@@ -648,6 +676,8 @@ module tb_sync;
     r_open[ch] = 0;
     r_reserved[ch] = 0;
     r_hdr[ch] = '0;
+    r_first[ch] = 0;
+    r_held[ch] = 0;
     search_from(ch, INDEX_START);
   endfunction
 
@@ -738,6 +768,9 @@ module tb_sync;
           r_grid_r[ch] = round_half_up(r_u[ch]);
           r_u_prime[ch] = r_u[ch] - real'(r_grid_r[ch]);
           r_ref[ch] = 0;
+          if (r_held[ch]) reach("detection clears a HELD left by an abort");
+          r_first[ch] = 1;
+          r_held[ch] = 0;
           r_rssi[ch] = 10.0 * $log10(r_sum_t[ch] / (real'(k) * real'(n) * real'(n)));
           r_snr[ch] = 10.0 * $log10(r_sum_p[ch] / (r_sum_t[ch] - r_sum_p[ch]));
           r_detect_start[ch] = s;
@@ -753,70 +786,127 @@ module tb_sync;
           expect_job(ch, `VRX_TYPE_SEARCH, `VRX_MODE_UP, s + n, 0, 0, 0, 0);
         end
       end
-      // Leading bin Q, then BIN, against the reference bin r. Only a window
-      // taken as preamble by its Q moves r and U'. The first aligned window
-      // after a detection or a capture is preamble by Q from r - 3 to r + 31
-      // when its BIN lies near r or its Q does not lie near s1 + r.
+      // Q against r and s + r, BIN against 0 and s, the path that U followed,
+      // in the order preamble by Q, s by Q, preamble by BIN, s by BIN. Only a
+      // window taken as preamble by its Q moves r and U'. The first aligned
+      // window after a detection or a capture is preamble by Q from r - 3 to
+      // r + 31, but one with Q near s1 + r and BIN away from 0 is held as the
+      // first sync-word window with its Q kept. The next window then passes as
+      // s2, or counts with it as two preamble windows when its Q lies near the
+      // kept Q, or fails.
       ST_ALIGN, ST_SYNC: begin
-        int q, shift;
-        longint reach_offset;
-        bit aligning, open, first, wide, q_pre, q_shift, bin_pre, bin_shift;
+        localparam int FAILED = 0;
+        localparam int PRE_BY_Q = 1;
+        localparam int PRE_BY_BIN = 2;
+        localparam int SHIFT_BY_Q = 3;
+        localparam int SHIFT_BY_BIN = 4;
+        localparam int HELD = 5;
+        localparam int BOTH_PREAMBLE = 6;
+        int q, shift, outcome;
+        longint above;
+        bit aligning, open, first, wide, q_pre, q_shift, bin_pre, bin_shift, held_first, moved;
         q = leading_bin(bin, frac, n);
         aligning = r_state[ch] == ST_ALIGN;
         shift = aligning ? sc[ch].s1 : sc[ch].s2;
         open = aligning && r_count[ch] < r_limit[ch];
-        first = aligning && r_count[ch] == 0;
-        reach_offset = pmod(q - r_ref[ch], n);
-        wide = first && (reach_offset <= 31 || reach_offset >= n - 3) &&
-            (within_three(bin - r_ref[ch], n) || !within_three(q - sc[ch].s1 - r_ref[ch], n));
-        q_pre = open && (within_three(q - r_ref[ch], n) || wide);
+        first = aligning && r_first[ch];
+        above = pmod(q - r_ref[ch], n);
+        q_pre = open && within_three(q - r_ref[ch], n);
         q_shift = within_three(q - shift - r_ref[ch], n);
-        bin_pre = open && within_three(bin - r_ref[ch], n);
-        bin_shift = within_three(bin - shift - r_ref[ch], n);
+        bin_pre = open && within_three(bin, n);
+        bin_shift = within_three(bin - shift, n);
+        held_first = first && within_three(q - sc[ch].s1 - r_ref[ch], n) && !within_three(bin, n);
+        wide = first && !held_first && (above <= 31 || above >= n - 3);
+        moved = !within_three(r_ref[ch], n);
+        r_first[ch] = 0;
+
+        if (!aligning && r_held[ch]) begin
+          if (q_shift || bin_shift) outcome = SHIFT_BY_Q;
+          else if (within_three(q - r_held_q[ch], n)) outcome = BOTH_PREAMBLE;
+          else outcome = FAILED;
+        end else if (held_first) outcome = HELD;
+        else if (q_pre || (open && wide)) outcome = PRE_BY_Q;
+        else if (q_shift) outcome = SHIFT_BY_Q;
+        else if (bin_pre) outcome = PRE_BY_BIN;
+        else if (bin_shift) outcome = SHIFT_BY_BIN;
+        else outcome = FAILED;
+
+        // Cases of the rules
         if (first) begin
-          string near_r;
-          near_r = within_three(bin - r_ref[ch], n) ? "BIN near r" : "BIN away from r";
-          if (reach_offset == n - 3) reach({"first window at Q = r - 3, ", near_r});
-          if (reach_offset == n - 4) reach("first window at Q = r - 4");
-          if (reach_offset == 31) reach({"first window at Q = r + 31, ", near_r});
-          if (reach_offset == 32) reach({"first window at Q = r + 32, ", near_r});
-          if (within_three(q - sc[ch].s1 - r_ref[ch], n))
-            reach({"first window with Q near s1 + r, ", near_r});
-          if (wide && reach_offset > 3 && reach_offset <= 31 && r_ev_capture[ch] > 0)
+          string near_zero;
+          near_zero = within_three(bin, n) ? "BIN near 0" : "BIN away from 0";
+          if (above == n - 3) reach({"first window at Q = r - 3, ", near_zero});
+          if (above == n - 4) reach("first window at Q = r - 4");
+          if (above == 31) reach({"first window at Q = r + 31, ", near_zero});
+          if (above == 32) reach({"first window at Q = r + 32, ", near_zero});
+          if (held_first) reach("first window with Q near s1 + r, BIN away from 0, held");
+          else if (within_three(q - sc[ch].s1 - r_ref[ch], n) && outcome == PRE_BY_Q)
+            reach("first window with Q near s1 + r, BIN near 0, taken as preamble");
+          if (held_first && above > 31 && above < n - 3) reach("held first window with Q beyond r + 31");
+          if (wide && above > 3 && above <= 31 && r_ev_capture[ch] > 0)
             reach("first window after a capture taken above r + 3");
-        end else if (open && reach_offset > 3 && reach_offset <= 31 &&
-                     (within_three(bin - r_ref[ch], n) ||
-                      !within_three(q - sc[ch].s1 - r_ref[ch], n))) begin
+        end else if (open && above > 3 && above <= 31 &&
+                     (within_three(bin, n) || !within_three(q - sc[ch].s1 - r_ref[ch], n))) begin
           reach("later window that the wide range would take");
         end
-        if ((q_pre || q_shift) && pmod(frac, 1024) == 512)
+        if (!aligning && r_held[ch]) begin
+          if (outcome == SHIFT_BY_Q) reach("held window followed by s2");
+          else if (outcome == BOTH_PREAMBLE) reach("held window followed by Q near the kept Q");
+          else reach("held window followed by a sync failure");
+        end
+        if (outcome == PRE_BY_Q && bin_shift) reach("preamble by Q while BIN passes the expected shift");
+        if (outcome == SHIFT_BY_Q && bin_pre) reach("expected shift by Q while BIN passes preamble");
+        if (outcome == PRE_BY_BIN) reach("preamble by BIN alone");
+        if (outcome == SHIFT_BY_BIN) reach("expected shift by BIN alone");
+        if (moved && outcome == PRE_BY_BIN) reach("preamble by BIN at 0 with r moved away");
+        if (moved && outcome == SHIFT_BY_BIN)
+          reach(aligning ? "s1 by BIN with r moved away" : "s2 by BIN with r moved away");
+        if (moved && open && within_three(bin - r_ref[ch], n) && !within_three(bin, n) &&
+            outcome != PRE_BY_Q)
+          reach("BIN near r but not near 0 with r moved away, not preamble");
+        if (moved && outcome == FAILED && within_three(bin - shift - r_ref[ch], n) && !bin_shift)
+          reach(aligning ? "BIN near s1 + r but not near s1, failing" :
+                "BIN near s2 + r but not near s2, failing");
+        if ((q_pre || q_shift || wide || held_first) && pmod(frac, 1024) == 512)
           reach("Q rounded up from an exact half bin on a decisive aligned window");
-        if (q_pre) begin
-          if (bin_shift) reach("preamble by Q while BIN passes the expected shift");
-          r_count[ch]++;
-          r_ref[ch] = q;
-          r_u_prime[ch] = rsmod(p, real'(n));
-          expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s + n, 0, 0, 0, 0);
-        end else if (q_shift || (!bin_pre && bin_shift)) begin
-          if (q_shift && bin_pre) reach("expected shift by Q while BIN passes preamble");
-          if (!q_shift) reach("expected shift by BIN alone");
-          if (aligning) begin
+
+        case (outcome)
+          PRE_BY_Q, BOTH_PREAMBLE: begin
+            r_count[ch] += (outcome == BOTH_PREAMBLE) ? 2 : 1;
+            r_ref[ch] = q;
+            r_u_prime[ch] = rsmod(p, real'(n));
+            r_held[ch] = 0;
+            r_state[ch] = ST_ALIGN;
+            expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s + n, 0, 0, 0, 0);
+          end
+          PRE_BY_BIN: begin
+            r_count[ch]++;
+            expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s + n, 0, 0, 0, 0);
+          end
+          HELD: begin
+            r_held[ch] = 1;
+            r_held_q[ch] = q;
             r_state[ch] = ST_SYNC;
             expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s + n, 0, 0, 0, 0);
-          end else begin
-            // E1 at A_j - N/4
-            r_state[ch] = ST_DOWN;
-            r_count[ch] = 0;
-            expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_DOWN, s + n - n / 4, 0, 0, 0, 0);
           end
-        end else if (bin_pre) begin
-          reach("preamble by BIN alone");
-          r_count[ch]++;
-          expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s + n, 0, 0, 0, 0);
-        end else begin
-          r_ev_sync_fail[ch]++;
-          search_from(ch, s + n);
-        end
+          SHIFT_BY_Q, SHIFT_BY_BIN: begin
+            if (aligning) begin
+              r_state[ch] = ST_SYNC;
+              expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s + n, 0, 0, 0, 0);
+            end else begin
+              // E1 at A_j - N/4
+              r_held[ch] = 0;
+              r_state[ch] = ST_DOWN;
+              r_count[ch] = 0;
+              expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_DOWN, s + n - n / 4, 0, 0, 0, 0);
+            end
+          end
+          default: begin
+            r_held[ch] = 0;
+            r_ev_sync_fail[ch]++;
+            search_from(ch, s + n);
+          end
+        endcase
       end
       // E1, D1, then E2 near the edges or DF otherwise
       ST_DOWN: begin
@@ -908,6 +998,9 @@ module tb_sync;
             r_grid_r[ch] = round_half_up(u_c);
             r_u_prime[ch] = u_c - real'(r_grid_r[ch]);
             r_ref[ch] = 0;
+            if (r_held[ch]) reach("capture clears a HELD left in the context");
+            r_first[ch] = 1;
+            r_held[ch] = 0;
             r_sum_t[ch] = real'(total) * scale;
             r_sum_p[ch] = real'(peak) * scale;
             r_rssi[ch] = 10.0 * $log10(r_sum_t[ch] / (real'(n) * real'(n)));
@@ -1463,6 +1556,21 @@ module tb_sync;
     if (start != truth) fail($sformatf("ch%0d OFDM window %0d at %0d, expected %0d", ch, j, start, truth));
   endfunction
 
+  // A HELD flag and kept Q written into the idle context of channel 0, which no
+  // legal sequence leaves there outside SYNC and SEARCH, so that the clearing
+  // by a capture can be seen. The reference takes the same flag.
+  task automatic stale_held(input int ch, input int kept);
+    if (ch != 0) begin
+      fail("a stale HELD can only be put into channel 0");
+      return;
+    end
+    @(negedge clk);
+    dut.u_store.g_channel[0].data_reg[`VRX_CTX_HELD] = 1'b1;
+    dut.u_store.g_channel[0].data_reg[`VRX_CTX_HELD_Q] = 12'(kept);
+    r_held[ch] = 1;
+    r_held_q[ch] = kept;
+  endtask
+
   // Answer the held job of a channel, or abort it
   task automatic retire(input int ch, input int abort_cause_in);
     bit [`VRX_JOB_W-1:0] d;
@@ -1572,6 +1680,7 @@ module tb_sync;
         p.frac = env_frac;
       end
       p.bin = int'(pmod(p.bin, 1 << int'(d[`VRX_JOB_LOG2N])));
+      if (ov_stale_held.exists(key)) stale_held(ch, ov_stale_held[key]);
       set_capture(ch, start + (1 << int'(d[`VRX_JOB_LOG2N])));
       send_peak(ch, gen, p, d);
       r_out[ch] = 0;
@@ -2007,6 +2116,7 @@ module tb_sync;
     ov_hdr_group.delete();
     ov_peak.delete();
     ov_early.delete();
+    ov_stale_held.delete();
     ov_drift.delete();
     r_credits = 0;
     got_credits = 0;
@@ -2027,6 +2137,9 @@ module tb_sync;
       r_open[c] = 0;
       r_reserved[c] = 0;
       r_advance[c] = 0;
+      r_first[c] = 0;
+      r_held[c] = 0;
+      r_held_q[c] = 0;
       r_sigma[c] = 0;
       r_level[c] = 0;
       r_slips[c] = 0;
