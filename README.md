@@ -163,13 +163,13 @@ same deadlines in ticks. The test plan names them.
 | Least slack of any chain of a packet against the ring when its window is offered, eight channels at MAX_SF 12 | 1,857 samples (header), against a demand bound of 100 | not below the demand bound | `chain-bound` |
 | SRAM of the asap7 macros in the netlist, beside the logical bits of the RAM wrappers | 2,277,376 bits in 34 macros, over the target (96,427 um^2 by the platform's LEF sizes, logical 1,235,776 bits) | at most 1,250,000 bits | `synth` |
 | General multipliers | 4 | 4 | `synth` |
-| Standard cells after synthesis (plus 34 macros) | 210,029 | | `synth` |
+| Standard cells after synthesis (plus 34 macros) | 212,779 | | `synth` |
 | Cells after synthesis, small build (NUM_CHANNELS 1, MAX_SF 8) | 114,418 (plus 12 macros) | | `gate-synth` |
-| Cells with the hierarchy kept | 162,171, of which the context store 16,672 | | `synth` |
-| Worst setup slack at the slow corner, 600 MHz, before placement | +295.5 ps (into the multiplier of vrx_ingest from its step register) | not negative | `synth` |
+| Cells with the hierarchy kept | 164,777, of which the context store 16,971 | | `synth` |
+| Worst setup slack at the slow corner, 600 MHz, before placement | +270.8 ps (into the CORDIC of vrx_ofdm from its input shift register) | not negative | `synth` |
 | Gate-level reset from X in Icarus, small build netlist | every control output known after reset, ID register read back | every control output known | `gate-reset` |
 | Packet received end to end on the small build's netlist, LLRs against the model | not measured (the testbench build did not finish) | LLRs match the model | `gate-test` |
-| Layout of each unit at the small build: routed nets, router DRC, setup and hold slack at WC and BC | vrx_ingest (7,924 cells), vrx_peak (18,914), vrx_fft (13,573) and vrx_sched (5,163): every net routed, 0 DRC, no negative setup or hold slack at WC or BC (`syn/layout.rst`); vrx_regs failed hold in clock tree synthesis; vrx_sync and vrx_ofdm not finished | every net routed, 0 DRC, no negative slack | `pnr` (`pnr-vrx_ingest`, `pnr-vrx_peak`, `pnr-vrx_fft`, `pnr-vrx_sched`) |
+| Layout of each unit at the small build: routed nets, router DRC, setup and hold slack at WC and BC | vrx_ingest (7,924 cells), vrx_peak (22,041), vrx_sync (34,878), vrx_ofdm (33,706), vrx_fft (13,573) and vrx_sched (5,163): every net routed, 0 DRC, no negative setup or hold slack at WC or BC (`syn/layout.rst`); vrx_regs failed hold in clock tree synthesis | every net routed, 0 DRC, no negative slack | `pnr` (`pnr-vrx_ingest`, `pnr-vrx_peak`, `pnr-vrx_sync`, `pnr-vrx_ofdm`, `pnr-vrx_fft`, `pnr-vrx_sched`) |
 | `make lint elab test formal coverage mutants` from a clean clone, 8-core machine | 49 minutes of wall time beside a `make synth`, every target passed (coverage 99.9% of lines, 99.5% of branches, 32 of 32 mutants) | about half an hour | `.ci/run` |
 
 The detection figures carry their 95% Clopper-Pearson intervals in the test
