@@ -324,19 +324,17 @@ weakness found by a test, a probe or a review, with its reason.
 - Timing of the whole block comes from synthesis before placement with an
   ideal clock, and `make pnr` has not passed. It lays each unit out at the
   small build (NUM_CHANNELS 1, MAX_SF 8), because even the small top is
-  114,418 cells. `make pnr-vrx_ingest`, `make pnr-vrx_peak`, `make pnr-vrx_fft`
-  and `make pnr-vrx_sched` have finished, and they pass (every net routed,
-  0 DRC, no negative slack at WC or BC, `syn/layout.rst`). On the
+  114,418 cells. `make pnr-vrx_ingest`, `make pnr-vrx_peak`,
+  `make pnr-vrx_sync`, `make pnr-vrx_ofdm`, `make pnr-vrx_fft` and
+  `make pnr-vrx_sched` have finished, and they pass (every net routed, 0 DRC,
+  no negative slack at WC or BC, `syn/layout.rst`). On the
   RTL before a paired job retired on its later record, which left vrx_regs as
   it was, `make pnr-vrx_regs` (9,607 cells) failed in clock tree synthesis
   115 minutes after its start: 958 endpoints missed hold by up to 182.8 ps,
   all at the write data of the control FIFO's macros, and the hold repair
   stopped at -55.8 ps on the flow's limit of buffers. After detailed
   placement, with an ideal clock, its worst setup slack was +325.0 ps and its
-  worst hold slack +5.7 ps. On an earlier version of the RTL, vrx_sync (31,631
-  cells) reached global route with +126.8 ps of setup slack and no hold
-  violation at either corner on estimated parasitics before it was stopped,
-  and vrx_ofdm was stopped in global placement.
+  worst hold slack +5.7 ps.
 - `make gate-test`, the packet `small_m256` on the small build's netlist
   against the model, has not finished. Its Verilator build makes 156 MB of
   C++. On the shared machine two compile jobs finished 61 of 156 object
