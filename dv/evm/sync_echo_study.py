@@ -108,7 +108,7 @@ def strong_echoes(sf, m, count, seed):
 
 def strong_echo_case(name, seed, sf, channels, per_channel):
     """Top-level case of strong echoes at one SF, the packets taking M = 64, 128 and 256
-    in turn over the channels"""
+    in turn over the channels. LLR_SHIFT 16 keeps the LLRs of M = 256 in range."""
     rng = np.random.default_rng([seed, sf])
     n_chips = 1 << sf
     # Search windows alone fill three quarters of the FFT's time. A transform below 256
@@ -116,7 +116,7 @@ def strong_echo_case(name, seed, sf, channels, per_channel):
     gap = -(-4 * channels * gen_case.job_cycles(sf) // (3 * n_chips * 8)) * 8
     spec = {"name": name, "build": "default", "max_cycles": 0, "sink_ready_pct": 100,
             "seed": seed, "sf": sf, "gap": gap, "sync_word": SYNC_WORDS[sf], "par_thr": 160,
-            "gain": 256, "llr_shift": 15, "amplitude": 1700000, "exact_channel": True,
+            "gain": 256, "llr_shift": 16, "amplitude": 1700000, "exact_channel": True,
             "tail": 2 * n_chips, "channels": []}
     for channel in range(channels):
         packets = []
