@@ -170,15 +170,16 @@ same deadlines in ticks. The test plan names them.
 | Gate-level reset from X in Icarus, small build netlist | every control output known after reset, ID register read back | every control output known | `gate-reset` |
 | Packet received end to end on the small build's netlist, LLRs against the model | not measured (the testbench build did not finish) | LLRs match the model | `gate-test` |
 | Layout of each unit at the small build: routed nets, router DRC, setup and hold slack at WC and BC | vrx_ingest (7,924 cells), vrx_peak (22,041), vrx_sync (34,878), vrx_ofdm (33,706), vrx_fft (13,573) and vrx_sched (5,163): every net routed, 0 DRC, no negative setup or hold slack at WC or BC (`syn/layout.rst`); vrx_regs failed hold in clock tree synthesis | every net routed, 0 DRC, no negative slack | `pnr` (`pnr-vrx_ingest`, `pnr-vrx_peak`, `pnr-vrx_sync`, `pnr-vrx_ofdm`, `pnr-vrx_fft`, `pnr-vrx_sched`) |
-| `make lint elab test formal coverage mutants` from a clean clone, 8-core machine | 49 minutes of wall time beside a `make synth`, every target passed (coverage 99.9% of lines, 99.5% of branches, 32 of 32 mutants) | about half an hour | `.ci/run` |
+| `make lint elab test formal coverage mutants` from a clean clone, 8-core machine | not finished on this release: after 60 minutes lint, elab and formal had passed, every unit test and `test-model` had passed under coverage, `test-top` had passed its first 18 cases and failed none, and coverage and the mutants were still running. The previous release took 49 minutes with every target passed (99.9% of lines, 99.5% of branches, 32 of 32 mutants) | about half an hour | `.ci/run` |
 
 The detection figures carry their 95% Clopper-Pearson intervals in the test
 plan. A figure marked `test-top-full`, `frac-full` or `evm-full` is run
 outside CI. The figures of `test-top-full`, `frac-full` and `evm-full` come
 from the previous release's RTL (see Known issues). The synthesis figures come
-from `make synth` on this release's RTL, and the `.ci/run` figures from this
-release before the last unit-test cases of the leading path and some comment
-changes were added. The `gate-synth` and `gate-reset`
+from `make synth` on this release's RTL, and the `.ci/run` figures from a run
+on this release that had not finished (above). Before the last test-only
+changes, every default case of `test-top` passed on this RTL apart from the
+listed known failure. The `gate-synth` and `gate-reset`
 figures come from the RTL before the filtered slip decision of vrx_sync.
 
 ## Known issues
