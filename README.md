@@ -170,7 +170,7 @@ same deadlines in ticks. The test plan names them.
 | Gate-level reset from X in Icarus, small build netlist | every control output known after reset, ID register read back | every control output known | `gate-reset` |
 | Packet received end to end on the small build's netlist, LLRs against the model | not measured (the testbench build did not finish) | LLRs match the model | `gate-test` |
 | Layout of each unit at the small build: routed nets, router DRC, setup and hold slack at WC and BC | vrx_ingest (7,924 cells), vrx_peak (22,041), vrx_sync (34,878), vrx_ofdm (33,706), vrx_fft (13,573) and vrx_sched (5,163): every net routed, 0 DRC, no negative setup or hold slack at WC or BC (`syn/layout.rst`); vrx_regs failed hold in clock tree synthesis | every net routed, 0 DRC, no negative slack | `pnr` (`pnr-vrx_ingest`, `pnr-vrx_peak`, `pnr-vrx_sync`, `pnr-vrx_ofdm`, `pnr-vrx_fft`, `pnr-vrx_sched`) |
-| `make lint elab test formal coverage mutants` from a clean clone, 8-core machine | not finished on this release: after 60 minutes lint, elab and formal had passed, every unit test and `test-model` had passed under coverage, `test-top` had passed its first 18 cases and failed none, and coverage and the mutants were still running. The previous release took 49 minutes with every target passed (99.9% of lines, 99.5% of branches, 32 of 32 mutants) | about half an hour | `.ci/run` |
+| `make lint elab test formal coverage mutants` from a clean clone, 8-core machine | failed on this release after 80 minutes: lint, elab, formal, every unit test, `test-model` and every `test-top` case passed (the three listed known failures excused), but `test-frac` failed the RMS of F at SF7 and 4.9 dB (RTL 0.0076 bin against the model's 0.0090, ratio 0.841 over 4 packets), so coverage stopped; the mutants had not finished. The previous release took 49 minutes with every target passed (99.9% of lines, 99.5% of branches, 32 of 32 mutants) | about half an hour | `.ci/run` |
 
 The detection figures carry their 95% Clopper-Pearson intervals in the test
 plan. A figure marked `test-top-full`, `frac-full` or `evm-full` is run
@@ -215,6 +215,12 @@ weakness found by a test, a probe or a review, with its reason.
   samples is mapped to the nearer bin, so e can be half a sample short of the
   earliest path, which the window placement's budget does not count (design
   review).
+- `test-frac` fails on this release: at SF7 and 4.9 dB the RMS of F over 4
+  paired packets is 0.0076 bin in the RTL against 0.0090 in the
+  double-precision model (ratio 0.841, target within 10%), so `make test` and
+  CI fail. The RTL and the model most likely differ on one packet's leading
+  offset near the 3/4 threshold, which the 28-bin test reaches more often;
+  this was not looked into further.
 - A few clean packets over a single strong echo are still lost in the model
   (`make sync-echo-study` with `--strong 1000 1000 300 --seed 3100`, about 2 in
   2,300). An echo of 0.77 less than a sample behind the first path can pull U'
