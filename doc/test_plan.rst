@@ -832,7 +832,8 @@ without any rounding of FRAC, U, f or t.
        T within 2^-6 of the model
    * - RMS error of F
      - f uniform in [-4, 4] and random timing at three SNRs per SF, 6, 10 and
-       16 dB above ``-10 log10(N/10)``
+       16 dB above ``-10 log10(N/10)``, on two, two and four of the eight
+       channels
      - the RMS of ``F - f`` over the packets that both the RTL and the
        double-precision model received is within 10% of the model's
    * - detection probability
@@ -845,7 +846,11 @@ without any rounding of FRAC, U, f or t.
 
 Because the RTL and the model see the same noise, the RMS and detection
 checks compare paired trials, which is why a few packets per SNR already
-separate a real loss from chance. The detection band is only as wide as the
+separate a real loss from chance. The highest RMS SNR needs more. There the
+error of F is only two or three steps of its 2^-8-bin rounding, which the
+double-precision model leaves out, so the rounding of a single packet can
+move the ratio by several percent, and that SNR gets half of the channels.
+The detection band is only as wide as the
 model's own count moves over 1 dB, so it needs enough trials to move at all.
 With 24 trials at SF7 the model's count can sit at 24 of 24 over the whole
 band, while 64 trials give a band of about 55 to 62.
@@ -862,8 +867,8 @@ counts. The runner spreads the simulations of one figure over a pool of
 processes, ``--jobs`` at a time.
 
 The reduced run in ``make test`` takes 16 bias points at SF7 and 8 at SF8,
-the RMS at SF7 and SF8 with 4 to 6 packets per SNR, and detection at SF7 and
-SF8 over 64 trials each. The full run covers SF 7 to 12 with all 64 bias
+the RMS at SF7 and SF8 with 6, 6 and 12 packets at the three SNRs, and
+detection at SF7 and SF8 over 64 trials each. The full run covers SF 7 to 12 with all 64 bias
 points at every SF. An SF12 packet costs about 55 million cycles, because
 eight channels can only run about twice as fast as real time before a
 window's wait behind the other channels' jobs exceeds the ring's slack, so

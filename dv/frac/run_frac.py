@@ -47,6 +47,11 @@ RING_LEN = 6144
 # Payload of every packet: the shortest, one BPSK symbol at M = 64
 PAYLOAD = {"mod": "BPSK", "m": 64, "nsym": 1}
 Q8 = 256.0
+# Channels at each of the three RMS SNRs, lowest first. At the highest SNR the
+# error of F is only a few steps of its 2^-8-bin rounding, which the
+# double-precision model does not round, so the paired ratio there spreads
+# most from packet to packet and gets half of the channels.
+RMS_CHANNELS = (2, 2, 4)
 
 
 # Stimulus
@@ -122,12 +127,17 @@ def noisy_packets(rng, sf, count, snr_db, level_db=0.0):
             for _ in range(count)]
 
 
+def rms_snr_of_channel(snrs):
+    """SNR of each channel: RMS_CHANNELS channels at each SNR, in order."""
+    assert len(snrs) == len(RMS_CHANNELS) and sum(RMS_CHANNELS) == CHANNELS
+    return [snr for snr, count in zip(snrs, RMS_CHANNELS) for _ in range(count)]
+
+
 def rms_case(sf, snrs, per_channel, seed, part=0):
-    """Channel c at the SNR c modulo the number of SNRs."""
+    """RMS_CHANNELS channels at each SNR, per_channel packets on each."""
     rng = np.random.default_rng(seed if part == 0 else [seed, part])
     channels = []
-    for number in range(CHANNELS):
-        snr_db = snrs[number % len(snrs)]
+    for number, snr_db in enumerate(rms_snr_of_channel(snrs)):
         channels.append({"channel": number, "snr_db": snr_db, "amplitude": amplitude_for(snr_db),
                          "packets": noisy_packets(rng, sf, per_channel, snr_db)})
     name = f"rms_sf{sf}" if part == 0 else f"rms_sf{sf}_part{part}"
@@ -576,12 +586,12 @@ def rms_snrs(sf):
 
 
 def reduced_plan():
-    """Bias at SF7 on 16 points and SF8 on 8, RMS and Pd (64 trials) at SF7 and SF8."""
+    """Bias at SF7 on 16 points and SF8 on 8, RMS (6, 6 and 12 packets) and Pd (64 trials) at SF7 and SF8."""
     return [
         (run_pd, (8, 8, 803, 200)),
         (run_pd, (7, 8, 703, 200)),
-        (run_rms, (8, rms_snrs(8), 2, 802)),
-        (run_rms, (7, rms_snrs(7), 2, 702)),
+        (run_rms, (8, rms_snrs(8), 3, 802)),
+        (run_rms, (7, rms_snrs(7), 3, 702)),
         (run_bias, (8, 8, 801)),
         (run_bias, (7, 16, 701)),
     ]
