@@ -305,10 +305,11 @@ reproduced the plan's own bias figures before reporting.
        windows of value 0 reach 3.2 times the preamble reference, so
        CAP_THR below 3.2 with CAP_K <= 2 drops a good packet
      - low
-     - a CAP_THR below 72 (4.5) acts as 72 and reads back as written; the
-       model's worst case is 3.25 times the reference at f = -31.375
+     - a CAP_THR below a floor acts as the floor and reads back as written
+       (the floor is 96, 6.0, after the header windows moved onto bin
+       centres, see the review of the leading bin below)
      - ``test-model`` (value-0 header windows against the floor), top-level
-       ``cap_thr_low``
+       ``capture_floor``
    * - SF7, f = -8.64: T reported from the biased search-window U is 55.947
        against 56.620
      - low
@@ -832,10 +833,10 @@ issues.
        the placement serves (more than 3 bins off in 37% of windows with
        0.95 at six samples, 6% with 0.7 at 3.5)
      - high
-     - open: test the largest bin within ``s + r`` plus or minus one against
-       a quarter of the window's peak instead of where the peak falls, which
-       needs the expected bins in the peak unit
-     - open; ``sync_echo_*`` cover echoes up to 3 samples
+     - fixed by the leading-bin tests of the sync word (review of the leading
+       bin below)
+     - ``test-model`` (the case at eight lead-ins and four echo phases, both
+       flavours), ``make sync-echo-study``
    * - SF 7, K = 2, an echo of 1.0 two samples later: the first aligned
        window, still preamble, peaks two bins from r = 0 and is tested as the
        sync word, so the packet is lost (21 to 26% of packets with 0.9 to 1.0
@@ -856,11 +857,12 @@ issues.
        ``early_path_m64`` and the ``evm_*_early_*`` cases
    * - taps 1.0 and 0.8 five and a half samples early, f = 13.25, t = -0.75:
        the up peak falls on the early path and the down peak on the strong
-       one, so f is 2.75 bins off
+       one, so f is 2.75 bins off and the header CRC fails
      - high
      - open: take both peaks from the same path (second review of the
        tracking half)
-     - open
+     - ``test-model`` (the case at eight lead-ins and four phases of the
+       later path, listed as a known issue)
    * - e may reach M/8, where a single path's window starts before its
        prefix; at 0 dB SNR per sample at SF 7 and M = 64 a noise bin gives
        e = 8 in 24% of packets

@@ -159,8 +159,11 @@ Unit tests
        aligned window, g and the fine solution on 36 noise-free packets, the
        two echo packets of ``echo_sync_word_sf7`` and ``echo_header_sf7``, 168
        random echoes of 0.5 to 0.8 within the served spread at SF 7, 8 and 12
-       and each M in both flavours, and the failing channels of the design
-       review of the leading path at eight lead-ins, that the model
+       and each M in both flavours, the failing channels of the design
+       review of the leading path at eight lead-ins, an echo of 0.9 six
+       samples late with s1 = 32 and s2 = 49 and an earlier path of 0.8 five
+       and a half samples ahead of 1.0 (a known issue), each at 32 lead-ins
+       and phases, that the model
        receives every case's transmitted packets, the earliest-path map on a
        made-up spectrum (bin k - 1 left out, the magnitude estimate rather than
        the magnitude, a bin exactly at the threshold not set), a clear map on a
@@ -1119,10 +1122,10 @@ Cover points
 
 Each cover point is a ``cover property`` in one of the ``dv/sva/vrx_cover_*.sv``
 files, bound to the unit whose signals it reads. The files are listed in
-``dv/sva/vrx_sva.f``, so the top-level testbench compiles every point, and the
-FFT, peak and register unit builds also compile the file of their own unit.
-The scheduler, sync and OFDM unit builds do not compile theirs yet, so the
-points that only those unit tests reach are waived until they do.
+``dv/sva/vrx_sva.f``, so the top-level testbench compiles every point, and
+each unit build also compiles the file of its own unit. The points that no test
+of ``make test`` reaches are waived in ``dv/coverage/cover_waivers.txt`` with
+the stimulus they need.
 
 Most points sit where a unit takes its decision, so they show that the
 decision went each way and not only that a stimulus was sent. A job counts when

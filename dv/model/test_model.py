@@ -38,6 +38,10 @@ EARLY_PATH_TOGGLES = ("the earlier path of 0.7 six samples ahead passes the lead
                       "some aligned windows and not in others, and within 1% of its threshold "
                       "in one, so r and U' may or may not follow it")
 KNOWN_ISSUES = {
+    "an earlier path of 0.8 five and a half samples ahead of 1.0 gives f within 0.25 bin":
+        ("the up peak of the fine solution falls on the earlier path and the down peak on the "
+         "stronger one, so f comes out 2.75 bins high and the header CRC fails. Taking both "
+         "peaks from the same path is not built", "early path: header lost"),
     "case evm_sf12_m64_early_m20.json":
         (f"refused by the strict model: {EARLY_PATH_TOGGLES}. Where U' follows it, as in "
          f"both flavours here, the header windows sit on the earlier path and the later path "
@@ -899,6 +903,48 @@ def review_cases():
                 bits = sent["bits"].reshape(-1)
                 # A zero LLR at the channel's notch is an erasure, only a wrong sign fails
                 assert np.all((values == 0) | ((values < 0) == (bits == 1))), (foff, number)
+
+
+def two_path_cases(foff, fraction, taps, sync_word):
+    """One SF7 packet over taps at eight lead-ins and four turns of the second tap."""
+    for turn in range(4):
+        rotation = np.exp(2j * np.pi * turn / 4)
+        for number in range(8):
+            gains = [gain if index == 0 else gain * rotation
+                     for index, (_, gain) in enumerate(taps)]
+            packet = {"lead_in": 200 + 17 * number, "delay": fraction, "foff": foff,
+                      "phase": number / 8, "mod": "QPSK", "m": 64, "nsym": 1,
+                      "taps": [[delay, complex(gain).real, complex(gain).imag]
+                               for (delay, _), gain in zip(taps, gains)]}
+            spec = {"name": "review", "build": "default", "max_cycles": 0,
+                    "sink_ready_pct": 100, "seed": number, "sf": 7, "gap": 40,
+                    "det_log2k": 1 + number % 2, "par_thr": 160, "sync_word": sync_word,
+                    "gain": 256, "llr_shift": 15, "amplitude": 1 << 21, "exact_channel": True,
+                    "tail": 356, "model_strict": False, "packets": [packet]}
+            yield turn, number, gen_case.Case(spec)
+
+
+@check("an echo of 0.9 six samples late with s1 = 32 and s2 = 49 passes the sync word")
+def late_echo_sync_word():
+    # Under the strongest-bin tests the second sync-word window peaked 7 bins below s2 + r
+    for turn, number, case in two_path_cases(0.5, 0.5, [(0, 1.0), (6, 0.9)], [32, 49]):
+        sent = case.sent[0]
+        for receiver in (case.receiver, double_flavour(case)):
+            records = [p for p in receiver.packets if p["good"]]
+            assert len(records) == 1 and records[0]["header"] == sent["header"], \
+                (turn, number, receiver.counters)
+
+
+@check("an earlier path of 0.8 five and a half samples ahead of 1.0 gives f within 0.25 bin")
+def early_path_both_peaks():
+    for turn, number, case in two_path_cases(13.25, 0.25, [(0, 0.8), (5.5, 1.0)], [16, 32]):
+        sent = case.sent[0]
+        records = [p for p in case.receiver.packets if p["good"]]
+        assert len(records) == 1 and records[0]["header"] == sent["header"], \
+            ("early path: header lost", turn, number, case.receiver.counters,
+             [p["f_report"] / 256 for p in case.receiver.packets])
+        assert abs(records[0]["f_report"] / 256 - 13.25) < 0.25, \
+            ("early path: f", turn, number, records[0]["f_report"] / 256)
 
 
 # Start, carrier offset (bins), carrier phase (turns), echo gain, echo phase (turns) and echo

@@ -249,8 +249,11 @@ weakness found by a test, a probe or a review, with its reason.
   stronger one takes the header groups two groups low, and the header is
   lost. The strict model refuses `evm_sf12_m64_early_m20` and
   `evm_sf12_m64_early_p20` (0.7 six samples ahead of 1.0) at that threshold,
-  which `test-model` lists as known issues, and their `test-top-full` runs,
-  which passed before this change, were not run on this RTL.
+  which `test-model` lists as known issues. Taps of 0.8 and 1.0 five and a
+  half samples apart at SF7 put the up peak of the fine solution on the
+  earlier path and the down peak on the later one, so f comes out 2.75 bins
+  high and the header is lost (`test-model`, listed as a known issue, at 32
+  lead-ins and phases).
 - A detection so late that its first aligned window holds the first
   sync-word chirp is taken as preamble when s1 lies within 31 bins above 0
   and its BIN lies within three bins of 0, which an echo whose delay is near
