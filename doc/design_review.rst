@@ -348,8 +348,8 @@ was run from a clean clone. One finding is a design fault.
      - medium
      - one word per channel with a one-hot write and an AND-OR read, a reset
        on the flags and STATE only, and AND-OR selects of the per-channel
-       configuration; the store drops from 37,618 to 16,410 cells
-     - ``make synth`` (cells by unit, before and after), the sync unit test,
+       configuration (16,971 cells in the store on this tree)
+     - ``make synth`` (Cells by unit), the sync unit test,
        and every top-level case, which starts from random initial flop values
 
 

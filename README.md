@@ -242,7 +242,8 @@ weakness found by a test, a probe or a review, with its reason.
   detected packet in 400, and one in DF or header symbol h_p moves f by half
   of it in about 1 received packet in 500, against 1 packet in 5,400 with the
   strongest-bin tests (`make lead-study`, model, 6,000 packets). The packets
-  lost after detection stay as before (122 against 121).
+  lost after detection are about as many as with the strongest-bin tests (122
+  against 121).
 - An earlier path near 3/4 of a stronger one and more than three samples
   ahead of it passes the leading test in some windows and not others. When
   the first aligned window takes it, U' follows the earlier path while the
@@ -375,12 +376,9 @@ weakness found by a test, a probe or a review, with its reason.
   the table). eqy cannot decide it, because the two registers it changes
   differ outside ST_FIX and so cannot be match points, and the partitions that
   read them then take the state register as a free input. m15, m18 and m22
-  are proved equivalent with eqy. The line of the former m17 (a reset value of
-  the training exponents) is gone because that reset was dead and was
-  removed, and m31 was drawn in its place. The loop of the former m25 went
-  with the rewrite of the context store, and m32 was drawn in its place. The
-  old text of m06, m09 and m21 occurs twice in its file, so their line
-  numbers must be kept exact.
+  are proved equivalent with eqy. The table has no m17 or m25, because the
+  lines they mutated are gone from the RTL. The old text of m06, m09 and m21
+  occurs twice in its file, so their line numbers must be kept exact.
 - The asap7 build misses the SRAM budget of 1,250,000 bits, and `make synth`
   fails on it. Its 34 fakeram macros hold 2,277,376 bits (1.82 times the
   budget, 96,427 um^2 by the platform's LEF sizes) for 1,235,776 logical bits.
@@ -393,7 +391,8 @@ weakness found by a test, a probe or a review, with its reason.
   LLR_SHIFT up to 6 below the scaling that brings typical LLRs near 60.
   Further down, the rounding of H and of the pilot products alone can break
   the tolerance near a decision boundary (an emulation outside the repository
-  missed on 3 of 40 seeds without tracking). `deep_saturate` and
+  missed on 3 of 40 seeds without tracking, a script that is not in the tree).
+  `deep_saturate` and
   `deep_saturate_tracked` pass on their own seeds.
 - With alpha kept in 2^-27 turn, no payload symbol of the OFDM unit test
   meets an exact tie of DRIFT's rounding, so the tie rule is not exercised.
