@@ -121,7 +121,7 @@ model's packet outcomes over two-path channels, `make chain-bound` evaluates the
 and `make synth` synthesizes the default build and times it at the slow
 corner. `make pnr` lays out each unit at the small build with the stock
 OpenROAD flow and checks routing and timing at both corners
-(`syn/layout.rst`), and `make gate-reset` and `make gate-test` check the small
+(see the Layout document), and `make gate-reset` and `make gate-test` check the small
 build's synthesized netlist from X in Icarus and against the model. Everything is written under `build/`, and `make clean` removes it. CI
 runs `.ci/run`, which checks the tools and runs
 `make -k -j2 --output-sync=target lint elab test formal coverage mutants`, so
@@ -169,7 +169,7 @@ same deadlines in ticks. The test plan names them.
 | Worst setup slack at the slow corner, 600 MHz, before placement | +270.8 ps (into the CORDIC of vrx_ofdm from its input shift register) | not negative | `synth` |
 | Gate-level reset from X in Icarus, small build netlist | every control output known after reset, ID register read back | every control output known | `gate-reset` |
 | Packet received end to end on the small build's netlist, LLRs against the model | not measured (the testbench build did not finish) | LLRs match the model | `gate-test` |
-| Layout of each unit at the small build: routed nets, router DRC, setup and hold slack at WC and BC | vrx_ingest (7,924 cells), vrx_peak (22,041), vrx_sync (34,878), vrx_ofdm (33,706), vrx_fft (13,573) and vrx_sched (5,163): every net routed, 0 DRC, no negative setup or hold slack at WC or BC (`syn/layout.rst`); vrx_regs failed hold in clock tree synthesis | every net routed, 0 DRC, no negative slack | `pnr` (`pnr-vrx_ingest`, `pnr-vrx_peak`, `pnr-vrx_sync`, `pnr-vrx_ofdm`, `pnr-vrx_fft`, `pnr-vrx_sched`) |
+| Layout of each unit at the small build: routed nets, router DRC, setup and hold slack at WC and BC | vrx_ingest (7,924 cells), vrx_peak (22,041), vrx_sync (34,878), vrx_ofdm (33,706), vrx_fft (13,573) and vrx_sched (5,163): every net routed, 0 DRC, no negative setup or hold slack at WC or BC (Layout, Results); vrx_regs failed hold in clock tree synthesis | every net routed, 0 DRC, no negative slack | `pnr` (`pnr-vrx_ingest`, `pnr-vrx_peak`, `pnr-vrx_sync`, `pnr-vrx_ofdm`, `pnr-vrx_fft`, `pnr-vrx_sched`) |
 | `make lint elab test formal coverage mutants` from a clean clone, 8-core machine | failed on this release after 80 minutes: lint, elab, formal, every unit test, `test-model` and every `test-top` case passed (the three listed known failures excused), but `test-frac` failed the RMS of F at SF7 and 4.9 dB (RTL 0.0076 bin against the model's 0.0090, ratio 0.841 over 4 packets), so coverage stopped; the mutants had not finished. The previous release took 49 minutes with every target passed (99.9% of lines, 99.5% of branches, 32 of 32 mutants) | about half an hour | `.ci/run` |
 
 The detection figures carry their 95% Clopper-Pearson intervals in the test
@@ -338,7 +338,7 @@ weakness found by a test, a probe or a review, with its reason.
   114,418 cells. `make pnr-vrx_ingest`, `make pnr-vrx_peak`,
   `make pnr-vrx_sync`, `make pnr-vrx_ofdm`, `make pnr-vrx_fft` and
   `make pnr-vrx_sched` have finished, and they pass (every net routed, 0 DRC,
-  no negative slack at WC or BC, `syn/layout.rst`). On the
+  no negative slack at WC or BC, Layout, Results). On the
   RTL before a paired job retired on its later record, which left vrx_regs as
   it was, `make pnr-vrx_regs` (9,607 cells) failed in clock tree synthesis
   115 minutes after its start: 958 endpoints missed hold by up to 182.8 ps,
