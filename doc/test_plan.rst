@@ -771,7 +771,7 @@ figure on the same samples beside it. Every case meets the target.
      - -42.2, -43.4 dB
      - -42.3, -43.5 dB
    * - ``evm_m256_early_p20``, ``evm_m256_early_m20``
-     - -41.9, -41.3 dB
+     - -41.9, -41.2 dB
      - -41.9, -41.3 dB
      - -40.7, -40.4 dB
      - -40.6, -40.4 dB
@@ -781,12 +781,12 @@ figure on the same samples beside it. Every case meets the target.
      - not shortened
      -
 
-The ``slip_in_pilot`` and ``repeat_in_pilot`` figures were measured with the
-filtered drift, and the others with the former slip rule on single DRIFT
-readings. With the filtered drift, ``make evm-model`` gives every whole
-packet of the ``evm_*`` cases within 0.1 dB of the model column above, with
-1, 3 and 6 moves at M = 64, 128 and 256. The port has not measured those
-cases again.
+The 32-symbol columns come from ``make test-evm`` on this RTL. The
+whole-packet columns were measured on the RTL before the filtered drift, with
+the slip rule on single DRIFT readings. With the filtered drift, ``make
+evm-model`` gives every whole packet of the ``evm_*`` cases within 0.1 dB of
+the model column above, with 1, 3 and 6 moves at M = 64, 128 and 256, but
+``evm-full`` has not been run on this RTL.
 
 Before this release the same cases missed the target: the model over the
 sinc channel stayed between -21 and -34 dB over whole packets. The

@@ -152,7 +152,7 @@ same deadlines in ticks. The test plan names them.
 | Packets detected at the model's 90% point, SF 10 to 12 (96, 64 and 64 trials) | 95, 60 and 61, each equal to the model's count and inside its counts at -0.5 and +0.5 dB | within 0.5 dB of the model | `frac-full` |
 | Packets detected at the model's 90% point, 64 trials | SF7 59 at -5.5 dB, SF8 58 at -8.9 dB, both equal to the model's count and inside its counts at -0.5 and +0.5 dB | within 0.5 dB of the model | `test-frac` |
 | Post-equalization EVM at +-20 ppm, multipath within the prefix, 1,024 symbols, SF7, exact channel | -42.4 to -43.7 dB at M = 64 (6-sample spread, both tap orders), -42.2 to -43.5 dB at M = 128 (13 samples), -41.0 and -41.5 dB at M = 256 (20 samples), -40.4 and -40.7 dB at M = 256 (27 samples), -40.8 dB with a 0.02-bin residual | -35 dB or better | `evm-full` |
-| Post-equalization EVM, the same cases cut to 32 symbols, and across a slip and a repeat | -41.3 to -44.0 dB, and -45.7 and -46.1 dB | -35 dB or better | `test-evm` |
+| Post-equalization EVM, the same cases cut to 32 symbols, and across a slip and a repeat | -41.2 to -44.0 dB, and -45.7 and -46.1 dB over 124 symbols | -35 dB or better | `test-evm` |
 | Clean packets received over a single echo of 0.5 to 0.8 within the served spread (6, 13 and 27 samples at M = 64, 128 and 256), model | SF7 and SF8 300 of 300 at each M, SF12 100 of 100 at each M, both flavours | every packet | `sync-echo-study` |
 | Clean packets received over a single echo of 0.3 to 0.5 at 0.5 to 3 samples, model | SF7 200 of 200, SF9 100 of 100, SF12 40 of 40 | every packet | `sync-echo-study` |
 | Clean packets received over two near-equal paths two samples apart, f within +-20 bins, model | SF7 400 of 400 (two draws of 200), SF12 400 of 400 | every packet | `sync-echo-study` |
@@ -169,7 +169,7 @@ same deadlines in ticks. The test plan names them.
 | Worst setup slack at the slow corner, 600 MHz, before placement | +270.8 ps (into the CORDIC of vrx_ofdm from its input shift register) | not negative | `synth` |
 | Gate-level reset from X in Icarus, small build netlist | every control output known after reset, ID register read back | every control output known | `gate-reset` |
 | Packet received end to end on the small build's netlist, LLRs against the model | not measured (the testbench build did not finish) | LLRs match the model | `gate-test` |
-| Layout of each unit at the small build: routed nets, router DRC, setup and hold slack at WC and BC | vrx_ingest (7,924 cells), vrx_peak (22,041), vrx_sync (34,878), vrx_ofdm (33,706), vrx_fft (13,573) and vrx_sched (5,163): every net routed, 0 DRC, no negative setup or hold slack at WC or BC (Layout, Results); vrx_regs failed hold in clock tree synthesis | every net routed, 0 DRC, no negative slack | `pnr` (`pnr-vrx_ingest`, `pnr-vrx_peak`, `pnr-vrx_sync`, `pnr-vrx_ofdm`, `pnr-vrx_fft`, `pnr-vrx_sched`) |
+| Layout of each unit at the small build: routed nets, router DRC, setup and hold slack at WC and BC | vrx_ingest (7,924 cells), vrx_peak (22,041), vrx_sync (34,878), vrx_ofdm (33,706) and vrx_fft (13,573): every net routed, 0 DRC, no negative setup or hold slack at WC or BC (Layout, Results); vrx_sched (5,163) passes only without the 20 ps hold margin and fails hold repair in clock tree synthesis with it; vrx_regs failed hold in clock tree synthesis | every net routed, 0 DRC, no negative slack | `pnr` (`pnr-vrx_ingest`, `pnr-vrx_peak`, `pnr-vrx_sync`, `pnr-vrx_ofdm`, `pnr-vrx_fft`, `pnr-vrx_sched`, `pnr-vrx_regs`) |
 | `make lint elab test formal coverage mutants` from a clean clone, 8-core machine | failed on this release after 80 minutes: lint, elab, formal, every unit test, `test-model` and every `test-top` case passed (the three listed known failures excused), but `test-frac` failed the RMS of F at SF7 and 4.9 dB (RTL 0.0076 bin against the model's 0.0090, ratio 0.841 over 4 packets), so coverage stopped; the mutants had not finished. The previous release took 49 minutes with every target passed (99.9% of lines, 99.5% of branches, 32 of 32 mutants) | about half an hour | `.ci/run` |
 
 The detection figures carry their 95% Clopper-Pearson intervals in the test
@@ -336,16 +336,19 @@ weakness found by a test, a probe or a review, with its reason.
   ideal clock, and `make pnr` has not passed. It lays each unit out at the
   small build (NUM_CHANNELS 1, MAX_SF 8), because even the small top is
   114,418 cells. `make pnr-vrx_ingest`, `make pnr-vrx_peak`,
-  `make pnr-vrx_sync`, `make pnr-vrx_ofdm`, `make pnr-vrx_fft` and
-  `make pnr-vrx_sched` have finished, and they pass (every net routed, 0 DRC,
-  no negative slack at WC or BC, Layout, Results). On the
-  RTL before a paired job retired on its later record, which left vrx_regs as
-  it was, `make pnr-vrx_regs` (9,607 cells) failed in clock tree synthesis
-  115 minutes after its start: 958 endpoints missed hold by up to 182.8 ps,
-  all at the write data of the control FIFO's macros, and the hold repair
-  stopped at -55.8 ps on the flow's limit of buffers. After detailed
-  placement, with an ideal clock, its worst setup slack was +325.0 ps and its
-  worst hold slack +5.7 ps.
+  `make pnr-vrx_sync`, `make pnr-vrx_ofdm` and `make pnr-vrx_fft` pass
+  (every net routed, 0 DRC, no negative slack at WC or BC, Layout, Results).
+  `make pnr-vrx_sched` passed without the 20 ps hold margin of the flow
+  settings, but with it the hold repair in clock tree synthesis starts from
+  569 failing endpoints (WNS -67.2 ps), inserts 1,180 buffers and stops on
+  the flow's limit of buffers at -22.5 ps. Neither a smaller margin for this
+  unit nor a higher limit has been tried. `make pnr-vrx_regs` (9,607 cells),
+  run before the margin was set, failed in clock tree synthesis 115 minutes
+  after its start: 958 endpoints missed hold by up to 182.8 ps, all at the
+  write data of the control FIFO's macros, and the hold repair stopped at
+  -55.8 ps on the flow's limit of buffers. After detailed placement, with an
+  ideal clock, its worst setup slack was +325.0 ps and its worst hold slack
+  +5.7 ps.
 - `make gate-test`, the packet `small_m256` on the small build's netlist
   against the model, has not finished. Its Verilator build makes 156 MB of
   C++. On the shared machine two compile jobs finished 61 of 156 object
