@@ -529,7 +529,9 @@ path's prefix when e is right.
      - open: re-time Q_0 from the last header symbol and carry the drift to
        the training windows (the row of the review of the tracking half); not
        built
-     - open, model runs only; every EVM case is at SF7
+     - open; on the RTL, ``evm-full`` gives -46.6 and -46.4 dB for
+       ``evm_sf12_m64_single_p20`` and ``_m20`` and -43.5 dB for
+       ``evm_sf12_m128_early_m20``, so the drift did not show in these
    * - M = 256 with a tap at 29 samples, M = 128 with a tap at 14 (within
        the prefix, beyond M/8 - b - 0.7): b = 1 gives -43.7 and -44.7 dB, b =
        M/64 gives -13.8 and -15.7 dB

@@ -773,7 +773,7 @@ figure on the same samples beside it. Every case meets the target.
    * - ``evm_m256_early_p20``, ``evm_m256_early_m20``
      - -41.9, -41.2 dB
      - -41.9, -41.3 dB
-     - -40.7, -40.4 dB
+     - -40.7, -40.3 dB
      - -40.6, -40.4 dB
    * - ``slip_in_pilot``, ``repeat_in_pilot`` (124 symbols)
      - -45.7, -46.1 dB
@@ -781,12 +781,13 @@ figure on the same samples beside it. Every case meets the target.
      - not shortened
      -
 
-The 32-symbol columns come from ``make test-evm`` on this RTL. The
-whole-packet columns were measured on the RTL before the filtered drift, with
-the slip rule on single DRIFT readings. With the filtered drift, ``make
-evm-model`` gives every whole packet of the ``evm_*`` cases within 0.1 dB of
-the model column above, with 1, 3 and 6 moves at M = 64, 128 and 256, but
-``evm-full`` has not been run on this RTL.
+Every column comes from this RTL, the 32-symbol ones from ``make test-evm``
+and the whole packets from ``evm-full``. That ``evm-full`` run covered every
+SF7 and SF10 case, all of which met the target, and 3 of the 18 SF12 cases
+(``evm_sf12_m64_single_p20`` and ``_m20`` at -46.6 and -46.4 dB,
+``evm_sf12_m128_early_m20`` at -43.5 dB). The other SF12 cases were not run
+whole, and the strict model refuses ``evm_sf12_m64_early_p20`` (a listed
+known issue).
 
 Before this release the same cases missed the target: the model over the
 sinc channel stayed between -21 and -34 dB over whole packets. The

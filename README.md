@@ -151,7 +151,7 @@ same deadlines in ticks. The test plan names them.
 | Packets detected at the model's 90% point, 200 trials, SF 7 to 9 | SF7 184, SF8 184, SF9 187 of 200, each equal to the model's count and inside its counts at -0.5 and +0.5 dB | within 0.5 dB of the model | `frac-full` |
 | Packets detected at the model's 90% point, SF 10 to 12 (96, 64 and 64 trials) | 95, 60 and 61, each equal to the model's count and inside its counts at -0.5 and +0.5 dB | within 0.5 dB of the model | `frac-full` |
 | Packets detected at the model's 90% point, 64 trials | SF7 59 at -5.5 dB, SF8 58 at -8.9 dB, both equal to the model's count and inside its counts at -0.5 and +0.5 dB | within 0.5 dB of the model | `test-frac` |
-| Post-equalization EVM at +-20 ppm, multipath within the prefix, 1,024 symbols, SF7, exact channel | -42.4 to -43.7 dB at M = 64 (6-sample spread, both tap orders), -42.2 to -43.5 dB at M = 128 (13 samples), -41.0 and -41.5 dB at M = 256 (20 samples), -40.4 and -40.7 dB at M = 256 (27 samples), -40.8 dB with a 0.02-bin residual | -35 dB or better | `evm-full` |
+| Post-equalization EVM at +-20 ppm, multipath within the prefix, 1,024 symbols, SF7, exact channel | -42.4 to -43.7 dB at M = 64 (6-sample spread, both tap orders), -42.2 to -43.5 dB at M = 128 (13 samples), -41.0 and -41.5 dB at M = 256 (20 samples), -40.3 and -40.7 dB at M = 256 (27 samples), -40.8 dB with a 0.02-bin residual | -35 dB or better | `evm-full` |
 | Post-equalization EVM, the same cases cut to 32 symbols, and across a slip and a repeat | -41.2 to -44.0 dB, and -45.7 and -46.1 dB over 124 symbols | -35 dB or better | `test-evm` |
 | Clean packets received over a single echo of 0.5 to 0.8 within the served spread (6, 13 and 27 samples at M = 64, 128 and 256), model | SF7 and SF8 300 of 300 at each M, SF12 100 of 100 at each M, both flavours | every packet | `sync-echo-study` |
 | Clean packets received over a single echo of 0.3 to 0.5 at 0.5 to 3 samples, model | SF7 200 of 200, SF9 100 of 100, SF12 40 of 40 | every packet | `sync-echo-study` |
@@ -206,10 +206,13 @@ weakness found by a test, a probe or a review, with its reason.
   one-sample back-off gave -43.7 dB.
 - At SF11 and SF12 the timing drifts over the header
   at 20 ppm by up to 0.54 sample before the training windows, which no slip
-  sees. At SF12, M = 64 and +20 ppm even a single path on the exact channel
-  gives -31.2 dB over a whole packet in the model, and a 13-sample spread at
-  M = 128 and -20 ppm gives -34.3 dB. Re-timing from the last header symbol is
-  not built (design review).
+  sees. The design review's model gave -31.2 dB over a whole packet for a
+  single path at SF12, M = 64 and +20 ppm, and -34.3 dB for a 13-sample
+  spread at M = 128 and -20 ppm. On this RTL the three whole SF12 packets
+  that `evm-full` has run meet the target (`evm_sf12_m64_single_p20` and
+  `_m20` at -46.6 and -46.4 dB, `evm_sf12_m128_early_m20` at -43.5 dB), and
+  the other SF12 cases have not been run whole. Re-timing from the last
+  header symbol is not built (design review).
 - One window decides e, so at low SNR a noise bin above 1/8 of the peak
   gives a false e, up to the limit of M/8 - M/64 - 1. A path between two
   samples is mapped to the nearer bin, so e can be half a sample short of the
@@ -283,9 +286,10 @@ weakness found by a test, a probe or a review, with its reason.
   boundaries is the likely cause (`test-top`). Its line in
   `dv/tests/known_failures.txt` names that miss.
 - The SF, M and spread matrix of EVM cases has not been run whole
-  (`evm-full`). `test-evm` runs the SF7 and SF10 cases and one SF12 case per
-  M on 32-symbol packets. Whole SF12 packets are expected to miss -35 dB
-  through the drift over the header (above). `make path-sweep` (0 of 390
+  (`evm-full`). On this RTL every SF7 and SF10 case and 3 of the 18 SF12
+  cases ran whole and met the target, and the strict model refuses
+  `evm_sf12_m64_early_p20` (above). `test-evm` runs the SF7 and SF10 cases
+  and one SF12 case per M on 32-symbol packets. `make path-sweep` (0 of 390
   single-path packets with a bit set) is a model study outside CI.
 - A path map from Hann-windowed bins, re-timing at the last header symbol
   and windows placed from the measured earliest and latest paths were
