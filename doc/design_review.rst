@@ -1,14 +1,16 @@
 Design review
 =============
 
-The plan was reviewed against the requirements before any RTL was written, by
-readers who had no part in it and who worked concrete cases through it. A
-second reading of the plan followed. Each row below is one fault that was shown
-with a failing case, the fix now in the specification, and the test or run
-that covers it. A test marked open does not exist yet, and the row says why.
+Each row below is one fault, shown with a failing case, with its severity,
+the fix in the specification or the reason there is none, and the test or run
+that covers it. A row marked open has no fix or no test, and says why. Each
+section says what was read for it and what was run.
 
 First review
 ------------
+
+The plan was read independently against the requirements before any RTL was
+written, with concrete cases worked through it.
 
 .. list-table::
    :header-rows: 1
@@ -21,9 +23,9 @@ First review
    * - SF7, f = 10.5, t = 0: the grid moved by the integer part of U, the
        aligned peak was frac(U), and f came out as 10.25
      - high
-     - align by R = round(U) and solve on the aligned grid; the fine solution
-       of the specification (Offset solution) later replaced the solution from
-       the sync-word windows
+     - align by R = round(U) and solve on the aligned grid. The offset comes
+       from the fine solution (specification, Offset solution), not from the
+       sync-word windows
      - top-level ``pkt_sf7`` to ``pkt_sf12`` and ``frac_half_bin``, the bias
        sweeps of ``test-frac`` and ``frac-full``, and the sync unit test
    * - f = +N/4 aliased to -N/4 because (f, t) and (f - N/2, t + N/2) give the
@@ -72,20 +74,24 @@ First review
      - OFDM unit cases ``fine``, ``second_pair`` and ``second_pair_turns``,
        sync unit cases of the four training jobs and the corrected frequency,
        ``evm_sf7_m256_residual`` in ``test-evm`` and ``evm-full`` (-41.3 dB
-       over 1,024 symbols)
+       over 1,024 symbols on the RTL with a one-sample back-off, not rerun.
+       The test plan, Results under EVM at the port, gives this RTL's
+       figures)
    * - M = 64 at 20 ppm over 1,024 symbols: drift and rounding pushed the
        window into the next symbol
      - high
-     - every OFDM window starts b samples inside the prefix; b = 2 at first,
-       then b = 1 from the floor of the fine timing (review of the tracking
-       half), then b = M/64 (review of the window back-off)
+     - every OFDM window starts b = M/64 samples inside the prefix, placed
+       from the floor of the fine timing (Review of the tracking half and
+       Review of the window back-off)
      - back-off in every top-level packet test and ``track_drift_m64``, the
        EVM runs at 20 ppm (``evm_*`` in ``test-evm`` and ``evm-full``) and
        ``ppm20_long_m256`` (``test-top-full``); the back-off through a
-       band-limited channel is an open row of the review of the tracking half
+       band-limited channel is an open row of Review of the tracking half
 
 Second review
 -------------
+
+The same plan was read a second time in the same way.
 
 .. list-table::
    :header-rows: 1
@@ -140,11 +146,11 @@ Second review
 Review of the changed plan
 --------------------------
 
-The plan changed after the first two reviews (ring floor, pending re-enable,
-drained FFT stages, control FIFO and credits, K as a power of two,
-INDEX_START, the start bound, and the fixed waveform and register details).
-The changed plan was read again against the requirements in the same way.
-Nothing was run for that reading.
+This reading covers the plan with the fixes of the first two reviews (ring
+floor, pending re-enable, drained FFT stages, control FIFO and credits, K as
+a power of two, INDEX_START, the start bound, and the fixed waveform and
+register details), read against the requirements in the same way. Nothing
+was run for it.
 
 .. list-table::
    :header-rows: 1
@@ -195,7 +201,7 @@ Nothing was run for that reading.
      - medium
      - windows from the floor of the fine timing with b = M/64, which serves
        a spread up to M/8 - b - 0.7 samples (specification, OFDM windows), 6
-       at M = 64, so the 7-sample spread of this case is still not served
+       at M = 64, so the 7-sample spread of this case is not served
      - ``evm_m64_*`` (6-sample spread at M = 64) in ``test-evm`` and
        ``evm-full``; open for a spread above M/8 - b - 0.7
    * - capture mode at M = 256 with BPSK reserves 21 beats and writes 84
@@ -225,12 +231,11 @@ Nothing was run for that reading.
 Review of the fractional offset solution and pilot tracking
 -----------------------------------------------------------
 
-The fractional estimator, the fractional offset solution with its extra down
-windows, and pilot tracking were added to the specification later, and that
-changed plan was read against the requirements by a reviewer with no part in
-it. The reviewer modelled the algorithm in double precision (continuous-phase
-chirps with fractional delay and clock offset, no fixed-point FFT) and
-reproduced the plan's own bias figures before reporting.
+This reading covers the fractional estimator, the fractional offset solution
+with its extra down windows, and pilot tracking, read independently in the
+specification against the requirements. The review modelled the algorithm in
+double precision (continuous-phase chirps with fractional delay and clock
+offset, no fixed-point FFT) and reproduced the plan's own bias figures.
 
 .. list-table::
    :header-rows: 1
@@ -305,9 +310,9 @@ reproduced the plan's own bias figures before reporting.
        windows of value 0 reach 3.2 times the preamble reference, so
        CAP_THR below 3.2 with CAP_K <= 2 drops a good packet
      - low
-     - a CAP_THR below a floor acts as the floor and reads back as written
-       (the floor is 96, 6.0, after the header windows moved onto bin
-       centres, see the review of the leading bin below)
+     - a CAP_THR below a floor acts as the floor and reads back as written.
+       The floor is 96 (6.0), because the header windows sit on bin centres
+       (Review of the leading bin, the header groups and g)
      - ``test-model`` (value-0 header windows against the floor), top-level
        ``capture_floor``
    * - SF7, f = -8.64: T reported from the biased search-window U is 55.947
@@ -328,11 +333,12 @@ reproduced the plan's own bias figures before reporting.
      - specification only
 
 
-Code review of the landed receiver
-----------------------------------
+Code review of the receiver RTL
+-------------------------------
 
-The landed RTL was read unit by unit against the specification, and its CI
-was run from a clean clone. One finding is a design fault.
+The receiver RTL, as first integrated, was read unit by unit against the
+specification, and its CI was run from a clean clone. One finding is a design
+fault.
 
 .. list-table::
    :header-rows: 1
@@ -348,7 +354,8 @@ was run from a clean clone. One finding is a design fault.
      - medium
      - one word per channel with a one-hot write and an AND-OR read, a reset
        on the flags and STATE only, and AND-OR selects of the per-channel
-       configuration (16,971 cells in the store on this tree)
+       configuration (16,971 cells in the store on this RTL in
+       ``make synth``)
      - ``make synth`` (Cells by unit), the sync unit test,
        and every top-level case, which starts from random initial flop values
 
@@ -356,16 +363,15 @@ was run from a clean clone. One finding is a design fault.
 Review of the tracking half
 ---------------------------
 
-The second training pair, the slip limit of 5/8 sample, the earliest-path
-advance from D1 and the wider TRAIN_INDEX were reviewed against the
-requirements before the sync unit used them, by a reader with no part in the
-change, with small calculations and runs of the reference model over an exact
-channel. The two faults marked fixed changed the specification before the RTL
-was integrated. The others are open and listed in the README's known issues.
-The row on the sinc resampler was found afterwards, by the model study of the
-EVM channels, the row on the tracking angles by the OFDM unit test, and the row
-on the wait for psi by asking which one-line faults the unit test would miss.
-The row on the slip decision was closed afterwards by the filtered drift.
+This reading covers the second training pair, the slip limit of 5/8 sample,
+the earliest-path advance and the wider TRAIN_INDEX, read independently
+against the requirements before the sync unit used them, with small
+calculations and runs of the reference model over an exact channel. Three
+rows come from elsewhere. The row on the sinc resampler comes from the model
+study of the EVM channels (``make evm-study``), the row on the tracking angles
+from the OFDM unit test, and the row on the wait for psi from asking which
+one-line faults the unit test would miss. The open rows are listed in the
+README (Known issues).
 
 .. list-table::
    :header-rows: 1
@@ -379,9 +385,11 @@ The row on the slip decision was closed afterwards by the filtered drift.
        round(t') with b = 2 start at the early edge of the 2-sample range free
        of intersymbol interference, and the model gives -7.7 to -17.5 dB
      - high
-     - windows start from floor(t') with b = 1, so the start lies in [-1, 0)
-       of the earliest path's symbol, with the budget stated under OFDM
-       windows (spreads up to M/8 - 1.7 samples)
+     - windows start from floor(t') with b = M/64, so the start lies in
+       [-b, 1 - b) of the earliest path's symbol and a spread up to
+       M/8 - b - 0.7 samples is served (specification, OFDM windows). At
+       M = 64, b = 1, the start lies in [-1, 0) and the spread served is
+       M/8 - 1.7 samples
      - the M = 64 cases of ``test-evm`` and ``evm-full`` and the top-level
        case ``early_path_m64``
    * - two complex taps with a drift of 0.6 sample: theta from the plain sum
@@ -399,7 +407,9 @@ The row on the slip decision was closed afterwards by the filtered drift.
      - high
      - open: re-time from the last header symbol (always padding) before the
        OFDM windows; not built
-     - open, no EVM case runs above SF7 yet
+     - open. The SF12 cases of the EVM matrix exercise it, and the six
+       that ran whole in ``evm-full`` meet the target (Review of the window
+       back-off)
    * - single path, no noise, FRAC below -0.4 or a chirp boundary inside D1:
        EARLY sets false bits, e >= 2 in about a quarter of a sweep at SF7 and
        SF10, about -12 dB on a channel whose weak path is late
@@ -428,7 +438,8 @@ The row on the slip decision was closed afterwards by the filtered drift.
      - the window moves on the drift filtered with weight 1/8 (the slip level
        L of the specification), with the limit of 5/8 sample kept for
        hysteresis and one sample taken off L at a move
-     - ``make slip-study`` (model, wrong moves at 5 dB SNR before and after),
+     - ``make slip-study`` (model, wrong moves at 5 dB SNR with single
+       readings and with the filtered drift),
        sync unit cases ``slip_outliers_m64``, ``slip_level_limit_m64``,
        ``slip_steady_drift_m128``, ``slip_level_after_move_m128``,
        ``slip_repeat_m256_early``, ``drift_eq_capture``,
@@ -437,8 +448,8 @@ The row on the slip decision was closed afterwards by the filtered drift.
    * - two near-equal paths two samples apart: the up and down peaks lock to
        different paths and f is off by a whole bin, beyond the range of FINE
      - medium
-     - fixed: the fraction is taken on the leading path (review of the
-       leading path below)
+     - fixed: the fraction is taken on the leading path (Review of the
+       leading path, the preamble slack and the floored T_c)
      - ``near_paths_sf7``, ``near_paths_sf7_mirror`` and
        ``near_paths_sf7_set`` in ``test-top`` (the mirror's known failure is
        one equalized symbol)
@@ -460,7 +471,7 @@ The row on the slip decision was closed afterwards by the filtered drift.
      - high
      - a back-off of M/64 samples, which gives -38.9 to -39.9 dB through the
        resampler at M = 256 (model). At M = 64 a 6-sample spread leaves no
-       room whatever the back-off, so that case stays open (review of the
+       room whatever the back-off, so that case is open (Review of the
        window back-off)
      - ``make evm-study`` (model only); the EVM cases run on the exact channel
    * - ``deep_saturate_tracked``, LLR_SHIFT 10 and 12 below the scaling that
@@ -472,8 +483,8 @@ The row on the slip decision was closed afterwards by the filtered drift.
      - angles in 2^-24 turn from a CORDIC of 24 iterations on a 24-bit
        mantissa, rotations within 2^-20 abs(p) + 2, and a tracking term of the
        LLR tolerance derived in the specification (Equalizer and LLRs), which
-       covers an LLR_SHIFT up to 6 below that scaling, where the former angles
-       covered none. The rounding of H and of the pilot products stays outside
+       covers an LLR_SHIFT up to 6 below that scaling, where angles in 2^-16
+       turn cover none. The rounding of H and of the pilot products is outside
        the term
      - OFDM unit test, ``deep_saturate_tracked`` (largest error 2) and every
        rotated product against 2^-20 abs(p) + 2; case ``cordic`` against the
@@ -493,16 +504,16 @@ The row on the slip decision was closed afterwards by the filtered drift.
 Review of the window back-off
 -----------------------------
 
-The back-off of every OFDM window and of the grid after a packet changed from
-one sample to M/64 samples. The changed rule was read against the
-requirements by a reader with no part in it, with runs of the reference model
-over both channels on single seeds and no RTL simulation. No finding changed
-the rule before integration, because the two faults it addresses in part
-need a measure of the spread or the re-timing over the header, which are not
-built. Every open row is in the README's known issues. The reading found no
-fault in the grid after a packet, in the phase ramp that b puts into H (it
-cancels in the pilot products) or in the window's distance from the earliest
-path's prefix when e is right.
+This reading covers the back-off of M/64 samples for every OFDM window and
+for the grid after a packet, in place of one sample. The rule was read
+independently against the requirements, with runs of the reference model
+over both channels on single seeds and no RTL simulation. The rule addresses
+two faults only in part, because a full fix needs a measure of the spread or
+the re-timing over the header, and neither is built. Every open row is in the
+README (Known issues). The reading found no fault in the grid after a
+packet, in the phase ramp that b puts into H (it cancels in the pilot
+products) or in the window's distance from the earliest path's prefix when e
+is right.
 
 .. list-table::
    :header-rows: 1
@@ -527,11 +538,13 @@ path's prefix when e is right.
        1.2 at SF12
      - high
      - open: re-time Q_0 from the last header symbol and carry the drift to
-       the training windows (the row of the review of the tracking half); not
-       built
-     - open; on the RTL, ``evm-full`` gives -46.6 and -46.4 dB for
-       ``evm_sf12_m64_single_p20`` and ``_m20`` and -43.5 dB for
-       ``evm_sf12_m128_early_m20``, so the drift did not show in these
+       the training windows (the SF12 row of Review of the tracking half);
+       not built
+     - open. On this RTL ``evm-full`` gives -46.6 and -46.4 dB for
+       ``evm_sf12_m64_single_p20`` and ``_m20``, -43.5 dB for
+       ``evm_sf12_m128_early_m20`` and ``_p20``, and -41.8 and -41.1 dB for
+       ``evm_sf12_m256_early_p20`` and ``_m20``, so the drift does not show
+       in these six. The other SF12 cases have not been run whole
    * - M = 256 with a tap at 29 samples, M = 128 with a tap at 14 (within
        the prefix, beyond M/8 - b - 0.7): b = 1 gives -43.7 and -44.7 dB, b =
        M/64 gives -13.8 and -15.7 dB
@@ -544,8 +557,9 @@ path's prefix when e is right.
        and with b = 4 the window takes the next symbol, -28.9 dB (-42.3 dB
        with b = 1, -42.6 dB with e from the taps)
      - medium
-     - the false bits are gone with the windowed map of the fine down window;
-       the error term for e is still open (review of the sync-word slack)
+     - the windowed map of the fine down window sets no false bits. The error
+       term for e is open (Review of the sync-word slack and the windowed path
+       map)
      - ``make path-sweep``, model only
    * - the channel model's exact and resampled packets end with the floor of
        the last instant, so the last receiver sample of a packet can be left
@@ -554,18 +568,18 @@ path's prefix when e is right.
      - the packet ends at the ceiling, so every receiver instant inside it is
        sampled
      - ``test-model`` check of the last sample; ``test-evm`` and the
-       top-level cases with a fractional delay or a clock offset run on the
-       new stimulus
+       top-level cases with a fractional delay or a clock offset run on this
+       stimulus
 
 
 Review of the job chains
 ------------------------
 
-Queuing windows known together as one paired job, the lead of the first
-training pair and the chain bounds of the specification (Scheduling, Start
-bound) were read against the requirements before the RTL, by a reviewer with
-no part in the change, who recomputed the bounds with an evaluation of its
-own.
+This reading covers paired jobs (windows known together, queued as one job),
+the lead of the first training pair and the chain bounds of the
+specification (Scheduling, Start bound). They were read independently against
+the requirements before the RTL was written, and the bounds were recomputed
+with a separate evaluation.
 
 .. list-table::
    :header-rows: 1
@@ -611,14 +625,14 @@ own.
 Review of the filtered slip decision and the retirement of paired jobs
 ----------------------------------------------------------------------
 
-The slip decision on a filtered drift (Sample slip) and the retirement of a
-paired job on the later of its abort record and its first window's record
-(Paired jobs) were read against the requirements by a reviewer with no part
-in them, with small NumPy checks of its own. The slip rule was read in a
-draft whose range and noise figures were corrected before integration. The
-paired-job rule was read after its RTL was written, and every row of it asks
-for behaviour to be stated rather than changed, so the RTL was read against
-each row and the specification now states what it does.
+This reading covers the slip decision on a filtered drift (specification,
+Sample slip) and the retirement of a paired job on the later of its abort
+record and its first window's record (Paired jobs). Both were read
+independently against the requirements, with small NumPy checks. The slip
+rule was read as a draft, and the specification carries its corrected range
+and noise figures. The paired-job rule was read together with its RTL. Every
+row on it asks for behaviour to be stated rather than changed, so the RTL was
+read against each row, and the specification states what the RTL does.
 
 .. list-table::
    :header-rows: 1
@@ -712,19 +726,17 @@ each row and the specification now states what it does.
 Review of the drafted path map and window placement
 ---------------------------------------------------
 
-A path map from Hann-windowed bins, path offsets e and l with a same-path rule
-in the offset solution, re-timing at the last header symbol and a window
-placed in the middle of the range free of intersymbol interference were
-drafted in the specification and the model, and the drafts were read against
-the requirements by a reviewer with no part in them. The reviewer worked the
-rules through small NumPy checks of its own on clean and cyclic channels,
-not through the project's model. These rules are not in this release: the
-path map, the offsets and the placement of this release are the ones
-described in the specification, and every row below stays open until a
-change that builds them answers it. The model runs of the drafts on the
-exact channel met -35 dB at SF7, SF10 and SF12 for the single path and both
-orders of the largest spread they served, which is why the work is worth
-taking up again with these rows fixed first.
+This reading covers drafted rules that are not in the design. They are a path
+map from Hann-windowed bins, path offsets e and l with a same-path rule in the
+offset solution, re-timing at the last header symbol, and a window placed in
+the middle of the range free of intersymbol interference. The drafts were
+read independently against the requirements, with small NumPy checks on clean
+and cyclic channels rather than the project's model. The path map, the
+offsets and the placement in use are the ones in the specification, and every
+row below is open until a design that builds the drafted rules answers it.
+Model runs of the drafts on the exact channel met -35 dB at SF7, SF10 and
+SF12 for the single path and both orders of the largest spread they served,
+so the drafts are worth taking up again once these rows are fixed.
 
 .. list-table::
    :header-rows: 1
@@ -742,8 +754,8 @@ taking up again with these rows fixed first.
      - high
      - decide the path once for both windows and move neither peak when they
        disagree
-     - open; a test with an early path of 0.45 to 0.55 at 10 and 30 samples in
-       the coarse and the fine solution is to come with the rule
+     - open. A test with an early path of 0.45 to 0.55 at 10 and 30 samples
+       in the coarse and the fine solution belongs with the rule
    * - spread served: M/8 - 2 samples holds only for paths on whole samples;
        two taps at that spread with a half-sample delay gave -24.2 dB at
        M = 64 and -26.8 dB at M = 256
@@ -779,7 +791,7 @@ taking up again with these rows fixed first.
      - medium
      - add the second read to T_CSS and recompute every bound
      - open
-   * - the drafted placement still moved the windows by e in the Earliest path
+   * - the drafted placement moved the windows by e in the Earliest path
        section although V already contained e
      - medium
      - one definition of e and l, measured on the fine down window
@@ -812,14 +824,12 @@ taking up again with these rows fixed first.
 Review of the sync-word slack and the windowed path map
 -------------------------------------------------------
 
-The sync word was given three bins of slack, and the earliest-path map was
-moved to windowed bins of the fine down window with a threshold of 1/8 in
-amplitude. Both rules were read against the requirements by a reviewer with
-no part in them, who modelled closed-form chirps at delayed instants with
-NumPy and the rules' integer formulas on 16-bit mantissas. The local-maximum
-condition of the map and the limit on e followed from the third row before
-the RTL was merged. The rows marked open are listed in the README's known
-issues.
+This reading covers the three bins of slack of the sync word and the
+earliest-path map on windowed bins of the fine down window, with a threshold
+of 1/8 in amplitude. Both rules were read independently against the
+requirements, with closed-form chirps at delayed instants in NumPy and the
+rules' integer formulas on 16-bit mantissas. The rows marked open are listed
+in the README (Known issues).
 
 .. list-table::
    :header-rows: 1
@@ -861,8 +871,8 @@ issues.
        the up peak falls on the early path and the down peak on the strong
        one, so f is 2.75 bins off and the header CRC fails
      - high
-     - open: take both peaks from the same path (second review of the
-       tracking half)
+     - open: take both peaks from the same path (see the row on two
+       near-equal paths in Review of the tracking half)
      - ``test-model`` (the case at eight lead-ins and four phases of the
        later path, listed as a known issue)
    * - e may reach M/8, where a single path's window starts before its
@@ -877,7 +887,7 @@ issues.
        text that was read
      - medium
      - DF, E1, E2 and F_D are defined in the specification's Offset solution;
-       the widths of Y and of the magnitude estimate are now stated
+       the widths of Y and of the magnitude estimate are stated
      - ``test-peak`` and the peak checker at full width
    * - a single echo of 0.5 three samples later gives sync-word offsets of 2
        and 3 bins, and near-equal paths two samples apart up to 4
@@ -898,7 +908,7 @@ issues.
    * - the EVM target covers any spread within the prefix, but the placement
        serves ``M/8 - M/64 - 0.7`` samples
      - medium
-     - open, as before (README known issues)
+     - open (README, Known issues)
      - ``evm_*_early_*`` at the served limit
    * - a path between two samples is mapped to the nearer bin, so e can be
        half a sample short, which the placement budget does not count
@@ -909,12 +919,13 @@ issues.
 Review of the leading path, the preamble slack and the floored T_c
 ------------------------------------------------------------------
 
-The fractional peak was moved to the leading path, the preamble test of the
-aligned windows got the sync word's three bins, and T_c became
-``floor(t_c)``. The changed specification was checked against the requirements
-with closed-form chirps over delayed paths in NumPy, with the rules' integer
-formulas applied to 16-bit mantissas. The first row's exclusion of search windows followed before the
-RTL was merged. The rows marked open are listed in the README's known issues.
+This reading covers the fractional peak taken on the leading path, the sync
+word's three bins of slack in the preamble test of the aligned windows, and
+T_c as ``floor(t_c)``, which the design keeps at SF 7 to 10 (fourth row). The
+specification was checked against the requirements with closed-form chirps
+over delayed paths in NumPy, with the rules' integer formulas applied to
+16-bit mantissas. The rows marked open are listed in the README (Known
+issues).
 
 .. list-table::
    :header-rows: 1
@@ -955,33 +966,34 @@ RTL was merged. The rows marked open are listed in the README's known issues.
        600 lost, none with T_c rounded)
      - medium
      - fixed with the row above: the header windows remove the timing
-       fraction with g, so T_c no longer places the peak within its bins.
-       T_c stays floored at SF 7 to 10 and rounded at SF 11 and 12
+       fraction with g, so T_c does not place the peak within its bins.
+       T_c is floored at SF 7 to 10 and rounded at SF 11 and 12
      - ``test-model`` (the row's channel at eight lead-ins),
        ``make sync-echo-study``
-   * - found after the review by the model on the ``evm_sf12_*_p20`` cases:
-       at SF 12 and +20 ppm the sample clock moves the header peaks by about
+   * - at SF 12 and +20 ppm the sample clock moves the header peaks by about
        0.4 bin before the header and 0.08 bin a symbol during it, so with the
-       floor the peaks of symbols 5 to 7 reach ``4v + 2`` and all nine such
-       cases lost their header
+       floor the peaks of symbols 5 to 7 reach ``4v + 2`` and all nine
+       ``evm_sf12_*_p20`` cases lose their header (found by the model, outside
+       this reading)
      - high
      - T_c is ``floor(t_c + 1/2)`` at SF 11 and 12, where the drift at 20 ppm
-       reaches 0.5 and 1.1 bins. Since the header windows remove g, the five-bin
-       groups take the drift, and near-equal paths at SF 12 are no longer lost
-       at the header (specification, Header)
+       reaches 0.5 and 1.1 bins. Because the header windows remove g, the
+       five-bin groups take the drift, and near-equal paths at SF 12 are not
+       lost at the header (specification, Header)
      - ``test-evm`` (``evm_sf12_m64_single_p20``, ``evm_sf12_m256_late_p20``),
        ``make sync-echo-study`` (near-equal paths at SF 12)
    * - near B/4 a D1 on two near-equal paths sits 1.2 bins high, or l
        differs between U' and D1, so s misses the edge test and f comes out
        about N/2 off (f = 31.989, fraction 0.825, taps 1.0 and
        -0.299 + 0.949j at two samples); 6 of 3,200 near-equal packets per
-       tap order with f in [30, 32], and the 0.91/0.39 channel already
-       before the change (E1 72.0 against E2 72.8 at f = -31.809)
+       tap order with f in [30, 32], and the 0.91/0.39 channel also
+       without the rules of this reading (E1 72.0 against E2 72.8 at
+       f = -31.809)
      - medium
      - open: widen the edge test to ``|s - N/2| <= 2`` and compare E1 and E2
-       by ``P_LEFT + P_PEAK + P_RIGHT`` (0 of 16,000 in the reviewer's model)
+       by ``P_LEFT + P_PEAK + P_RIGHT`` (0 of 16,000 in the review's model)
      - open
-   * - three bins of sync-word slack are still too few near B/4
+   * - three bins of sync-word slack are too few near B/4
        (f = -29.985, fraction 0.514, taps 0.795 - 0.472j and 1.0 at two
        samples: the second sync-word window four bins off, 2 of 1,000
        packets with f in [-32, -29])
@@ -996,11 +1008,11 @@ RTL was merged. The rows marked open are listed in the README's known issues.
        packets at SF 7 and -5.07 dB with f 1 to 1.4 bins off, RMS 0.0648
        against 0.0655)
      - low
-     - the specification states the rates at the 90 % detection point, now
-       for offsets up to 28 (Leading path)
-     - ``make lead-study`` (model); the ``frac-full`` RMS figures predate the
-       leading path and were not run again
-   * - sync-word shifts of 5 and 6, legal before, have no stated outcome;
+     - the specification states the rates at the 90 % detection point, for
+       offsets up to 28 (Leading path)
+     - ``make lead-study`` (model). The ``frac-full`` RMS figures were
+       measured on the RTL before the leading path and not rerun on this RTL
+   * - sync-word shifts of 5 and 6 are legal but had no stated outcome, and
        with S1 = 5 near-equal packets fail the sync stage in 218 of 1,500
      - low
      - the register table says that such a shift is taken as written and
@@ -1011,17 +1023,16 @@ RTL was merged. The rows marked open are listed in the README's known issues.
 Review of the leading bin, the header groups and g
 ---------------------------------------------------
 
-Clean packets over a single echo of 0.5 to 0.8 of the first path, within the
-spread that the OFDM windows serve, were lost at the sync word or at the
-header CRC, because the sync-word tests and the header decision took the
-strongest integer bin. The leading-path test was widened to 28 bins, the
-aligned windows are tested by their leading bin Q with BIN as the fallback,
-the header windows remove g, and the header is decided over five-bin groups.
-The changed specification was checked against the requirements with a NumPy
-rendering of its integer rules on closed-form chirps over delayed paths. The
-first three rows are the failing cases that started the change. The others
-came from that reading and from the model, and the specification was changed
-for each before the RTL was finished.
+This reading covers the rules for echoes. The leading-path test spans 28
+bins, the aligned windows are tested by their leading bin Q with BIN as the
+fallback, the header windows remove g, and the header is decided over
+five-bin groups. When the sync-word tests and the header decision take the
+strongest integer bin, clean packets over a single echo of 0.5 to 0.8 of the
+first path, within the spread that the OFDM windows serve, are lost at the
+sync word or at the header CRC (the first three rows). The specification was
+checked against the requirements with a NumPy rendering of its integer rules
+on closed-form chirps over delayed paths. The other rows come from that check
+and from the model.
 
 .. list-table::
    :header-rows: 1
@@ -1063,9 +1074,9 @@ for each before the RTL was finished.
        at two samples; 17 of 400 at SF 7, 203 of 300 at SF 12 and -20 ppm)
      - high
      - GROUP is the group above the strongest when its sum is within
-       1.25 dB. Six-bin groups were tried first and dropped, because a clean
-       peak one bin above 4v then ties with the next group, which failed the
-       SF 12 cases at +20 ppm in the model
+       1.25 dB. Six-bin groups do not serve, because a clean peak one bin
+       above 4v then ties with the next group, which fails the SF 12 cases at
+       +20 ppm in the model
      - ``test-model`` (group rule, clean-tone tolerance, the evm_sf12 cases),
        ``make sync-echo-study``
    * - with the grid aligned on an echo and r moved to the first path, the
@@ -1090,8 +1101,8 @@ for each before the RTL was finished.
        preamble early (13 of 5,528 detected packets at SF 7 and -5.5 dB)
      - medium
      - none: the order is needed for echoes near s1. The specification states
-       the cost, and the losses after detection at that SNR stay as before
-       (122 against 121 of 6,000 packets)
+       the cost, and the losses after detection at that SNR change by one
+       packet (122 against 121 of 6,000)
      - ``make lead-study`` (model)
    * - near B/4 with an echo of 0.8 at 20 to 27 samples, the aligned windows
        keep l = 0 on the echo while D1 finds the first path, so s misses the
@@ -1100,15 +1111,16 @@ for each before the RTL was finished.
      - medium
      - open: fix l once per packet, or refuse a solution whose windows led
        on different paths
-     - open (README known issues)
+     - open (README, Known issues)
    * - T_CSS kept the three reads of the leading test, while 28 reads hold the
        buffer 25 cycles longer
      - medium
      - T_CSS, T_max and B_start follow the measured release, 40 cycles after
-       the last bin; the chain bounds were run again
+       the last bin, and the chain bounds are computed with it
      - ``test-peak`` (release cycles), ``make chain-bound``, the start-bound
        assertion in ``test-top``
-   * - the unit document still gave FRAC as 13 bits and the three reads
+   * - the units document (Valetudinary-RX units) gave FRAC as 13 bits and
+       the three reads
      - low
      - updated with the record
      - none (text)

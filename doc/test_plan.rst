@@ -45,60 +45,58 @@ Unit tests
        window), FIRST_DONE on every abort record against the model, with
        ``pair_record_owed`` setting it by a cancel past the first load, by an
        overwrite of the second after the first has left, by a cancel in the
-       second's load and by an overwrite in the second's load, and clearing it on the jobs of two re-enables and on a
-       first aborted in its load, two random runs with pairs, and a reset at a
-       single clock edge while a job holds the FFT (``reset_one_cycle``)
+       second's load and by an overwrite in the second's load, and clearing it
+       on the jobs of two re-enables and on a first aborted in its load, two
+       random runs with pairs, and a reset at a single clock edge while a job
+       holds the FFT (``reset_one_cycle``)
    * - ``test-sync``
      - vrx_sync
-     - detection runs, averaging across bin 0, alignment, sync word, offset
-       solution at and near plus and minus B/4, header checks, metadata fields,
-       OFDM window positions, aborts, credits, disable and pending re-enable,
-       capture, clamping of mode fields, sync-word peaks three bins either
-       side of s1 + r and s2 + r (passed) and four (a sync failure), aligned
-       windows two and three bins from r taken as preamble and four bins
-       from r tested as the sync word, two preamble windows that move r to 3
-       and then 6, a shift within six bins of 0 taken as written, also at
-       exactly plus and minus six, FRAC with leading offsets on U', D1, DF,
-       h_p and a capture, FRAC at +29184 up and -29184 down, the
-       sync-word tests by Q first and by BIN against 0 and s, Q rounded at
-       exactly half a bin, the wide first window at r - 3, r + 31 and r + 32,
-       the held first window followed by s2, by the same Q and by anything
-       else, g in the header frequency and the solution, GROUP as the header
-       value, the capture run by Q and the CAP_THR floor of 6.0, against
-       hand-worked window starts, F and T, t_c just below and above
-       an integer at SF 7, 10 and 11 (floored, then rounded), t_c = -5.5
-       at SF 11 and 12 (rounded up to T_c = -5), and
-       paired jobs: E1 with D1 and both
+     - detection runs, averaging across bin 0, alignment, the offset solution
+       at and near plus and minus B/4, header checks, metadata fields, OFDM
+       window positions, aborts, credits, disable and pending re-enable,
+       capture and clamping of mode fields. Window starts, F and T are checked
+       against hand-worked values, among them t_c just below and above an
+       integer at SF 7, 10 and 11 (floored, then rounded) and t_c = -5.5 at SF
+       11 and 12 (rounded up to T_c = -5). Further cases cover FRAC with
+       leading offsets on U', D1, DF, h_p and a capture, FRAC at +29184 up and
+       -29184 down, Q rounded at exactly half a bin, g in the header frequency
+       and the solution, and GROUP as the header value. The sync-word cases put
+       peaks three bins either side of s1 + r and s2 + r (passed) and four bins
+       off (a sync failure), take aligned windows two and three bins from r as
+       preamble and test one four bins from r as the sync word, move r to 3 and
+       then 6 with two preamble windows, and take a shift within six bins of 0
+       as written, also at exactly plus and minus six. They test Q first and
+       then BIN against 0 and s with r moved to 10 (a preamble at BIN 0 and a
+       sync word at BIN s1 and s2 pass, BIN near r or near s + r alone fails),
+       the wide first window at r - 3, r + 31 and r + 32, and a first aligned
+       window held as the first sync-word window and decided by the next (s2, a
+       window within three bins of the kept Q that makes both preamble with
+       count 2 and r and U' from the second, or a failure), also with s1 beyond
+       r + 31. HELD is cleared by a detection after an abort and by a capture.
+       The capture run is tested by Q, and CAP_THR 95 and 96 both act as the
+       floor of 96 (6.0). The reference counts every case of these sync-word,
+       HELD and capture rules, and the run fails when one is never reached
+       (``rule_cases_reached``). The paired-job cases cover E1 with D1 and both
        training pairs in one transfer with the second window checked against
-       the reference, cancels between the windows, aborts of either window,
-       and an abort record with FIRST_DONE ahead of the first record, held
-       until that record with no job written (``pair_late_*_record_retires``),
-       also across a disable and two enables, which stay pending until the
-       record and then restart the channel once on the other generation
-       (``pair_late_*_record_two_reenables``), and across a disable that
-       comes while an overwrite abort is held, where the first record closes
-       the channel with DISABLED for an open packet and no search follows
-       (``pair_late_*_record_disable``). The checker asserts that a held abort
-       keeps the pair outstanding and that no pair reserves output room. The
-       slip cases check the
-       filtered level in the context against the reference: single readings
-       past 5/8 sample and clipped outliers move nothing, 1280 stays and 1281
-       slips, a steady drift of one sample slips at the eighth record, a
-       repeat, capture mode, a fresh level after a new packet and after a
-       re-enable, and a DRIFT held at its limit for 700 symbols each way,
-       which stops the slip count at 127 and -128 while the windows move on.
-       The sync-word cases test BIN against 0 and s with r moved to 10 (a
-       preamble at BIN 0 and a sync word at BIN s1 and s2 pass, BIN near r or
-       near s + r alone fails), a first aligned window held as the first
-       sync-word window and decided by the next (s2, a window within three
-       bins of the kept Q that makes both preamble with count 2 and r and U'
-       from the second, or a failure), also with s1 beyond r + 31, HELD
-       cleared by a detection after an abort and by a capture, and CAP_THR 95
-       and 96 at the floor of 96. The reference counts every case of these
-       rules, and the run fails when one is never reached
-       (``rule_cases_reached``). The checker asserts that HELD is stored only
-       in SYNC, SEARCH and IDLE, is set only on the first aligned window, and
-       lasts for one window
+       the reference, cancels between the windows, aborts of either window, and
+       an abort record with FIRST_DONE ahead of the first record, held until
+       that record with no job written (``pair_late_*_record_retires``), also
+       across a disable and two enables, which stay pending until the record
+       and then restart the channel once on the other generation
+       (``pair_late_*_record_two_reenables``), and across a disable that comes
+       while an overwrite abort is held, where the first record closes the
+       channel with DISABLED for an open packet and no search follows
+       (``pair_late_*_record_disable``). The slip cases check the filtered
+       level in the context against the reference. Single readings past 5/8
+       sample and clipped outliers move nothing, 1280 stays and 1281 slips, a
+       steady drift of one sample slips at the eighth record, and the cases add
+       a repeat, capture mode, a fresh level after a new packet and after a
+       re-enable, and a DRIFT held at its limit for 700 symbols each way, which
+       stops the slip count at 127 and -128 while the windows move on. The
+       checker asserts that a held abort keeps the pair outstanding, that no
+       pair reserves output room, and that HELD is stored only in SYNC, SEARCH
+       and IDLE, is set only on the first aligned window and lasts for one
+       window
    * - ``test-peak``
      - vrx_peak
      - peak bin, powers, TOTAL, PAR and FRAC of random buffers and tones
@@ -160,7 +158,8 @@ Unit tests
        two echo packets of ``echo_sync_word_sf7`` and ``echo_header_sf7``, 168
        random echoes of 0.5 to 0.8 within the served spread at SF 7, 8 and 12
        and each M in both flavours, the failing channels of the design
-       review of the leading path at eight lead-ins, an echo of 0.9 six
+       review (Review of the leading path, the preamble slack and the floored
+       T_c) at eight lead-ins, an echo of 0.9 six
        samples late with s1 = 32 and s2 = 49 and an earlier path of 0.8 five
        and a half samples ahead of 1.0 (a known issue), each at 32 lead-ins
        and phases, that the model
@@ -206,8 +205,9 @@ shrinks. Only the ``multi8_*`` cases other than ``multi8_mixed_fast`` and the
 because FFT occupancy is measured there or the jobs of several channels must
 meet as they would in service, and ``overflow_abort`` sets TICK_CYCLES apart
 from the gap on purpose. A single SF12 channel needs a gap of at least about
-48 cycles: the E1 window ends 3N/4 into D1, and at 40 cycles per sample the
-ring overwrites D1 before the FFT can start it. The SF12 packet cases use 64.
+48 cycles, because the E1 window ends 3N/4 into D1, and at 40 cycles per
+sample the ring overwrites D1 before the FFT can start it. The SF12 packet
+cases use 64.
 
 .. list-table::
    :header-rows: 1
@@ -371,13 +371,14 @@ ring overwrites D1 before the FFT can start it. The SF12 packet cases use 64.
        path. Capture mode is used because the null that the two paths leave
        in the band takes some LLRs to zero, which the intent check would
        count as bit errors. The mirror misses its intent on one equalized
-       symbol in the model (README known issues)
+       symbol in the model (README, Known issues)
    * - ``near_paths_sf7_set``
      - eight packets on each of four channels over 1.0 and 0.9 to 1.0 two
        samples apart, either order, at timing fractions 0 to 0.75, SF7,
-       M = 64, QPSK, drawn by ``dv/evm/sync_echo_study.py --write-case`` on the first seed whose
-       packets the strict model accepts. Every packet must be received with
-       its LLRs, zero LLRs at the channel's null counting as erasures
+       M = 64, QPSK, drawn by ``dv/evm/sync_echo_study.py --write-case`` on
+       the first seed whose packets the strict model accepts. Every packet
+       must be received with its LLRs, zero LLRs at the channel's null
+       counting as erasures
    * - ``sync_echo_report``
      - one SF7 packet at K = 2 over 0.91 at delay 0 and -0.39 at 1.292
        samples, 341.513 samples after the enable, with f = 5.176, a carrier
@@ -396,9 +397,9 @@ ring overwrites D1 before the FFT can start it. The SF12 packet cases use 64.
      - one SF7 packet each, M = 64, QPSK, header word 0x3040001, over 1.0 and
        an echo of 0.7284 e^(j 2 pi 0.7141) at 4.4942 samples (start 297.3788,
        f = -14.8538) and of 0.7516 e^(j 2 pi 0.1366) at 5.4034 samples (start
-       372.6049, f = 11.76), at 40 cycles per sample. The strongest-bin tests
-       lost the first at the sync word and the second at the header CRC. Each
-       packet must be received with its LLRs, and CH_SYNC_FAIL and
+       372.6049, f = 11.76), at 40 cycles per sample. Tests on the strongest
+       bin lose the first at the sync word and the second at the header CRC.
+       Each packet must be received with its LLRs, and CH_SYNC_FAIL and
        CH_HEADER_ERROR must read zero
    * - ``echo_set_sf7``, ``echo_set_sf8``, ``echo_set_sf12`` (full)
      - random single echoes of 0.5 to 0.8 at any phase within the served
@@ -417,12 +418,12 @@ ring overwrites D1 before the FFT can start it. The SF12 packet cases use 64.
        and -20 ppm. Every LLR must match the model, except the symbols
        whose window the hardware may place a sample apart near a slip
        decision, so the hardware's window moves must follow the model's. The
-       drift over the packet needs two moves at most. With the slip decided
-       on single DRIFT readings the model makes 142 and 88 moves, of which
-       140 and 86 (13.7% and 8.4% of the symbols) go beyond the net movement
-       and are wrong. With the drift filtered as the slip rule under
-       development does it, the model makes 2 and 1 moves and none is wrong
-       (both counted on this case's own packets)
+       drift over the packet needs two moves at most. With the filtered drift
+       of the specification the model makes 2 and 1 moves, and none is wrong.
+       A slip decided on single DRIFT readings would make 142 and 88 moves,
+       of which 140 and 86 (13.7% and 8.4% of the symbols) go beyond the net
+       movement and are wrong (both counted by the model on this case's own
+       packets)
    * - ``eq_capture``
      - equalized-symbol bursts in capture mode against the model
    * - ``ppm20_long_m256`` (full)
@@ -479,8 +480,10 @@ cycles. Eight SF12 channels at 500 kHz then ask more of the FFT than it has,
 so no gap at which every search window is served makes this case end a
 packet with OVERFLOW when D1 waits for E1's record. With a shorter window in
 the mix (an SF11 search job, say), the late D1 can also wait behind a header
-job that preempts that search job. Such a case would show the order, and it
-is not written yet.
+job that preempts that search job. Such a case would show the order. No such
+case exists, so the top level does not show whether D1 is queued with E1.
+``chain_sf12`` itself has not reached a verdict on any RTL (README, Known
+issues). ``chain_m256_six9`` passes.
 
 EVM at the port
 ---------------
@@ -501,9 +504,9 @@ stops at its first mismatch and we want the EVM of the whole packet. The
 runner prints the model's EVM next to the one measured at the port, and
 ``make evm-model`` prints the model's EVM of every whole packet without
 simulating. Without the cases of the SF, M and spread matrix and the
-weak-path cases, which add about 22 minutes of CPU (below), ``test-evm``
-takes about one minute on two jobs when the testbench is already built, and
-a fresh Verilator build adds about five.
+weak-path cases (their cost is given below), ``test-evm`` takes about one
+minute on two jobs when the testbench is already built, and a fresh Verilator
+build adds about five.
 
 The EVM cases sample the sent waveform in closed form at the receiver's
 drifted instants (``exact_channel`` in the case file), with each tap a delayed
@@ -552,7 +555,7 @@ sample apart are checked for EVM only. The runner prints how many there were.
        and 1.0 at the widest spread served (``early``) and with 1.0 at delay 0
        and 0.7 at that spread (``late``). QPSK at M = 64 and 128, 16-QAM at
        M = 256. The spread is read from the specification's OFDM windows
-       (today 6, 13 and 27 samples), so the files follow it once regenerated,
+       (6, 13 and 27 samples), so the files follow it once regenerated,
        and ``test-model`` fails while they differ. The model must find e
        equal to the spread for ``early`` and 0 for the others, so a false
        path on a single path fails the intent check. ``test-evm`` runs the
@@ -573,8 +576,8 @@ sample apart are checked for EVM only. The runner prints how many there were.
        samples after the enable, carrier phase 0.2 turn, -20 ppm. Channel 0
        sends equalized values and channel 1 the LLRs of the same packet,
        both checked against the model, which must find e = 0. A false path
-       moves the windows into the echo (-21.2 dB with the map of D1 that this
-       release replaced)
+       moves the windows into the echo (-21.2 dB with a path map taken from
+       D1 rather than from the fine down window)
    * - ``evm_weak_first_m64``
      - the same settings with 12 symbols over taps 0.24 at delay 0 and 1.0 at
        delay 5, three packets in a row at f = -26.5 with a start half-way
@@ -614,8 +617,9 @@ In their short form an SF7 case of the matrix simulates 0.29, 0.41 and 0.65
 million cycles at M = 64, 128 and 256 (10 to 21 s of CPU), an SF10 case 1.36
 million (about 48 s) and an SF12 case 6.6 million (220 s), almost all of it in
 the CSS part of the packet, so a shorter payload saves little. The weak-path
-cases simulate 1.35 million cycles each (45 s). Together the new cases add
-about 39 million cycles and 22 minutes of CPU to ``test-evm``, and
+cases simulate 1.35 million cycles each (45 s). Together the matrix and
+weak-path cases add about 39 million cycles and 22 minutes of CPU to
+``test-evm``, and
 ``near_paths_sf7``, ``near_paths_sf7_mirror`` and ``snr5_long_m64`` add 1.0,
 1.0 and 7.5 million cycles (32, 32 and 243 s) to ``test-top``. Running every
 SF12 short form would add another 55 minutes of CPU, which is why
@@ -624,8 +628,9 @@ SF12 short form would add another 55 minutes of CPU, which is why
 The two-path cases ``sync_echo_report``, ``sync_echo_sf7`` and
 ``sync_echo_sf9`` need about 0.34, 0.92 and 3.2 million cycles, and took 9, 19
 and 128 s on a machine loaded with other runs. At the rate of the cases
-above (about 31,000 cycles a second) that comes to about 2.4 CPU-minutes. ``sync_echo_sf12`` needs about 9.1 million cycles
-and runs in ``test-top-full``.
+above (about 31,000 cycles a second) that comes to about 2.4 CPU-minutes.
+``sync_echo_sf12`` needs about 9.1 million cycles and runs in
+``test-top-full``.
 
 Earliest-path map on a single path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -676,8 +681,8 @@ Sample slip
 ``make slip-study`` counts the model's wrong window moves at 5 dB SNR. It
 receives QPSK packets of 1,024 symbols at SF7 on the exact channel, two at
 each of M = 64, 128 and 256 and +20 and -20 ppm, and decides the slips of
-every packet twice on the same samples, once with the former rule on single
-DRIFT readings and once with the filtered drift of the specification. A move
+every packet twice on the same samples, once on single DRIFT readings and
+once with the filtered drift of the specification. A move
 is wrong when it leaves the window no nearer its training position, so when
 the window's true drift before the move is half a sample or less in the
 move's direction. Because the noise on the training symbols also biases the
@@ -711,7 +716,8 @@ The requirements give no figure for wrong moves. The noise-free packets make
 1, 3 and 6 moves at M = 64, 128 and 256 with the filter and keep every window
 within 0.637, 0.649 and 0.673 sample of its training position, as the
 specification expects. The 0.90 sample at 5 dB comes from a packet whose
-readings are biased by 0.24 sample, which the filter follows (known issues).
+readings are biased by 0.24 sample, which the filter follows (README, Known
+issues).
 
 With the filtered drift the model moves the window of ``slip_in_pilot`` after
 payload symbol 114 and that of ``repeat_in_pilot`` after symbol 115. Both
@@ -725,7 +731,8 @@ Results
 
 The EVM at the port comes from ``make test-evm`` (32 symbols) and ``make
 evm-full`` (whole packets), both on the exact channel, with the model's
-figure on the same samples beside it. Every case meets the target.
+figure on the same samples beside it. Every case in the table meets the
+target.
 
 .. list-table::
    :header-rows: 1
@@ -783,32 +790,38 @@ figure on the same samples beside it. Every case meets the target.
 
 Every column comes from this RTL, the 32-symbol ones from ``make test-evm``
 and the whole packets from ``evm-full``. That ``evm-full`` run covered every
-SF7 and SF10 case, all of which met the target, and 3 of the 18 SF12 cases
-(``evm_sf12_m64_single_p20`` and ``_m20`` at -46.6 and -46.4 dB,
-``evm_sf12_m128_early_m20`` at -43.5 dB). The other SF12 cases were not run
-whole, and the strict model refuses ``evm_sf12_m64_early_p20`` (a listed
+SF7 and SF10 case, all of which met the target, and 6 of the 18 SF12 cases,
+which met it too (``evm_sf12_m64_single_p20`` and ``_m20`` at -46.6 and
+-46.4 dB, ``evm_sf12_m128_early_m20`` and ``_p20`` at -43.5 dB, and
+``evm_sf12_m256_early_p20`` and ``_m20`` at -41.8 and -41.1 dB over 1,024
+symbols, the model giving -41.9 and -41.4 dB). The other SF12 cases were not
+run whole, and the strict model refuses ``evm_sf12_m64_early_p20`` (a listed
 known issue).
 
-Before this release the same cases missed the target: the model over the
-sinc channel stayed between -21 and -34 dB over whole packets. The
-independent review of the tracking half (design review) traced that to three
-causes, which the model study of ``make evm-study`` confirms. Windows placed
-from round(t') with a back-off of 2 sit at the early edge of the range free
-of intersymbol interference for a 6-sample spread at M = 64 (-7.7 to -17.5
-dB on the exact channel). The common phase taken before the slope turns the
-drift into phase error when ``|H_k|`` is uneven (-34.6 dB at M = 256). And
-the sinc resampler itself costs 2.5 to 5 dB at M = 256. What is left is
-about -41 dB at M = 256 and -43 dB at M = 64, set by the 10-bit ingest. All
-EVM cases are at SF7, so the drift of the timing over the header at SF11 and
-SF12 (design review) is not exercised. Through the sinc resampler the model
-(``make evm-study``) now gives -38.9 to -39.9 dB over whole packets at M =
-256, where the back-off of M/64 keeps the window clear of the following
-symbol's smeared boundary (-26.9 to -31.9 dB with the one-sample back-off of
-the previous release). At M = 64 the back-off stays one sample and the same
-study still gives -25.8 to -28.8 dB, which the README lists. The ``evm_m128_*``
-and ``evm_m256_early_*`` cases sit exactly at the widest spread served. A
-model study one sample beyond it, or with a back-off one sample too large,
-gives -12 to -14 dB, so they check the placement to within a sample.
+What is left at the port is about -41 dB at M = 256 and -43 dB at M = 64,
+set by the 10-bit ingest. The design review (Review of the tracking half)
+gives the three causes that kept the model over the sinc channel between -21
+and -34 dB over whole packets with the earlier placement and tracking. These
+figures come from the model study of ``make evm-study`` on that earlier
+design and were not rerun. Windows placed from round(t') with a back-off of
+2 sit at the early edge of the range free of intersymbol interference for a
+6-sample spread at M = 64 (-7.7 to -17.5 dB on the exact channel). A common
+phase taken before the slope turns the drift into phase error when ``|H_k|``
+is uneven (-34.6 dB at M = 256). The sinc resampler itself costs 2.5 to 5 dB
+at M = 256.
+
+Through the sinc resampler the model (``make evm-study``) gives -38.9 to
+-39.9 dB over whole packets at M = 256, where the back-off of M/64 keeps the
+window clear of the following symbol's smeared boundary (-26.9 to -31.9 dB
+with a one-sample back-off). At M = 64 the back-off is one sample, and the
+same study gives -25.8 to -28.8 dB, which the README lists (Known issues).
+The drift of the timing over the header at SF11 and SF12 (design review) is
+exercised at SF12 only, by the SF12 cases of the matrix (three short forms in
+``test-evm`` and the six whole packets above in ``evm-full``). The
+``evm_m128_*`` and ``evm_m256_early_*`` cases sit exactly at the widest
+spread served. A model study one sample beyond it, or with a back-off one
+sample too large, gives -12 to -14 dB, so they check the placement to within
+a sample.
 
 Fractional offset targets
 -------------------------
@@ -854,27 +867,27 @@ separate a real loss from chance. The highest RMS SNR needs more. There the
 error of F is only two or three steps of its 2^-8-bin rounding, which the
 double-precision model leaves out, so the rounding of a single packet can
 move the ratio by several percent, and that SNR gets half of the channels.
-The detection band is only as wide as the
-model's own count moves over 1 dB, so it needs enough trials to move at all.
+The detection band is only as wide as the model's own count moves over 1 dB,
+so it needs enough trials to move at all.
 With 24 trials at SF7 the model's count can sit at 24 of 24 over the whole
 band, while 64 trials give a band of about 55 to 62.
 
 Each detection simulation sends one packet per channel, and a channel counts
 as one trial, detected when its CH_DETECT is above zero. CH_DETECT counts
 every detection, and a search window that falls on the sync word or on a
-later preamble chirp can find the same preamble again, so with several
-packets per channel the sum was no count of packets. It could exceed the
-trials and fall as the SNR rose, which emptied the model's band at SF10 and
-SF12. A packet found at one level can be missed at a higher one on the same
-noise, so the band runs from the least to the most of the model's three
-counts. The runner spreads the simulations of one figure over a pool of
-processes, ``--jobs`` at a time.
+later preamble chirp can find the same preamble again. With several packets
+per channel the sum is therefore no count of packets, and it can exceed the
+trials and fall as the SNR rises. A packet found at one level can be missed
+at a higher one on the same noise, so the band runs from the least to the
+most of the model's three counts. The runner spreads the simulations of one
+figure over a pool of processes, ``--jobs`` at a time.
 
 The reduced run in ``make test`` takes 16 bias points at SF7 and 8 at SF8,
 the RMS at SF7 and SF8 with 6, 6 and 12 packets at the three SNRs, and
-detection at SF7 and SF8 over 64 trials each. The full run covers SF 7 to 12 with all 64 bias
-points at every SF. An SF12 packet costs about 55 million cycles, because
-eight channels can only run about twice as fast as real time before a
+detection at SF7 and SF8 over 64 trials each. The full run covers SF 7 to 12
+with all 64 bias points at every SF. An SF12 packet costs about 55 million
+cycles, because eight channels can only run about twice as fast as real time
+before a
 window's wait behind the other channels' jobs exceeds the ring's slack, so
 the RMS and detection runs at SF11 and SF12 get fewer packets (``FULL_RMS``
 and ``FULL_PD`` in the runner). The SF12 cases ``frac_ppm_sf12`` and
@@ -886,16 +899,15 @@ figure is printed with its packet or trial count and, for detection, the 95%
 Clopper-Pearson interval. The full run also prints, as a figure only, the
 model's worst noise-free bias at SF7 over the whole plus and minus B/4 range.
 
-The figures below come from ``test-frac`` (972 s in CI, beside the other
-tests) and from the experiments of ``frac-full``, run as separate ``--only``
-selections side by side. The detection runs at every SF and the RMS runs at
-SF11 and SF12 ran on this release's RTL from before vrx_sync was split into
-two modules and the OFDM back-off became M/64. Neither changes these runs:
-the split behaves cycle for cycle the same (an equivalence check and the sync
-unit test), and every packet here has M = 64, where the back-off stays one
-sample. The other bias and RMS figures were measured on earlier RTL, before
-the second training pair, sample slip and earliest-path advance were added,
-which move only the OFDM windows and the search grid after a packet.
+The figures below come from ``test-frac`` (3,635 s in a CI run with coverage,
+beside the other tests) and from the experiments of ``frac-full``, run as
+separate ``--only`` selections side by side. On this RTL ``frac-full`` has
+run every SF7 and SF8 experiment and the SF9 bias. The other rows marked
+``frac-full`` (SF9 RMS and detection, and every SF 10 to 12 row) were
+measured on the previous release's RTL, before the paired jobs, the
+output-merge turns and the 2^-24-turn tracking, and have not been rerun.
+Every packet of these runs has M = 64 and a one-symbol payload, so those
+changes act only after the offset solution that the runs measure.
 
 The detection rows give the model's counts at -0.5, 0 and +0.5 dB. In every
 detection run the RTL detected exactly as many packets as the model at the
@@ -915,20 +927,28 @@ below half an LSB (2^-9 bin).
      - 0 in Q11.8
      - 0.02 bin
      - ``test-frac``
+   * - RMS of F against the model, SF7 at -5.1, -1.1 and 4.9 dB
+     - ratio 1.005, 0.989 and 1.014 (6, 6 and 12 packets)
+     - within 10%
+     - ``test-frac``
+   * - RMS of F against the model, SF8 at -8.1, -4.1 and 1.9 dB
+     - ratio 1.001, 0.984 and 0.991 (6, 6 and 12 packets)
+     - within 10%
+     - ``test-frac``
    * - worst ``|F - f|``, SF 7 to 12 with 64 points each
      - 0 in Q11.8
      - 0.02 bin
      - ``frac-full``
    * - worst header start error, the same points
-     - 2^-8 sample (0 at SF 10 to 12)
+     - 0 (SF 7 to 9 on this RTL, SF 10 to 12 on the previous release's RTL)
      - 0.02 sample
      - ``frac-full``
-   * - RMS of F against the model, SF7, three SNRs
-     - ratio 0.987 to 0.998 (16 to 24 packets per SNR)
+   * - RMS of F against the model, SF7 at -5.1, -1.1 and 4.9 dB
+     - ratio 1.004, 1.013 and 0.995 (14, 16 and 32 packets)
      - within 10%
      - ``frac-full``
-   * - RMS of F against the model, SF8, three SNRs
-     - ratio 0.998 to 1.015 (16 to 24 packets per SNR)
+   * - RMS of F against the model, SF8 at -8.1, -4.1 and 1.9 dB
+     - ratio 0.999, 1.014 and 1.021 (15, 16 and 32 packets)
      - within 10%
      - ``frac-full``
    * - RMS of F against the model, SF9, three SNRs
@@ -983,8 +1003,9 @@ below half an LSB (2^-9 bin).
 The channel model delays a packet with a Kaiser-windowed sinc, which smears
 the chirps near the band edge. Through it the double-precision model shows up
 to about 0.007 bin of noise-free bias at SF7 for ``|f|`` above N/8, against the
-0.001 bin that the specification gives for the algorithm. With an exact chirp delay the model
-stays below 0.001 bin over the whole range (a ``test-model`` check), so the
+0.001 bin that the specification gives for the algorithm. With an exact
+chirp delay the model stays below 0.001 bin over the whole range (a
+``test-model`` check), so the
 rest belongs to the channel model and is far inside the 0.02 bin target.
 
 Block invariants
@@ -1007,12 +1028,12 @@ unit's checker covers its own handshakes, FIFOs and records.
 Formal proofs
 -------------
 
-``make formal`` runs the SymbiYosys proofs of ``dv/formal`` side by side, one
-engine each, and prints one line per proof with its engine and depth. Each property module
-wraps one unit at a small size and keeps the little history its one-line
-assertions need, because the formal front end takes no implications or
-sequences. The same properties are written as concurrent SVA in the unit's
-bound checker, so every simulation checks them too.
+``make formal`` runs the SymbiYosys proofs of ``dv/formal`` side by side,
+one engine each, and prints one line per proof with its engine and depth.
+Each property module wraps one unit at a small size and keeps the little
+history its one-line assertions need, because the formal front end takes no
+implications or sequences. The same properties are written as concurrent SVA
+in the unit's bound checker, so every simulation checks them too.
 
 .. list-table::
    :header-rows: 1
@@ -1081,8 +1102,8 @@ simulation that contains the scheduler, and the checker of the output merge
 asserts the turns and that the waiting side takes the next burst.
 ``make formal-bugs`` applies thirteen deliberate test bugs
 (``dv/formal/test_bugs.tsv``) to copies of the RTL, and every one makes its
-proof fail. The abort bug among them also fails ``test-sched`` since
-``abort_stall`` was added.
+proof fail. The abort bug among them also fails ``test-sched`` in the case
+``abort_stall``.
 
 Coverage
 --------
@@ -1121,12 +1142,10 @@ database (its checker was not compiled or not bound), and when the labels in
 Cover points
 ------------
 
-Each cover point is a ``cover property`` in one of the ``dv/sva/vrx_cover_*.sv``
-files, bound to the unit whose signals it reads. The files are listed in
-``dv/sva/vrx_sva.f``, so the top-level testbench compiles every point, and
-each unit build also compiles the file of its own unit. The points that no test
-of ``make test`` reaches are waived in ``dv/coverage/cover_waivers.txt`` with
-the stimulus they need.
+Each ``dv/sva/vrx_cover_*.sv`` file is bound to the unit whose signals its
+points read. The files are listed in ``dv/sva/vrx_sva.f``, so the top-level
+testbench compiles every point, and each unit build also compiles the file of
+its own unit.
 
 Most points sit where a unit takes its decision, so they show that the
 decision went each way and not only that a stimulus was sent. A job counts when
@@ -1157,9 +1176,9 @@ A few combinations cannot happen, and they are not points:
   counted in both.
 - The ring requests of the FFT's operand load claim a place in its
   eight-sample FIFO when they are raised, and no request is raised while all
-  eight are claimed. In the FFT unit test and the first top-level cases run
-  the words present never reached eight, because the words of the last
-  requests are still on their way when the load pops. Its full point is
+  eight are claimed. The words present stay below eight (seen in the FFT
+  unit test and in some top-level cases), because the words of the last requests
+  are still on their way when the load pops. The full point is therefore
   every place claimed, which holds the next request back.
 
 The test named for each point hits it in its coverage build. A point marked

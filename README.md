@@ -138,15 +138,17 @@ same deadlines in ticks. The test plan names them.
 | FFT error against NumPy, RMS over bins, 4,096 points, full-scale input | 1.40 LSB (bound 13.3) | the specification's bound | `test-fft` |
 | FFT cycles, 4,096 points, dispatch to hand-over | 106,660 (bound 107,337) | the specification's bound | `test-fft` |
 | FFT cycles, 64 points | 982 (bound 1,104) | the specification's bound | `test-fft` |
-| FFT occupancy, eight channels at SF7 and 500 kHz | 10.8% | at most 50% | `test-top` (`multi8_sf7`) |
-| FFT occupancy, eight channels at SF7 to 9 mixed | 8.7% | at most 50% | `test-top-full` (`multi8_mixed_short`) |
+| FFT occupancy, eight channels at SF7 and 500 kHz | 11.6% | at most 50% | `test-top` (`multi8_sf7`) |
+| FFT occupancy, eight channels at SF7 to 9 mixed | 8.9% | at most 50% | `test-top-full` (`multi8_mixed_short`) |
 | FFT occupancy, eight channels at SF12 and 500 kHz | 18.1% | at most 50% | `test-top-full` (`multi8_sf12`) |
 | FFT occupancy, eight channels at SF7 to 12 mixed | 5.1% | at most 50% | `test-top-full` (`multi8_mixed`) |
 | Input overflow with eight channels at 500 kHz | none (no skipped window) | none | `test-top` (`multi8_sf7`) |
 | Packets received end to end, SF7 to SF12, every M and modulation | LLRs match the model | match within the specification's tolerance | `test-top` |
 | Noise-free bias of F, 16 points at SF7 and 8 at SF8 | below 2^-9 bin (every F equal to the sent f in Q11.8) | at most 0.02 bin | `test-frac` |
+| RMS error of F against the double-precision model, SF7 and SF8 at three SNRs (6, 6 and 12 packets) | ratio 0.984 to 1.014 | within 10% | `test-frac` |
 | Noise-free bias of F, 64 points at each SF 7 to 12 | below 2^-9 bin (every F equal to the sent f in Q11.8) | at most 0.02 bin | `frac-full` |
-| RMS error of F against the double-precision model, three SNRs per SF, SF 7 to 9 | ratio 0.987 to 1.015 (16 to 24 packets per SNR) | within 10% | `frac-full` |
+| RMS error of F against the double-precision model, three SNRs per SF, SF 7 and 8 | ratio 0.995 to 1.021 (14 to 32 packets per SNR) | within 10% | `frac-full` |
+| RMS error of F against the double-precision model, three SNRs, SF 9 | ratio 0.996 to 1.000 (16 to 24 packets per SNR) | within 10% | `frac-full` |
 | RMS error of F against the double-precision model, three SNRs per SF, SF 10 to 12 | ratio 0.957 to 1.046 (8 to 12 packets per SNR) | within 10% | `frac-full` |
 | Packets detected at the model's 90% point, 200 trials, SF 7 to 9 | SF7 184, SF8 184, SF9 187 of 200, each equal to the model's count and inside its counts at -0.5 and +0.5 dB | within 0.5 dB of the model | `frac-full` |
 | Packets detected at the model's 90% point, SF 10 to 12 (96, 64 and 64 trials) | 95, 60 and 61, each equal to the model's count and inside its counts at -0.5 and +0.5 dB | within 0.5 dB of the model | `frac-full` |
@@ -170,17 +172,17 @@ same deadlines in ticks. The test plan names them.
 | Gate-level reset from X in Icarus, small build netlist | every control output known after reset, ID register read back | every control output known | `gate-reset` |
 | Packet received end to end on the small build's netlist, LLRs against the model | not measured (the testbench build did not finish) | LLRs match the model | `gate-test` |
 | Layout of each unit at the small build: routed nets, router DRC, setup and hold slack at WC and BC | vrx_ingest (7,924 cells), vrx_peak (22,041), vrx_sync (34,878), vrx_ofdm (33,706) and vrx_fft (13,573): every net routed, 0 DRC, no negative setup or hold slack at WC or BC (Layout, Results); vrx_sched (5,163) passes only without the 20 ps hold margin and fails hold repair in clock tree synthesis with it; vrx_regs failed hold in clock tree synthesis | every net routed, 0 DRC, no negative slack | `pnr` (`pnr-vrx_ingest`, `pnr-vrx_peak`, `pnr-vrx_sync`, `pnr-vrx_ofdm`, `pnr-vrx_fft`, `pnr-vrx_sched`, `pnr-vrx_regs`) |
-| `make lint elab test formal coverage mutants` from a clean clone, 8-core machine | failed on this release after 80 minutes: lint, elab, formal, every unit test, `test-model` and every `test-top` case passed (the three listed known failures excused), but `test-frac` failed the RMS of F at SF7 and 4.9 dB (RTL 0.0076 bin against the model's 0.0090, ratio 0.841 over 4 packets), so coverage stopped; the mutants had not finished. The previous release took 49 minutes with every target passed (99.9% of lines, 99.5% of branches, 32 of 32 mutants) | about half an hour | `.ci/run` |
+| `make lint elab test formal coverage mutants` from a clean clone, 8-core machine | lint, elab, formal (9 of 9), `make test` (14 of 14 targets: `test-top` 62 passed with the three listed known failures, `test-model` 211 passed with 3 known, `test-frac` 6 of 6, `test-evm` 48 passed) and coverage (99.9% of lines, 99.5% of branches, 86 of 87 cover points hit and 1 waived) passed, coverage after 104 minutes beside runs outside CI. In that run the mutant baselines of `test-ofdm`, `test-sync` and `test-sched` ran past the runner's 3,600 s wall-clock limit, because the mutant copies run in sessions of their own, which had been given the lowest CPU priority beside those runs, so the mutants failed and the run took 137 minutes. `make mutants` alone from the same clone then gave 32 of 32 (28 killed, 3 proved equivalent, 1 waived) in 97 minutes | about half an hour | `.ci/run` |
 
 The detection figures carry their 95% Clopper-Pearson intervals in the test
 plan. A figure marked `test-top-full`, `frac-full` or `evm-full` is run
-outside CI. The figures of `test-top-full`, `frac-full` and `evm-full` come
-from the previous release's RTL (see Known issues). The synthesis figures come
-from `make synth` on this release's RTL, and the `.ci/run` figures from a run
-on this release that had not finished (above). Before the last test-only
-changes, every default case of `test-top` passed on this RTL apart from the
-listed known failure. The `gate-synth` and `gate-reset`
-figures come from the RTL before the filtered slip decision of vrx_sync.
+outside CI. The `test-top-full` and `evm-full` figures above come from this
+release's RTL. Of the `frac-full` figures, SF7 and SF8 and the SF9 bias come
+from this RTL, and the rest from the previous release's RTL (see Known
+issues). The synthesis figures come from `make synth` and the `.ci/run`
+figures from a run from a clean clone, both on this release. The
+`gate-synth` and `gate-reset` figures come from the RTL before the filtered
+slip decision of vrx_sync.
 
 ## Known issues
 
@@ -208,22 +210,17 @@ weakness found by a test, a probe or a review, with its reason.
   at 20 ppm by up to 0.54 sample before the training windows, which no slip
   sees. The design review's model gave -31.2 dB over a whole packet for a
   single path at SF12, M = 64 and +20 ppm, and -34.3 dB for a 13-sample
-  spread at M = 128 and -20 ppm. On this RTL the three whole SF12 packets
+  spread at M = 128 and -20 ppm. On this RTL the six whole SF12 packets
   that `evm-full` has run meet the target (`evm_sf12_m64_single_p20` and
-  `_m20` at -46.6 and -46.4 dB, `evm_sf12_m128_early_m20` at -43.5 dB), and
-  the other SF12 cases have not been run whole. Re-timing from the last
+  `_m20` at -46.6 and -46.4 dB, `evm_sf12_m128_early_m20` and `_p20` at
+  -43.5 dB, `evm_sf12_m256_early_p20` and `_m20` at -41.8 and -41.1 dB),
+  and the other SF12 cases have not been run whole. Re-timing from the last
   header symbol is not built (design review).
 - One window decides e, so at low SNR a noise bin above 1/8 of the peak
   gives a false e, up to the limit of M/8 - M/64 - 1. A path between two
   samples is mapped to the nearer bin, so e can be half a sample short of the
   earliest path, which the window placement's budget does not count (design
   review).
-- `test-frac` fails on this release: at SF7 and 4.9 dB the RMS of F over 4
-  paired packets is 0.0076 bin in the RTL against 0.0090 in the
-  double-precision model (ratio 0.841, target within 10%), so `make test` and
-  CI fail. The RTL and the model most likely differ on one packet's leading
-  offset near the 3/4 threshold, which the 28-bin test reaches more often;
-  this was not looked into further.
 - A few clean packets over a single strong echo are still lost in the model
   (`make sync-echo-study` with `--strong 1000 1000 300 --seed 3100`, about 2 in
   2,300). An echo of 0.77 less than a sample behind the first path can pull U'
@@ -286,7 +283,7 @@ weakness found by a test, a probe or a review, with its reason.
   boundaries is the likely cause (`test-top`). Its line in
   `dv/tests/known_failures.txt` names that miss.
 - The SF, M and spread matrix of EVM cases has not been run whole
-  (`evm-full`). On this RTL every SF7 and SF10 case and 3 of the 18 SF12
+  (`evm-full`). On this RTL every SF7 and SF10 case and 6 of the 18 SF12
   cases ran whole and met the target, and the strict model refuses
   `evm_sf12_m64_early_p20` (above). `test-evm` runs the SF7 and SF10 cases
   and one SF12 case per M on 32-symbol packets. `make path-sweep` (0 of 390
@@ -307,12 +304,11 @@ weakness found by a test, a probe or a review, with its reason.
   At 40, an SF12 channel's E1 transform ends past D1's overwrite point
   whatever the order of E1 and D1 (test plan), so the paired jobs do not
   change this.
-- `chain_sf12` (`make test-top-full`) loads six channels' E1 and D1 with two
-  search channels in real time. It has not reached a verdict on any RTL. On
-  this release it was started once and stopped after 11 minutes (5 minutes
-  of CPU on a loaded machine). Its budget of 131.9 million cycles takes more
-  than an hour of CPU at the speed of `chain_m256`.
-  `chain_m256_six9` (six channels at MAX_SF 9) has not been run.
+- `chain_sf12` and `frac_edge_sf12` (`make test-top-full`) have not reached
+  a verdict on any RTL. On this release they were stopped after 108 and 90
+  minutes of CPU, at 71.2 million of 131.9 million and 60.2 million of 150
+  million cycles, with nothing failed by then. At about 11,000 cycles per
+  CPU second they need about three hours of CPU each.
 - No case tells the paired order from the old one, in which the second
   window is queued after the first record, and the deliberate test bug of
   that order has not been built. The old order also meets the ring
@@ -364,17 +360,16 @@ weakness found by a test, a probe or a review, with its reason.
   `cover_overrun_header` has no test and is waived with the stimulus it needs.
   Verilator's line points are statement blocks rather than source lines, and
   the cover properties of the other bound checkers are not counted.
-- The figures of `make test-top-full`, `make frac-full` and `make evm-full`
-  were measured on the previous release's RTL, before the paired jobs, the
-  output-merge turns and the 2^-24-turn tracking, and have not been rerun.
-  `test-frac` and `test-evm` run in CI on this RTL.
-- `.ci/run` (`lint elab test formal coverage mutants`) took 49 minutes of
-  wall time from a clean clone of this release on the 8-core machine, beside
-  a `make synth`, against the aim of half an hour. Its longest parts are the
-  top-level, fractional and EVM cases with coverage (32 to 35 minutes of wall
-  time each, side by side) and the mutants (33 minutes on four jobs beside
-  them). It has not been timed on an idle machine or on two cores, where it
-  would take several times as long.
+- `make frac-full` has not been rerun whole on this RTL. Its SF9 RMS and
+  detection and its SF 10 to 12 figures come from the previous release's RTL,
+  before the paired jobs, the output-merge turns and the 2^-24-turn tracking.
+- `.ci/run` misses its aim of half an hour. On this release it used 755
+  CPU minutes on the 8-core machine (including the mutant baselines that
+  timed out, above), and its longest parts are the top-level, fractional and
+  EVM cases with coverage (61 to 65 minutes of wall time each, side by side)
+  and the mutants (97 minutes on four jobs when run alone). On two cores it
+  would take several hours, past the two-hour limit of a CI run. It has not
+  been timed on an idle machine or on two cores.
 - A mutant whose copy fails to compile inside its test's own build (after
   the runner's lint of the copy has passed, for example when the compiler
   runs out of memory) counts as killed, because the runner sees only the
