@@ -329,13 +329,13 @@ rounded half up to its 17 most significant bits before the product.
 Fractional estimate
 ~~~~~~~~~~~~~~~~~~~
 
-The estimate is made on the leading bin q, which is the peak bin k unless a
-leading path is found (Leading path, below). While the bins stream past, the
+The estimate is made on the leading bin q, which is the peak bin k unless the
+window's path pair puts it elsewhere (Leading path, below). While the bins stream past, the
 unit also keeps the complex mantissas of the
 running peak and of its two neighbours, so the three values
 ``a = X[k-1]``, ``b = X[k]`` and ``c = X[k+1]`` (indices modulo L) are known when
 the last bin has been read, without a second pass over the FFT RAM (only the
-bins of the leading-path test are read again). The bin
+bins of the path tests are read again). The bin
 after the running peak is taken when it arrives, and for a peak at bin L - 1
 the right neighbour is bin 0, which the unit keeps from the start of the
 read-out. Bin 0 as the peak takes bin L - 1 as its left neighbour.
@@ -353,8 +353,8 @@ Expanding ``sin(pi x / L)`` to third order in the kernel gives the correction
 ``2.6e-5`` bin. The unit applies the second form with the constant written as
 ``13/4``, ``delta = r + (13 r) 2^-(2 m + 2)`` with ``m = log2 L``, at 2^-16 bin
 before rounding. The result is rounded half up to the record's resolution of
-2^-10 bin and clamped to ``[-1/2, 1/2]``. FRAC in the record is this estimate
-plus the leading offset (Leading path).
+2^-10 bin and clamped to ``[-1/2, 1/2]``. FRAC in the record is this estimate,
+limited by the power centroid below, plus the leading offset (Leading path).
 
 Two cases are defined apart from the formula. When ``|d|^2`` is zero (a null
 spectrum, or noise that cancels exactly) the estimate is 0. When the tone sits exactly
@@ -375,71 +375,111 @@ acknowledged within 18 cycles, and an OFDM request starts within 23 cycles
 side can starve the other. The record leaves when the fraction is ready, at most 100 cycles
 after the last bin.
 
+Two paths less than two samples apart merge into one peak, and its shape is
+not the same in an up and a down window, because the phase between the two
+paths differs between them. The three-bin estimate follows the shape, so f,
+which averages an up and a down peak, can come out a bin off (an echo of 0.75
+at 0.7 samples in the opposite phase does this). The power centroid of the
+peak does not depend on that phase: it sits at the energy-weighted mean delay
+of the paths in both windows, so their average is f. We therefore keep the
+estimate of a window without a path pair within 1/8 bin of the centroid of the
+seven windowed bins around the peak,
+
+``C = (sum_i i V[k+i]^2) / (sum_i V[k+i]^2)`` for i = -3 to 3,
+
+where ``V[m] = |Y[m]|`` is the magnitude estimate of the windowed bins (Earliest
+path), so the estimate becomes ``min(max(r, C - 1/8), C + 1/8)``. The limit
+applies when the job's PAIR is 0 or 1 and l = 0 (Leading path), and not to
+search windows and plain rotations. The squares and sums are exact, and C is
+formed in 2^-10 bin, rounded toward minus infinity, by a shift-and-subtract
+division; a zero denominator leaves the estimate as it is. For a single
+noise-free path C lies within 0.04 bin of the tone, so the limit never moves
+the estimate. With noise it does move it now and then toward the noisier C,
+which raises the RMS error of f at the 90 % detection point of SF 7
+(``make lead-study``, Leading path).
+
 Leading path
 ~~~~~~~~~~~~
 
-Two paths of nearly equal strength a few samples apart give two peaks as many
-bins apart, and which one is the larger depends on the phase between the paths,
-which changes from window to window. A strong echo further behind does the
-same, because the first path loses up to 3.9 dB between two bins and more
-where a phase step falls inside the window, so an echo of 0.8 that sits on a
-whole bin can be the strongest bin. When an up window and a down window peak
-on different paths, f comes out off by half their distance, and a window timed
-from the later path puts the earlier one outside its bins. The fraction is
-therefore taken on the leading path, the earliest path within 2.5 dB of the strongest. A path i samples earlier than the
-strongest sits i bins above the peak of an up-dechirped window and i bins below
-the peak of a down-dechirped one, so we look in the direction ``u = +1`` for an
-up-dechirp and ``u = -1`` for a down-dechirp, up to 28 bins from the peak. That
-reach covers the largest spread that the OFDM windows serve (27 samples at
-M = 256, see OFDM windows) and a fraction.
+Two paths a few samples apart give two peaks as many bins apart. Which of them
+is the strongest bin depends on the phase between the paths, on where each one
+falls between two bins and on the phase steps inside the window, so it can
+change from window to window of one packet. When an up window and a down
+window measure different paths, f comes out off by half their distance, and
+a window timed from the later path puts the earlier one outside its bins. So
+each packet decides once which two paths it sees, and every later window
+measures the same one, the earlier of the two, whichever of them is the
+strongest there. We call it the reference path, and its bin the leading bin
+``q = k + l u``. A path i samples earlier than another sits i bins above it in
+an up-dechirped window and i bins below it in a down-dechirped one, so the
+direction towards earlier paths is ``u = +1`` for an up-dechirp and ``u = -1``
+for a down-dechirp.
 
-Search windows and plain rotations (``u = 0``) are left out and keep ``l = 0``.
-A plain rotation has no direction to look in. A search window's grid is not
-aligned, so the first window of a packet can hold a tenth of a chirp and a later one a
-chirp boundary near its middle, and either can spread a single path past the
-test. The aligned windows take over from U in any case (Sync word).
+Search windows and plain rotations (``u = 0``) keep l = 0. A plain rotation has
+no direction, and a search window's grid is not aligned, so the first window of
+a packet can hold a tenth of a chirp and a later one a chirp boundary near its
+middle. The aligned windows take over from U in any case (Sync word).
 
-For every other CSS window, after the last bin the unit reads ``X[k + i u]`` for
-i = 2 to 29 (indices modulo L) once more and forms the windowed magnitudes
-``V_i = |Y[k + i u]|`` for i = 0 and i = 2 to 28, by the formulas of the
-earliest-path map (Earliest path, below). The leading offset l is the largest
-i from 2 to 28 with ``4 V_i > 3 V_0``, with the products formed exactly, or 0
-when there is none. The leading bin is ``q = k + l u`` modulo L,
-the fractional estimate uses ``a = X[q-1]``, ``b = X[q]`` and ``c = X[q+1]``,
+For every other CSS window, after the last bin the unit reads ``X[k + i u]``
+and ``X[k - i u]`` for i = 2 to 30 (indices modulo L) once more and forms the
+windowed magnitudes ``V_i^+ = |Y[k + i u]|`` and ``V_i^- = |Y[k - i u]|`` for
+i = 1 to 29, and ``V_0 = |Y[k]|``, by the formulas of the earliest-path map
+(Earliest path, below). Two results follow.
+
+The other path of the window. On each side, the candidate is the largest V_i
+for i from 2 to 28 that is a local maximum (``V_i >= V_(i-1)`` and
+``V_i > V_(i+1)``), the nearest one on a tie, where i = 2 qualifies only with
+``4 V_2 > 3 V_0``. Of the two candidates the larger is taken, the one on the u
+side on a tie. The record carries OTHER = +i for a candidate on the u side and
+-i for one on the other side when both
+
+- ``2 V_i > V_0``, the other path within 6 dB of the strongest, and
+- ``L V_i^2 > 16 T'`` with ``T' = TOTAL - P_PEAK - P_LEFT - P_RIGHT``, the
+  other path 12 dB above the average power of the bins outside the peak,
+
+and OTHER = 0 otherwise. The first condition leaves out the window's own
+leakage, which stays about 22 dB down two bins or more from a single path. The
+second keeps noise out at low SNR, where a noise bin above half the peak is
+common among 54 bins, while a noise-free window has almost no power outside
+its paths. Two bins from the peak, a local maximum can also be the second lobe
+of one smeared peak (two paths less than a sample apart in opposite phase),
+which is why it must come within 2.5 dB there. The products are formed
+exactly.
+
+The leading offset. The job descriptor carries the packet's PAIR (Sync word):
+0 before the packet has decided, 1 when it has no pair, and D from 2 to 28 for
+a pair D bins apart. vrx_sync never writes 29 to 31, which act as 1.
+
+- PAIR 0: l = OTHER when OTHER is positive, else 0. The earlier path of the
+  pair is the reference path from the first window on.
+- PAIR D: A and B are the largest ``V_i^+`` and ``V_i^-`` for i in
+  ``{D - 1, D, D + 1}`` from 2 to 28, and ``i_A`` the lowest i that gives A.
+  l is ``i_A`` when ``A > B`` and ``4 A > V_0``, else 0.
+- PAIR 1: l = 0.
+
+With a pair, the strongest bin is either the later path, and the earlier one
+lies D bins away in the direction u, or it is the earlier path, and the later
+one lies D bins the other way. The test only asks which side holds the other
+path, which a path within 6 dB of the strongest decides with a wide margin,
+also where a phase step has split one of them into two lobes. The slack of a
+bin either side covers a path between two bins and a distance that the
+deciding window measured a bin off. Without ``4 A > V_0`` a window in which the
+other path has merged into the peak would choose between two leakage levels.
+
+The fractional estimate uses ``a = X[q-1]``, ``b = X[q]`` and ``c = X[q+1]``,
 and the record's FRAC is ``l u`` plus that estimate. ``BIN + FRAC`` is thus the
-fractional peak of the leading path, and FRAC lies in ``[-28.5, 28.5]`` bins
+fractional peak of the reference path, and FRAC lies in ``[-28.5, 28.5]`` bins
 (16 bits, 2^-10 bin). BIN stays the strongest bin.
 
-For example, with taps 1.0 at delay 0 and 0.95 at two samples and the
-strongest peak of a down window on the later path at bin 40, ``V_2`` of bin 38
-is about 0.95 of ``V_0``, so l = 2 and the fraction is taken around bin 38. An
-up window of the same packet that peaks on the earlier path finds nothing
-above it and keeps l = 0, so both give the earlier path. With taps 1.0 and 0.75
-at 20 samples and the first path half-way between two bins, the echo can be
-the strongest bin of a rectangular window, but the windowed magnitude, which
-loses at most 1.4 dB between two bins, still ranks the first path above it, so
-l = 20.
-
-Two near-equal paths two or three samples apart swap places from window to
-window, so a path somewhat weaker than the strongest must still lead, and the
-same margin carries the first path over the phase steps that split it in the
-aligned and sync-word windows. Bin ``k + u`` lies in the main lobe of a
-fractional peak and is not tested. The window's leakage two bins or
-more from a single path stays about 22 dB below it, so a single noise-free
-path in a window of an unshifted chirp never gives a leading offset. The wrap
-of a shifted chirp can (l = 2 in the second sync-word window of about 1 in 40
-single-path packets at timing fractions near 1/2 in the model), and that
-window's fraction is not used. Noise can, and every bin tested is one more
-chance. At the 90 % detection point of SF 7 (-5.5 dB) a single-path window on a
-preamble chirp gives a leading offset in about one window in 400, almost
-always of 4 or more, and a window on a sync-word chirp, whose wrap splits the
-path, one of 2 or 3 in about one in 130 and a larger one in about one in 110
-(``make lead-study``). The sync-word tests (Sync word) and the
-header decision (Header) do not rest on the leading offset alone, but an
-offset in DF or in header symbol h_p moves f by half of it, which the model
-shows for about one packet in 500 at that SNR. A second path near 3/4 of the strongest, two or three samples earlier,
-can pass in one window and fail in another, so f can still come out off by
-half the path distance for such channels.
+For example, with taps 0.71 at delay 0 and 1.0 at 4.3 samples the first aligned
+window peaks on the later path at bin 0 and finds OTHER = +4 (the earlier path
+sits 4.3 bins above), so l = 4 there and PAIR becomes 4. A header window later
+in the packet may peak on either path: when its strongest bin is the later
+one, the earlier lies 3 to 5 bins above it and l is 4 or 5, and when it is the
+earlier one, only the bins below hold a path, so l = 0. Either way q is the
+earlier path. With taps 1.0 and 0.78 at 5.5 samples, a sync-word window whose
+wrap splits the first path into two lobes of 0.72 of the echo still has l = 5
+from the echo, where a fixed threshold on the split lobes would fail.
 
 Receive algorithm
 -----------------
@@ -462,7 +502,7 @@ preamble is detected when a run reaches K windows (``K = 2^DET_LOG2K``). A
 search window lost to an abort ends the run, and the search continues at the
 end of that window.
 
-Every peak below is the fractional peak ``p = BIN + FRAC`` of the leading path,
+Every peak below is the fractional peak ``p = BIN + FRAC`` of the reference path,
 in units of 2^-10 bin, and every integer test uses BIN. The up-chirp peak is ``U = b0 + (sum_i d_i) / K`` modulo N, where ``d_i`` is
 the signed offset of the fractional peak of window i from the integer b0,
 reduced modulo N into ``[-N/2, N/2)``, and the division by K is a shift that
@@ -495,7 +535,7 @@ Sync word
 
 Aligned windows ``A_m = A_0 + m N`` are up-dechirped. Each is tested twice:
 by its leading bin ``Q = floor(BIN + FRAC + 1/2)`` modulo N, the nearest bin
-to the leading path's fractional peak, against a reference bin r, and by its
+to the reference path's fractional peak, against a reference bin r, and by its
 strongest bin BIN against 0, the bin of the path that U followed. r is 0 at
 the start of the aligned grid and then the Q of the last window accepted as
 preamble by its Q. A window is still preamble when Q lies within three bins
@@ -514,40 +554,52 @@ first path adds a second tone d bins below it, with a phase against the first
 that depends on the chirp's cyclic shift, and a shifted chirp's wrap puts a
 phase step into the window that can split the first path into two lobes a bin
 either side. The strongest bin can therefore sit on the echo in one window and
-on the first path in the next. Q follows the first path as long as it passes
-the leading test, and BIN then stays on the path that the grid was aligned to,
-whichever of the two that was. For example, with taps 1.0 and 0.73 at 4.5
-samples, the second sync-word window of a packet peaked at ``s2 + r - 5`` and
-took ``s2 + r`` as its Q, and with taps 1.0 and 0.8 at 9.5 samples and the grid
-aligned on the echo, the first path split in the second sync-word window, Q
-fell back to the echo at s2 and BIN passed. BIN also guards against noise,
-which can pass the leading test at a far bin (Leading path) and move Q but not
-BIN. The sync-word test by Q comes before the preamble test by BIN, because
-with an echo whose delay is near s1 the echo of the first sync-word chirp lies
-near bin 0. A noise offset that puts Q within three bins of ``s1 + r`` in a
-preamble window therefore ends the preamble early, which at the 90 %
-detection point of SF 7 costs about one packet in 400 in the model
-(``make lead-study``). Three bins of slack
-remain for two near-equal paths two samples apart, which move the leading
-peak of the window that holds the first samples of the sync word by two or
-three bins, and for the bias of the search windows. The slack raises the
-chance that a false detection passes both sync-word windows from
-``(3/N)^2`` to about ``(14/N)^2``, because each window has two bins that may
-pass.
+on the first path in the next. Q follows the reference path of the packet's
+pair (Leading path) in both cases, and BIN stays on the path that the grid was
+aligned to when the window holds no other strong bin. For example, with taps
+1.0 and 0.78 at 5.5 samples the second sync-word window of a packet peaked on
+the echo at ``s2 + r - 6`` and took ``s2 + r + 1``, the upper lobe of the split
+first path, as its Q, and with taps 1.0 and 0.75 at 12.6 samples, the grid
+aligned on the echo and r = 12, the first
+sync-word window peaked on the echo at s1 and took ``s1 + r`` as its Q. BIN
+guards against noise, which can move Q but not BIN. The sync-word test by Q
+comes before the preamble test by BIN, because with an echo whose delay is
+near s1 the echo of the first sync-word chirp lies near bin 0. A noise offset
+that puts Q within three bins of ``s1 + r`` in a preamble window therefore ends
+the preamble early, which at the 90 % detection point of SF 7 costs about one
+packet in 400 in the model (``make lead-study``). Three bins of slack remain
+for the lobes of a split reference path and for the bias of the search
+windows. The slack raises the chance that a false detection passes both
+sync-word windows from ``(3/N)^2`` to about ``(14/N)^2``, because each window
+has two bins that may pass.
+
+vrx_sync keeps PAIR for each channel and writes it into every CSS job of the
+channel. A detection and a capture set it to 0. The first window accepted as
+preamble by its Q while PAIR is 0 sets it to ``max(|OTHER|, 1)``, and so does
+the second window of a "both" outcome (below). PAIR then stays for the rest of
+the packet, so every later window tests for the same pair. In a noise-free
+packet the aligned preamble windows all see the same chirp, so the decision
+does not depend on which of them makes it. Only the fine down window refines
+it (Offset solution).
 
 The first aligned window after a detection or a capture is preamble when its
 Q lies from three bins below r to 31 above it. The search windows keep
 l = 0, so U can follow an echo that was the strongest path there, and the
-leading path then sits up to 28 bins above 0 on the aligned grid. A detection
+reference path then sits up to 28 bins above 0 on the aligned grid. A detection
 late in the preamble can instead make the first aligned window the first
 sync-word chirp, whose Q lies within that range when s1 does, as with the
 default sync word (s1 = 16). So a first window whose Q lies within three bins
-of ``s1 + r`` while its BIN lies more than three bins from 0 is taken as the
-first sync-word window for now, and its Q is kept. The next window then
-decides: when it passes the sync-word test for s2, the channel goes on to the
-down-chirps, and otherwise, when its Q lies within three bins of the kept Q,
-both windows count as preamble and the second sets r and U'. Anything else is
-a sync failure. With the default sync word, an echo whose delay lies within
+of ``s1 + r``, or whose BIN lies within three bins of s1, while its BIN lies
+more than three bins from 0, is taken as the first sync-word window for now,
+and its Q is kept. The next window then decides: when it passes the sync-word
+test for s2, or its Q lies within three bins of ``s2 + Q_kept - s1``, the
+channel goes on to the down-chirps, and otherwise, when its Q lies within
+three bins of the kept Q, both windows count as preamble and the second sets
+r and U'. Anything else is a sync failure. The test by BIN and the test
+against the kept Q cover a grid aligned on the later path of a pair whose
+earlier path leads by more than three bins: the first sync-word window then
+peaks at s1 on the later path, its Q lies at ``s1 + l``, and the next window's
+Q at ``s2 + l``. With the default sync word, an echo whose delay lies within
 three samples of s1, a grid aligned on that echo and only one aligned
 preamble window before the sync word, the second window is taken for s2 and
 the packet is lost.
@@ -624,7 +676,12 @@ the stronger E window, which then starts within about a sample of a
 down-chirp. Its start lies ``t' - T_c + c`` samples after that chirp's
 boundary, with ``c = 0`` for DF, ``T_c - N/4`` for E1 and ``T_c + N/4`` for E2, so
 ``F_D = f - (t' - T_c) - c``. It is taken as the value nearest
-``f_c - (t_c - T_c) - c`` modulo N.
+``f_c - (t_c - T_c) - c`` modulo N. When PAIR is 2 or more and the fine down
+window's OTHER is not 0 and ``|OTHER|`` lies within one of PAIR, PAIR becomes
+``|OTHER|`` for the header windows. The aligned windows that decided PAIR hold a
+chirp boundary and can place the other path a bin off, while the fine down
+window starts within about a sample of one, and the header sums need the
+distance to the bin (Header).
 
 Header windows start at ``H_h = A_{j+2+h} - T_c`` and remove ``g = U' - T_c``
 (Header), so header symbol h_p gives ``F_U = (f + t' - T_c) - g``, taken as the
@@ -659,8 +716,8 @@ Header
 Header symbol h starts at ``H_h = A_{j+2+h} - T_c`` and is up-dechirped with
 ``g = U' - T_c`` removed, ``nu = -g 2^32 / N``, which is g rounded half up to
 2^-8 bin and shifted left by ``24 - SF`` bits. The up-chirp peak of the
-leading path is ``f + t'``, which U' measures, and the window starts T_c
-samples early, so the leading path of a symbol of value v peaks near bin 4v
+reference path is ``f + t'``, which U' measures, and the window starts T_c
+samples early, so the reference path of a symbol of value v peaks near bin 4v
 whatever the split of U' between f and t' and whatever the timing fraction.
 What remains is the error of U', which a chirp boundary inside the aligned
 windows and two paths less than a sample apart can make more than a bin, and
@@ -668,31 +725,32 @@ at SF 11 and 12 the drift of a 20 ppm sample clock over the header, up to 0.5
 and 1.1 bins.
 
 The wrap of a shifted header chirp puts a phase step into the window that can
-split the leading path into two lobes about a bin either side, and an echo on
-a whole bin can then be the strongest bin of the window. The symbol is
-therefore decided from groups of bins, not from one bin. For header windows
+split the reference path into two lobes about a bin either side, and with a
+pair the other path carries energy that belongs to the same symbol. The symbol
+is therefore decided from sums of power, not from one bin. For header windows
 the peak unit also forms, for v = 0 to ``N/4 - 1``,
 
 ``S_v = P[4v-2] + P[4v-1] + P[4v] + P[4v+1] + P[4v+2]``
 
-(indices modulo N, and v modulo N/4), takes the strongest group w, the lowest
-v on a tie, and the record carries as GROUP
+(indices modulo N, and v modulo N/4), and with a job's PAIR D from 2 to 28 the
+sum over the five bins around the other path,
 
-- ``w + 1`` when ``4 S_(w+1) > 3 S_w``, the group above within 1.25 dB,
-- otherwise w,
+``S'_v = P[4v-D-2] + P[4v-D-1] + P[4v-D] + P[4v-D+1] + P[4v-D+2]``,
 
-with the products formed exactly. The symbol value is GROUP. Neighbouring
-groups share one bin, so a clean peak is decided right up to 1.5 bins either
-side of 4v, which covers an error of U' and the drift of the sample clock. The
-group holds both lobes of a split leading path and a later path two samples
-behind it. When both paths are split as well, the lower lobe of the later path
-reaches ``4v - 3`` and its group can come out stronger, and the group above
-then still counts, in the same way as the leading path does for single bins.
-An echo of up to 0.8 of the leading path three or more samples behind falls
-mostly into lower groups and has at most 0.64 of its energy. T_c is floored at
-SF 7 to 10 and rounded at SF 11 and 12, which keeps the header windows within
-about a sample of the symbol boundaries while the sample clock drifts over the
-header.
+because the other path of a pair is the later one, D bins below the reference
+path in an up window. GROUP is the v of the largest ``Z_v = S_v + S'_v``, or
+of the largest S_v when PAIR is 0 or 1, the lowest v on a tie, with the sums
+formed exactly. The symbol value is GROUP. Neighbouring groups share one bin,
+so a clean peak is decided right up to 1.5 bins either side of 4v, which
+covers an error of U' and the drift of the sample clock, and the group holds
+both lobes of a split path. For the right v both paths add, while a wrong v
+collects at most one of them, so the earlier path wins even when it is the
+weaker one. For example, with taps 0.71 and 1.0 at 4.3 samples and PAIR 4,
+the stronger path of a symbol of value v sits near ``4v - 4.3``, the middle of
+group v - 1, but Z_v holds both paths and ``Z_(v-1)`` only the stronger one.
+T_c is floored at SF 7 to 10 and rounded at SF 11 and 12, which keeps the
+header windows within about a sample of the symbol boundaries while the sample
+clock drifts over the header.
 
 After eight symbols the header is checked. A good header sends the metadata
 burst and moves to TRAINING. A bad header counts a header error and returns
@@ -748,7 +806,7 @@ Symbol j of the OFDM part (j = 0 and 1 are training) has its window at
 
 which is 1, 2 and 4 samples at M = 64, 128 and 256. Here
 ``Q_0 = A_{j+2} - floor(t')`` is the start of the first header symbol of the
-leading path with the timing fraction dropped. It uses the fine t', so it can
+reference path with the timing fraction dropped. It uses the fine t', so it can
 lie a sample away from the header windows, which start from the coarse T_c.
 The earliest-path
 advance e and the slip count ``sigma_j`` before symbol j (0 for the training
@@ -778,10 +836,12 @@ the range for that spread.
 Earliest path
 ~~~~~~~~~~~~~
 
-Q_0 follows the leading path (Leading path). That is wrong for a channel
-whose earliest path is weaker still. With taps 0.7 at delay 0 and 1.0 at delay 6 at M = 64, a
-window placed from the strong path takes 5 to 6 samples of the weak path's
-next symbol, which leaves about -13 dB of intersymbol interference. A path i samples earlier than
+Q_0 follows the reference path (Leading path). That is wrong for a channel
+whose earliest path is too weak to form a pair with the strongest (below half
+of it), and for a third path ahead of a pair. With taps 0.4 at delay 0 and 1.0
+at delay 6 at M = 64, a window placed from the strong path takes 5 to 6
+samples of the weak path's next symbol, which leaves about -19 dB of
+intersymbol interference. A path i samples earlier than
 the strongest sits i bins lower in the down-chirp spectrum, because a larger
 timing t lowers the peak ``f - t``. The peak record of every down-dechirped
 window therefore carries EARLY, a 31-bit map of the bins below the peak.
@@ -835,9 +895,10 @@ path past the threshold, so its map is not used. Once the header gives M, e is
 the largest i up to ``M/8 - M/64 - 1`` (6, 13 and 27 at M = 64, 128 and 256,
 the spread that the window placement serves) whose bit is set, or 0, and every
 OFDM window of the packet and the search grid after it move e samples earlier.
-In the example the bit of i = 6 is set (0.7 against 1/8 of 1.0), so e = 6. In
-the mirrored channel (1.0 at delay 0, 0.7 at delay 6) the weaker path lies
-above the peak, and e = 0. A path between samples is mapped to the nearer bin,
+In the example the bit of i = 6 is set (0.4 against 1/8 of 1.0), so e = 6. In
+the mirrored channel (1.0 at delay 0, 0.4 at delay 6) the weaker path lies
+above the peak, and e = 0. With 0.7 in place of 0.4 the earlier path forms a
+pair with the strong one and is the reference path itself, so e = 0 as well. A path between samples is mapped to the nearer bin,
 so e can be half a sample short of the earliest path, which the window
 placement's budget above does not count.
 
@@ -1322,9 +1383,9 @@ job waits for output room. Times in samples are samples of a 500 kHz channel
 windows are longer in time and the work per window is the same.
 
 A CSS job of ``L = 2^l`` points holds the FFT for at most
-``T_CSS(L) = 2L (l + 2) + 24 l + 105 + ceil(4L / 7)`` cycles from dispatch to
-the release of the buffer, including its read-out, the 28 bins that the peak
-unit reads again for the leading path and the ring-write stalls of its load. An OFDM job of M points holds it for at most
+``T_CSS(L) = 2L (l + 2) + 24 l + 135 + ceil(4L / 7)`` cycles from dispatch to
+the release of the buffer, including its read-out, the 58 bins that the peak
+unit reads again for the path tests and the ring-write stalls of its load. An OFDM job of M points holds it for at most
 ``T_OFDM(M) = 2M (m + 1) + 24 m + 64 + ceil(4M / 7) + 32 M``, because the
 hand-off to vrx_ofdm takes at most 32M cycles (an odd training job at M = 256
 asks the reciprocal for each of 192 subcarriers). A payload job in capture mode

@@ -89,7 +89,8 @@ holds and dispatches, and vrx_fft passes on to the consumer.
    * - AUX
      - 16
      - OFDM jobs: MOD [1:0], LAST [2], EQ_CAPTURE [3], TRAIN_INDEX [5:4] (0 to 3),
-       LLR_SHIFT [10:6]
+       LLR_SHIFT [10:6]. CSS jobs: PAIR [4:0] (0 undecided, 1 no pair, 2 to 28
+       the pair distance D)
    * - RESERVE
      - 8
      - LLR FIFO beats to reserve before dispatch
@@ -97,9 +98,9 @@ holds and dispatches, and vrx_fft passes on to the consumer.
 Peak record
 -----------
 
-vrx_peak sends one ``VRX_PK_W``-bit record (227 bits) per CSS job. BIN and the
+vrx_peak sends one ``VRX_PK_W``-bit record (233 bits) per CSS job. BIN and the
 three powers belong to the strongest bin k, while BIN + FRAC is the fractional
-peak of the leading path.
+peak of the reference path.
 
 .. list-table::
    :header-rows: 1
@@ -128,14 +129,20 @@ peak of the leading path.
    * - FRAC
      - 185:170
      - ``l u`` plus the fractional estimate on the leading bin ``q = k + l u``,
-       signed, 2^-10 bin, within ``[-29184, 29184]``
+       limited by the power centroid when l = 0 and PAIR is 0 or 1, signed,
+       2^-10 bin, within ``[-29184, 29184]``
    * - EARLY
      - 216:186
      - earliest-path map counted from the leading bin, zero for windows that are
        not down-dechirped
    * - GROUP
      - 226:217
-     - v of the largest five-bin sum of a header window, zero for other jobs
+     - v of the largest group sum Z_v (or S_v) of a header window, zero for other
+       jobs
+   * - OTHER
+     - 232:227
+     - signed offset of the window's other path from k, +i towards earlier
+       paths, zero when there is none and for search windows and rotations
 
 vrx_peak_early forms EARLY while the bins stream past, because the multiplier
 is busy with the squares. A bin is windowed with its two neighbours once the

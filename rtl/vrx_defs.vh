@@ -77,6 +77,8 @@
 `define VRX_JOB_RESERVE 147:140
 
 // Auxiliary field of OFDM jobs
+`define VRX_AUX_PAIR 4:0
+`define VRX_AUX_PAIR_W 5
 `define VRX_AUX_MOD 1:0
 `define VRX_AUX_LAST 2
 `define VRX_AUX_EQ_CAPTURE 3
@@ -93,7 +95,7 @@
 `define VRX_MOD_QAM16 2'd2
 
 // Peak record
-`define VRX_PK_W 227
+`define VRX_PK_W 233
 `define VRX_PK_CH 2:0
 `define VRX_PK_GEN 3
 `define VRX_PK_TYPE 6:4
@@ -112,6 +114,8 @@
 `define VRX_PK_EARLY_W 31
 `define VRX_PK_GROUP 226:217
 `define VRX_PK_GROUP_W 10
+`define VRX_PK_OTHER 232:227
+`define VRX_PK_OTHER_W 6
 
 // Shared reciprocal
 `define VRX_RECIP_IN_W 31
