@@ -335,9 +335,11 @@ Channel registers, at ``0x400 + 0x80 c``:
      - RW
      - 0x00200010
      - [11:0] S1, [27:16] S2, in bins modulo N, each more than six bins
-       from 0 (specification, Sync word). A shift closer to 0 is taken as
-       written, and because the preamble test comes first, a sync-word window
-       whose leading bin lies within three bins of r counts as preamble.
+       from 0 and from the other (specification, Sync word). A shift closer to 0
+       is taken as written, and because the preamble test comes first, a
+       sync-word window whose leading bin lies within three bins of r counts as
+       preamble. Shifts within six bins of each other are taken as written too,
+       and a preamble window can then pass as the second sync-word chirp.
    * - 0x08
      - CH_THRESHOLD
      - RW

@@ -469,15 +469,16 @@ other path has merged into the peak would choose between two leakage levels.
 The fractional estimate uses ``a = X[q-1]``, ``b = X[q]`` and ``c = X[q+1]``,
 and the record's FRAC is ``l u`` plus that estimate. ``BIN + FRAC`` is thus the
 fractional peak of the reference path, and FRAC lies in ``[-28.5, 28.5]`` bins
-(16 bits, 2^-10 bin). BIN stays the strongest bin.
+(16 bits, 2^-10 bin), or in ``[-3.125, 3.125]`` when l = 0 and the centroid
+limit (Fractional estimate) has moved the estimate. BIN stays the strongest bin.
 
 For example, with taps 0.71 at delay 0 and 1.0 at 4.3 samples the first aligned
-window peaks on the later path at bin 0 and finds OTHER = +4 (the earlier path
-sits 4.3 bins above), so l = 4 there and PAIR becomes 4. A header window later
-in the packet may peak on either path: when its strongest bin is the later
-one, the earlier lies 3 to 5 bins above it and l is 4 or 5, and when it is the
-earlier one, only the bins below hold a path, so l = 0. Either way q is the
-earlier path. With taps 1.0 and 0.78 at 5.5 samples, a sync-word window whose
+window peaks on the later path at bin 0 and finds OTHER = +4 or +5, depending
+on where the two paths fall between bins, so l is the same there and PAIR
+becomes 4 or 5. A header window later in the packet may peak on either path:
+when its strongest bin is the later one, the earlier lies 4 or 5 bins above it
+and l takes that value, and when it is the earlier one, only the bins below
+hold a path, so l = 0. Either way q is the earlier path. With taps 1.0 and 0.78 at 5.5 samples, a sync-word window whose
 wrap splits the first path into two lobes of 0.72 of the echo still has l = 5
 from the echo, where a fixed threshold on the split lobes would fail.
 
@@ -576,11 +577,11 @@ has two bins that may pass.
 vrx_sync keeps PAIR for each channel and writes it into every CSS job of the
 channel. A detection and a capture set it to 0. The first window accepted as
 preamble by its Q while PAIR is 0 sets it to ``max(|OTHER|, 1)``, and so does
-the second window of a "both" outcome (below). PAIR then stays for the rest of
-the packet, so every later window tests for the same pair. In a noise-free
+the second window of a "both" outcome (below), or a first window held as the
+first sync-word window (below). PAIR then stays for the rest of the packet, so
+every later window tests for the same pair. In a noise-free
 packet the aligned preamble windows all see the same chirp, so the decision
-does not depend on which of them makes it. Only the fine down window refines
-it (Offset solution).
+does not depend on which of them makes it.
 
 The first aligned window after a detection or a capture is preamble when its
 Q lies from three bins below r to 31 above it. The search windows keep
@@ -606,12 +607,15 @@ the packet is lost.
 
 The fractional peak of the last window accepted as preamble by its Q, as a
 signed offset from 0 modulo N, replaces U' for the offset solution. When no
-such window was seen, U' stays ``U - R``. A window accepted by its BIN alone
+such window was seen, U' stays ``U - R``, moved by ``Q_kept - BIN_kept``
+(signed modulo N) of a first window held as the first sync-word window, because
+U followed the strongest path of the search windows and the pair decided in
+that window puts the reference path that many bins away. A window accepted by its BIN alone
 changes neither r nor U'. Aligned windows do not use the PAR flag. Anything
 else counts a sync failure and returns the channel to SEARCH with a fresh grid
 that starts at the next window start on the aligned grid. s1 and s2 must lie
-more than six bins from 0 modulo N, so that the preamble test and the
-sync-word test never accept the same bin.
+more than six bins from 0 and from each other modulo N, so that the preamble
+test and the sync-word tests never accept the same bin.
 
 Offset solution
 ~~~~~~~~~~~~~~~
@@ -676,12 +680,7 @@ the stronger E window, which then starts within about a sample of a
 down-chirp. Its start lies ``t' - T_c + c`` samples after that chirp's
 boundary, with ``c = 0`` for DF, ``T_c - N/4`` for E1 and ``T_c + N/4`` for E2, so
 ``F_D = f - (t' - T_c) - c``. It is taken as the value nearest
-``f_c - (t_c - T_c) - c`` modulo N. When PAIR is 2 or more and the fine down
-window's OTHER is not 0 and ``|OTHER|`` lies within one of PAIR, PAIR becomes
-``|OTHER|`` for the header windows. The aligned windows that decided PAIR hold a
-chirp boundary and can place the other path a bin off, while the fine down
-window starts within about a sample of one, and the header sums need the
-distance to the bin (Header).
+``f_c - (t_c - T_c) - c`` modulo N.
 
 Header windows start at ``H_h = A_{j+2+h} - T_c`` and remove ``g = U' - T_c``
 (Header), so header symbol h_p gives ``F_U = (f + t' - T_c) - g``, taken as the
@@ -738,14 +737,16 @@ sum over the five bins around the other path,
 ``S'_v = P[4v-D-2] + P[4v-D-1] + P[4v-D] + P[4v-D+1] + P[4v-D+2]``,
 
 because the other path of a pair is the later one, D bins below the reference
-path in an up window. GROUP is the v of the largest ``Z_v = S_v + S'_v``, or
-of the largest S_v when PAIR is 0 or 1, the lowest v on a tie, with the sums
-formed exactly. The symbol value is GROUP. Neighbouring groups share one bin,
+path in an up window. Z_v is the sum of P over the bins of both spans, each bin
+once, so ``Z_v = S_v + S'_v`` for D of 5 or more and the sum over ``4v - D - 2``
+to ``4v + 2`` for D up to 4, where the spans overlap. GROUP is the v of the
+largest Z_v, or of the largest S_v when PAIR is 0 or 1, the lowest v on a tie,
+with the sums formed exactly. The symbol value is GROUP. Neighbouring groups share one bin,
 so a clean peak is decided right up to 1.5 bins either side of 4v, which
 covers an error of U' and the drift of the sample clock, and the group holds
 both lobes of a split path. For the right v both paths add, while a wrong v
 collects at most one of them, so the earlier path wins even when it is the
-weaker one. For example, with taps 0.71 and 1.0 at 4.3 samples and PAIR 4,
+weaker one. For example, with taps 0.71 and 1.0 at 4.3 samples and PAIR 5,
 the stronger path of a symbol of value v sits near ``4v - 4.3``, the middle of
 group v - 1, but Z_v holds both paths and ``Z_(v-1)`` only the stronger one.
 T_c is floored at SF 7 to 10 and rounded at SF 11 and 12, which keeps the
