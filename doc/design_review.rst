@@ -1142,3 +1142,123 @@ and from the model.
      - open: the model refuses the case at the threshold, and it is listed
        as a known issue
      - ``test-model`` (known issue)
+
+Review of the path pair
+-----------------------
+
+The path pair, the centroid limit of the fraction, the header sums over both
+paths and the first-window rules were read against the requirements by a
+reviewer who had no part in them, with packets worked through a
+double-precision rendering of the rules. The review read the specification and
+the unit document, not the RTL. The first five rows are the packets that the
+previous rules lost or misread and that the change was made for.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SF 7, M 64, taps 1.0 and 0.78 at 5.5 samples: the wrap of the second
+       sync-word chirp splits the first path into two lobes of 0.72 of the
+       echo, the per-window leading test found nothing, and BIN and Q fell on
+       the echo six bins from s2
+     - high
+     - the packet decides a path pair once, and every later window finds the
+       reference path by the side that holds the other path
+     - ``pair_split_sync_word_sf7`` (``test-top``), ``test-model``
+   * - SF 7, M 128, taps 1.0 and 0.75 at 12.6 samples, grid on the echo: the
+       first sync-word window peaked on the echo at s1 = 16 within the preamble
+       slack of r = 13
+     - high
+     - as above, Q lies on the first path at ``s1 + r``
+     - ``pair_echo_near_s1_sf7``, ``echo_near_s1_sf7`` (``test-top``),
+       ``test-model``
+   * - SF 7, M 256, taps 1.0 and 0.73 at 0.87 samples nearly opposite in
+       phase: one smeared peak, every header symbol of value 0 one group high
+     - high
+     - the fraction of an unpaired window stays within 1/8 bin of the power
+       centroid, and the group-above rule is gone
+     - ``pair_close_echo_header_sf7``, ``echo_close_header_sf7``
+       (``test-top``), ``test-model``
+   * - SF 7, M 64, taps 0.71 and 1.0 at 4.3 samples: U' followed the earlier
+       path while the header groups took the stronger one, one group low
+     - high
+     - header sums over the bins of both paths of the pair
+     - ``pair_weak_first_header_sf7`` (``test-top``), ``test-model``
+   * - SF 7, M 64, taps 0.59 and 0.81 at 5.2 samples: DF and header symbol
+       h_p led on different paths, F 2.56 bins off
+     - high
+     - both windows measure the reference path of the pair
+     - ``pair_weak_first_offset_sf7`` (``test-top``), ``test-model``
+   * - a late detection whose first aligned window is the first sync-word
+       chirp left PAIR at 0 for the whole packet, so the header sums ignored
+       the pair (SF 7, M 64, K 2, search from inside preamble chirp 6, taps
+       0.676 - 0.140j and 1.0 at 4.257 samples; 6 of 60 such packets lost or
+       misread in either order)
+     - high
+     - the provisional first window decides the pair too, and U' moves by its
+       ``Q - BIN``. The review's study left 3 of 60 in each order, which stay
+       as a known issue
+     - ``test-model`` (the late detection), ``test-sync``
+   * - two paths less than a sample apart show two lobes two bins apart in the
+       aligned windows, which pass as a pair at distance 2, and f comes out up
+       to a bin off (SF 7, taps -0.088 - 0.600j and 1.0 at 1.064 samples; 5 of
+       400 with the weaker path first, 0 of 400 the other way)
+     - high
+     - open: starting the pair at three bins cured these but lost near-equal
+       paths two samples apart. Listed as a known issue
+     - ``make sync-echo-study`` (counts)
+   * - S_v and S'_v overlap for D up to 4, so a bin counted twice took symbols
+       of a drifting SF 12 header one group low (SF 12, M 64, -20 ppm, taps
+       0.572 - 0.215j and 1.0 at 4.79 samples; 4 of 200), and the refinement
+       at the fine down window moved D from 5 to 4 in the same case
+     - high
+     - Z_v sums each bin of the two spans once, and the refinement is gone
+     - ``test-model``, ``test-peak`` (Z_v at D up to 4)
+   * - the unit document still described the one-sided reads, the 3/4 test
+       and one running group sum
+     - high
+     - rewritten with the RTL
+     - none (text)
+   * - the bound of 100 cycles from the last bin to the record no longer held
+       with 58 reads and the centroid division
+     - medium
+     - the bound and the release time are measured and stated again
+     - ``test-peak`` (cycle counts)
+   * - T_max and B_start were not recomputed for the 30 added reads
+       (117,452 and 1,879,232 cycles at MAX_SF 12)
+     - medium
+     - figures and ``chain_bound.py`` follow T_CSS
+     - ``make chain-bound``, the start-bound assertion in ``test-top``
+   * - the centroid limit also acts on an unpaired window whose OTHER is not 0
+       (taps 1.0 and 0.8 at 3.0 samples: FRAC -1.04 in the first aligned
+       window against -0.11 later)
+     - medium
+     - none: limiting only windows with OTHER = 0 raised the losses over
+       close paths from 1 to 16 of 360 in the double-precision study, and the
+       window that decides the pair is not the one that sets U'
+     - ``test-model``
+   * - figures of the noise behaviour were cited from a model that did not yet
+       have the new rules
+     - medium
+     - measured again with the new model (``make lead-study``)
+     - ``make lead-study``
+   * - three paths between 0.5 and 1.0 within the served spread: 23 of 300 at
+       M 64 and 31 of 300 at M 256 lost or misread (the previous rules 87 and
+       133)
+     - medium
+     - open: the pair covers two paths. Listed as a known issue
+     - none
+   * - the Header example gave PAIR 4 for a channel that decides 5, and the
+       FRAC range did not cover a limited estimate beyond 1/2
+     - low
+     - example and range corrected
+     - none (text)
+   * - shifts s1 and s2 within three bins of each other let a preamble
+       window held as provisional pass the new s2 test
+     - low
+     - s1 and s2 must lie more than six bins apart, as they must from 0
+     - none (register rule)
