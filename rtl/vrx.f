@@ -41,6 +41,9 @@ rtl/vrx_sched.v
 rtl/vrx_fft.v
 rtl/vrx_peak_frac.v
 rtl/vrx_peak_early.v
+rtl/vrx_peak_centroid.v
+rtl/vrx_peak_path.v
+rtl/vrx_peak_fives.v
 rtl/vrx_peak_group.v
 rtl/vrx_peak.v
 rtl/vrx_ofdm.v

@@ -1,12 +1,10 @@
-// Peak search over one CSS transform held in the FFT buffer. We read every bin
-// once and square it on our one multiplier for the peak bin k, its neighbours, the
-// total and the PAR test, while vrx_peak_early maps the earliest path of a
-// down-dechirped window and vrx_peak_group sums the five-bin groups of a header
-// window. Then we read X[k+2u] to X[k+29u] once more, one a cycle (u = -1 for a
-// down-dechirp, +1 otherwise), and release the buffer, and vrx_peak_early finds the
-// leading offset l from them. vrx_peak_frac takes the fraction on the leading bin
-// k + l u, and the record carries l u plus that fraction as FRAC and the map counted
-// from the leading bin. Search windows and rotations keep l = 0.
+// Peak search over one CSS transform held in the FFT buffer. We read every bin once and
+// square it on our one multiplier for the peak bin k, its neighbours, the total and the
+// PAR test, while vrx_peak_early maps the earliest path and vrx_peak_group forms the
+// group sums of a header window. Then we read X[k+2u] to X[k+30u] and X[k-2u] to
+// X[k-30u] once more, one a cycle (u = -1 for a down-dechirp, +1 otherwise), release the
+// buffer, and vrx_peak_path finds OTHER, the leading offset l and the power centroid from
+// their windowed magnitudes. vrx_peak_frac takes the fraction on the leading bin k + l u.
 `include "vrx_defs.vh"
 
 module vrx_peak #(
@@ -15,7 +13,7 @@ module vrx_peak #(
     input  wire                         clk,
     input  wire                         rst_n,
     input  wire                         res_valid,
-    // We take only the header fields of the descriptor
+    // We take only the header fields and PAIR of the descriptor
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [       `VRX_JOB_W-1:0] res_desc,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -45,8 +43,12 @@ module vrx_peak #(
   localparam EARLY_W = `VRX_PK_EARLY_W;
   localparam MANT_W = 17;
   localparam MULT_A_W = 18;
-  localparam MULT_B_W = 16;
-  localparam PRODUCT_W = MULT_A_W + MULT_B_W;
+  localparam MULT_B_W = 18;
+  localparam FRAC_MULT_B_W = 16;
+  localparam FRAC_PRODUCT_W = MULT_A_W + FRAC_MULT_B_W;
+  // The PAR product of a 17-bit mantissa and a 12-bit threshold
+  localparam PRODUCT_W = 34;
+  localparam FULL_PRODUCT_W = MULT_A_W + MULT_B_W;
   localparam WIDE_W = 64;
   localparam LOW_W = 22;
   localparam HIGH_W = TOTAL_W - LOW_W;
@@ -55,12 +57,23 @@ module vrx_peak #(
   localparam BIN_POINT = 10;
   localparam ESTIMATE_W = BIN_POINT + 1;
   localparam OFFSET_W = FRAC_W - BIN_POINT;
-  // The words captured are bins 0 to L - 1, then the 28 bins read once more, the last
-  // of them word L + 27
+  // The estimate limited to C -+ 1/8 with C up to 3 bins from k
+  localparam CENTROID_W = 13;
+  localparam LIMITED_W = CENTROID_W + 1;
+  localparam signed [LIMITED_W-1:0] CENTROID_SLACK = 14'sd128;
+  // The words captured are bins 0 to L - 1, then the 58 bins read once more, the last
+  // of them word L + 57. Read 30 turns to X[k-2u].
   localparam LEAD_W = 5;
-  localparam [BIN_W-1:0] LEAD_LAST = 27;
-  localparam [LEAD_W-1:0] LEAD_READS = 5'd28;
+  localparam READS_W = 6;
+  localparam [BIN_W-1:0] LEAD_LAST = 57;
+  localparam [READS_W-1:0] LEAD_READS = 6'd58;
+  // Reads left, counting the one issued, when X[k+30u] is read
+  localparam [READS_W-1:0] TURN_COUNT = 6'd30;
   localparam GROUP_W = `VRX_PK_GROUP_W;
+  localparam OTHER_W = `VRX_PK_OTHER_W;
+  localparam PAIR_W = `VRX_AUX_PAIR_W;
+  localparam LEVEL_W = 17;
+  localparam SUM3_W = POWER_W + 2;
 
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_READ = 4'd1;
@@ -96,8 +109,8 @@ module vrx_peak #(
   reg                          done_pulse_next;
   reg                          pk_valid_reg;
   reg                          pk_valid_next;
-  reg     [        LEAD_W-1:0] lead_count_reg;
-  reg     [        LEAD_W-1:0] lead_count_next;
+  reg     [       READS_W-1:0] lead_count_reg;
+  reg     [       READS_W-1:0] lead_count_next;
 
   // Valid pipeline of the power stream
   reg                          read_d1_reg;
@@ -122,6 +135,7 @@ module vrx_peak #(
   reg     [         THR_W-1:0] job_thr_reg;
   reg     [         BIN_W-1:0] job_last_reg;
   reg     [         BIN_W-1:0] job_release_reg;
+  reg     [        PAIR_W-1:0] job_pair_reg;
 
   // Power datapath
   reg     [              15:0] sample_i_reg;
@@ -180,6 +194,8 @@ module vrx_peak #(
   reg                          high_equal_reg;
   reg                          low_greater_reg;
   reg                          par_reg;
+  reg     [        SUM3_W-1:0] sum3_reg;
+  reg     [       TOTAL_W-1:0] rest_reg;
   reg     [     `VRX_PK_W-1:0] record_reg;
   reg     [     `VRX_PK_W-1:0] record_next;
 
@@ -193,9 +209,12 @@ module vrx_peak #(
   wire                         record_free;
   wire    [      MULT_A_W-1:0] mult_a;
   wire    [      MULT_B_W-1:0] mult_b;
-  wire    [     PRODUCT_W-1:0] mult_p;
+  // Every product fits 34 bits, so the top two are sign copies
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [FULL_PRODUCT_W-1:0] mult_p;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire    [      MULT_A_W-1:0] frac_mult_a;
-  wire    [      MULT_B_W-1:0] frac_mult_b;
+  wire    [ FRAC_MULT_B_W-1:0] frac_mult_b;
   wire                         frac_start;
   wire                         frac_done;
   wire    [    ESTIMATE_W-1:0] estimate;
@@ -207,12 +226,30 @@ module vrx_peak #(
   wire    [        LEAD_W-1:0] lead;
   wire                         lead_on;
   wire    [       GROUP_W-1:0] group;
+  wire                         reread_first;
+  wire                         level_valid;
+  wire    [       LEVEL_W-1:0] level;
+  wire                         capture;
+  wire                         path_issue;
+  wire    [       LEVEL_W-1:0] path_operand;
+  wire                         path_done;
+  wire    [       OTHER_W-1:0] other;
+  wire                         limit;
+  wire    [    CENTROID_W-1:0] centroid;
+  wire signed [ LIMITED_W-1:0] estimate_wide;
+  wire signed [ LIMITED_W-1:0] centroid_low;
+  wire signed [ LIMITED_W-1:0] centroid_high;
+  reg signed  [ LIMITED_W-1:0] limited;
   // Leading path: the reads, the bins around the leading bin, and l u
   wire                         lead_issue;
   wire    [            AW-1:0] lead_step;
   wire                         lead_load;
   wire    [      3*WORD_W-1:0] lead_words;
   wire    [      OFFSET_W-1:0] lead_offset;
+  // PAIR is the only part of AUX that a CSS job carries
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [              15:0] res_aux;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire    [          MANT_W:0] rounded;
   reg     [         THR_W-1:0] thr_select;
   reg     [               5:0] msb_index;
@@ -222,7 +259,7 @@ module vrx_peak #(
   assign total = {total_high_reg, total_low_reg};
   assign total_shifted = total >> (total_msb_reg - MANT_W);
   assign rd_issue = (state_reg == ST_READ) & ~read_phase_reg;
-  assign lead_issue = (lead_count_reg != {LEAD_W{1'b0}});
+  assign lead_issue = (lead_count_reg != {READS_W{1'b0}});
   assign rd_en = rd_issue | lead_issue;
   assign rd_addr = read_addr_reg[`VRX_FFT_AW-1:0];
   assign capture_last = lead_d2_reg & (capture_count_reg == job_release_reg);
@@ -231,12 +268,14 @@ module vrx_peak #(
   assign pk_valid = pk_valid_reg;
   assign pk_record = record_reg;
   assign frac_start = (state_reg == ST_LEAD) & lead_done;
+  assign reread_first = lead_d2_reg & (capture_count_reg == job_last_reg + 1'b1);
   assign early_start = (state_reg == ST_IDLE) & res_valid;
   assign early_down = (job_mode_reg == `VRX_MODE_DOWN);
   assign lead_step = early_down ? {AW{1'b1}} : {{(AW - 1) {1'b0}}, 1'b1};
   // Search windows keep l = 0, because a partial chirp or a chirp boundary near
   // the middle of their unaligned window can spread a single path past the test
   assign lead_on = (job_type_reg != `VRX_TYPE_SEARCH) & (job_mode_reg != `VRX_MODE_ROTATE);
+  assign res_aux = res_desc[`VRX_JOB_AUX];
   assign lead_load = (state_reg == ST_LEAD) & lead_done & (lead != {LEAD_W{1'b0}});
 
   // Threshold of the job's channel
@@ -265,10 +304,17 @@ module vrx_peak #(
     done_pulse_next = capture_last;
     lead_count_next = lead_count_reg;
 
-    // Bins read once more, one a cycle, then the buffer is released
+    // Bins read once more, one a cycle, then the buffer is released. After X[k+30u]
+    // the reads turn to X[k-2u].
     if (lead_issue) begin
       lead_count_next = lead_count_reg - 1'b1;
-      read_addr_next  = {1'b0, (read_addr_reg[AW-1:0] + lead_step) & job_last_reg[AW-1:0]};
+      if (lead_count_reg == TURN_COUNT)
+        read_addr_next = {
+          1'b0, (peak_bin_reg - {lead_step[AW-2:0], 1'b0}) & job_last_reg[AW-1:0]
+        };
+      else if (lead_count_reg > TURN_COUNT)
+        read_addr_next = {1'b0, (read_addr_reg[AW-1:0] + lead_step) & job_last_reg[AW-1:0]};
+      else read_addr_next = {1'b0, (read_addr_reg[AW-1:0] - lead_step) & job_last_reg[AW-1:0]};
     end
 
     case (state_reg)
@@ -311,8 +357,8 @@ module vrx_peak #(
       ST_COMPARE: state_next = ST_DECIDE;
       ST_DECIDE: state_next = ST_LEAD;
       ST_LEAD: if (lead_done) state_next = ST_FRAC;
-      ST_FRAC: if (frac_done) state_next = early_done ? ST_SEND : ST_EARLY;
-      ST_EARLY: if (early_done) state_next = ST_SEND;
+      ST_FRAC: if (frac_done) state_next = (early_done && path_done) ? ST_SEND : ST_EARLY;
+      ST_EARLY: if (early_done && path_done) state_next = ST_SEND;
       ST_SEND: begin
         if (record_free) begin
           state_next = ST_IDLE;
@@ -331,7 +377,7 @@ module vrx_peak #(
       wait_count_reg <= 2'd0;
       pk_valid_reg <= 1'b0;
       done_pulse_reg <= 1'b0;
-      lead_count_reg <= {LEAD_W{1'b0}};
+      lead_count_reg <= {READS_W{1'b0}};
     end else begin
       state_reg <= state_next;
       read_addr_reg <= read_addr_next;
@@ -355,6 +401,7 @@ module vrx_peak #(
       job_thr_reg <= thr_select;
       job_last_reg <= ({{(BIN_W - 1) {1'b0}}, 1'b1} << res_desc[`VRX_JOB_LOG2N]) - 1'b1;
       job_release_reg <= ({{(BIN_W - 1) {1'b0}}, 1'b1} << res_desc[`VRX_JOB_LOG2N]) + LEAD_LAST;
+      job_pair_reg <= res_aux[`VRX_AUX_PAIR];
     end
   end
 
@@ -415,14 +462,19 @@ module vrx_peak #(
     end
   end
 
-  // Squares, the PAR product and the fraction on the one multiplier
-  assign mult_a = (state_reg == ST_FRAC) ? frac_mult_a :
+  // Squares, the PAR product, the path squares and the fraction on the one multiplier.
+  // The PAR product is taken from its first cycle in ST_MULT, so the path squares of
+  // V_0 onwards may follow it at once.
+  assign mult_a = path_issue ? {{(MULT_A_W - LEVEL_W) {1'b0}}, path_operand} :
+      (state_reg == ST_FRAC) ? frac_mult_a :
       (state_reg == ST_MULT) ? {{(MULT_A_W - MANT_W) {1'b0}}, mant_reg} :
       square_q_reg ? {{(MULT_A_W - 16) {sample_q_reg[15]}}, sample_q_reg} :
       {{(MULT_A_W - 16) {sample_i_reg[15]}}, sample_i_reg};
-  assign mult_b = (state_reg == ST_FRAC) ? frac_mult_b :
+  assign mult_b = path_issue ? {{(MULT_B_W - LEVEL_W) {1'b0}}, path_operand} :
+      (state_reg == ST_FRAC) ? {{(MULT_B_W - FRAC_MULT_B_W) {frac_mult_b[FRAC_MULT_B_W-1]}}, frac_mult_b} :
       (state_reg == ST_MULT) ? {{(MULT_B_W - THR_W) {1'b0}}, job_thr_reg} :
-      square_q_reg ? sample_q_reg : sample_i_reg;
+      square_q_reg ? {{(MULT_B_W - 16) {sample_q_reg[15]}}, sample_q_reg} :
+      {{(MULT_B_W - 16) {sample_i_reg[15]}}, sample_i_reg};
 
   vrx_mult #(
       .A_W(MULT_A_W),
@@ -549,7 +601,7 @@ module vrx_peak #(
   // Fractional estimate
   vrx_peak_frac #(
       .MULT_A_W(MULT_A_W),
-      .MULT_B_W(MULT_B_W),
+      .MULT_B_W(FRAC_MULT_B_W),
       .FRAC_W  (ESTIMATE_W)
   ) u_frac (
       .clk        (clk),
@@ -561,7 +613,7 @@ module vrx_peak #(
       .right      (right_word_reg),
       .mult_a     (frac_mult_a),
       .mult_b     (frac_mult_b),
-      .mult_p     (mult_p),
+      .mult_p     (mult_p[FRAC_PRODUCT_W-1:0]),
       .recip_req  (recip_req),
       .recip_value(recip_value),
       .recip_ack  (recip_ack),
@@ -586,22 +638,49 @@ module vrx_peak #(
       .bin       (bin_b_reg),
       .peak_move (greater_reg),
       .peak_words({left_word_reg, peak_word_reg, right_word_reg}),
+      .reread_first(reread_first),
       .far_valid (far_valid_reg),
       .far_word  (far_word_reg),
       .done      (early_done),
       .early     (early),
-      .lead_on   (lead_on),
-      .lead_done (lead_done),
+      .level_valid(level_valid),
+      .level_out (level),
+      .lead_capture(capture),
       .lead      (lead),
       .lead_words(lead_words)
   );
 
-  // Five-bin groups. GROUP is final a few cycles after the last bin, long before the
-  // fraction that the record waits for.
+  // Path tests on the bins read once more
+  vrx_peak_path u_path (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (early_start),
+      .pair        (job_pair_reg),
+      .lead_on     (lead_on),
+      .down        (early_down),
+      .log2n       (job_log2n_reg),
+      .rest        (rest_reg),
+      .level_valid (level_valid),
+      .level       (level),
+      .mult_issue  (path_issue),
+      .mult_operand(path_operand),
+      .mult_p      (mult_p[2*LEVEL_W-1:0]),
+      .capture     (capture),
+      .lead_done   (lead_done),
+      .lead        (lead),
+      .other       (other),
+      .limit       (limit),
+      .centroid    (centroid),
+      .done        (path_done)
+  );
+
+  // Group sums. GROUP is final a few cycles after the last bin, long before the fraction
+  // that the record waits for.
   vrx_peak_group u_group (
       .clk        (clk),
       .rst_n      (rst_n),
       .start      (early_start),
+      .pair       (res_aux[`VRX_AUX_PAIR]),
       .power_valid(power_valid_reg),
       .power      (power_reg),
       .bin        (bin_a_reg),
@@ -617,6 +696,12 @@ module vrx_peak #(
       total_msb_reg <= msb_index;
       lhs_reg <= {{(WIDE_W - POWER_W) {1'b0}}, peak_power_reg} << ({1'b0, job_log2n_reg} + 5'd4);
     end
+
+    // T' = TOTAL - P_PEAK - P_LEFT - P_RIGHT for the significance test of OTHER
+    if (state_reg == ST_TRIM) begin
+      sum3_reg <= {2'b00, peak_power_reg} + {2'b00, left_power_reg} + {2'b00, right_power_reg};
+    end
+    if (state_reg == ST_ROUND) rest_reg <= total - {{(TOTAL_W - SUM3_W) {1'b0}}, sum3_reg};
 
     // Keep 17 bits and the rounding bit
     if (state_reg == ST_TRIM) begin
@@ -639,7 +724,7 @@ module vrx_peak #(
       end
     end
 
-    if (state_reg == ST_MULT) product_reg <= mult_p;
+    if (state_reg == ST_MULT && wait_count_reg == 2'd2) product_reg <= mult_p[PRODUCT_W-1:0];
 
     if (state_reg == ST_SHIFT) begin
       rhs_reg <= {{(WIDE_W - PRODUCT_W) {1'b0}}, product_reg} << scale_reg;
@@ -654,8 +739,18 @@ module vrx_peak #(
     if (state_reg == ST_DECIDE) par_reg <= high_greater_reg | (high_equal_reg & low_greater_reg);
   end
 
-  // Record. FRAC is l u plus the estimate on the leading bin.
+  // Record. FRAC is l u plus the estimate on the leading bin, which the centroid limits
+  // to within 1/8 bin when l = 0 without a pair.
   assign lead_offset = early_down ? -{1'b0, lead} : {1'b0, lead};
+  assign estimate_wide = {{(LIMITED_W - ESTIMATE_W) {estimate[ESTIMATE_W-1]}}, estimate};
+  assign centroid_low = {centroid[CENTROID_W-1], centroid} - CENTROID_SLACK;
+  assign centroid_high = {centroid[CENTROID_W-1], centroid} + CENTROID_SLACK;
+
+  always @* begin
+    limited = estimate_wide;
+    if (limit && limited < centroid_low) limited = centroid_low;
+    if (limit && limited > centroid_high) limited = centroid_high;
+  end
 
   always @* begin
     record_next = {`VRX_PK_W{1'b0}};
@@ -672,7 +767,8 @@ module vrx_peak #(
     record_next[`VRX_PK_P_RIGHT] = right_power_reg;
     record_next[`VRX_PK_TOTAL] = total;
     record_next[`VRX_PK_FRAC] = {lead_offset, {BIN_POINT{1'b0}}} +
-        {{OFFSET_W{estimate[ESTIMATE_W-1]}}, estimate[BIN_POINT-1:0]};
+        {{(FRAC_W - LIMITED_W) {limited[LIMITED_W-1]}}, limited};
+    record_next[`VRX_PK_OTHER] = other;
     if (early_down) record_next[`VRX_PK_EARLY] = early;
     if (job_type_reg == `VRX_TYPE_HEADER) record_next[`VRX_PK_GROUP] = group;
   end

@@ -1,11 +1,9 @@
-// Earliest-path map of a down-dechirped window and the leading-path test of every
-// window. Each bin of the stream is windowed with its two neighbours, and its
-// magnitude waits 32 bins in a shift register before it is tested against the
-// peak's and its two neighbours'; bins L - 1 and 0 are formed after the last bin,
-// and the history is then flushed. The bins X[k+2u] to X[k+29u] that the peak unit
-// reads once more pass the same window and magnitude functions one a cycle, and the
-// last V_i that passes 4 V_i > 3 V_0 sets l and keeps its three bins for the fraction.
-// The map leaves shifted down by l bits, so that it counts from the leading bin.
+// Earliest-path map of a down-dechirped window, and the windowed magnitudes of the
+// bins read once more. Each bin of the stream is windowed with its two neighbours, and
+// its magnitude waits 32 bins in a shift register before it is tested against the
+// peak's and its two neighbours'. Bins L - 1 and 0 are formed after the last bin, and
+// the history is then flushed. The re-read bins pass the same window and magnitude
+// functions one a cycle, and the map leaves shifted down by the leading offset l.
 `include "vrx_defs.vh"
 
 module vrx_peak_early #(
@@ -25,14 +23,19 @@ module vrx_peak_early #(
     input  wire                       peak_move,
     // X[k-1], X[k] and X[k+1] around the peak bin k
     input  wire [       TRIPLE_W-1:0] peak_words,
-    // The bins read once more, X[k+2u] first
+    // The bins read once more, X[k+2u] to X[k+30u], then X[k-2u] to X[k-30u]. The
+    // cycle before the first of them is given to V_0.
+    input  wire                       reread_first,
     input  wire                       far_valid,
     input  wire [`VRX_FFT_WORD_W-1:0] far_word,
     output wire                       done,
     output wire [`VRX_PK_EARLY_W-1:0] early,
-    input  wire                       lead_on,
-    output wire                       lead_done,
-    output wire [                4:0] lead,
+    // V_0, V_1+ to V_29+, V_1- to V_29-, one a cycle
+    output wire                       level_valid,
+    output wire [                16:0] level_out,
+    // Keeps the words of V_i+ one cycle after V_(i+1)+ has left
+    input  wire                       lead_capture,
+    input  wire [                4:0] lead,
     // X[q-u], X[q] and X[q+u] around the leading bin q = k + l u, from the top
     output wire [       TRIPLE_W-1:0] lead_words
 );
@@ -44,7 +47,6 @@ module vrx_peak_early #(
   localparam SUM_W = 17;
   localparam WINDOWED_W = 18;
   localparam LEVEL_W = 17;
-  localparam THREE_W = LEVEL_W + 2;
   // Both parts of Y, then A and B/2 of its magnitude
   localparam PAIR_W = 2 * WINDOWED_W;
   localparam SORTED_W = 2 * LEVEL_W - 1;
@@ -58,12 +60,12 @@ module vrx_peak_early #(
   localparam [BIN_W-1:0] FIRST_ENTRY = 1;
   localparam [BIN_W-1:0] FILLED_AFTER = DEPTH;
   localparam [DEPTH_LOG2-1:0] FLUSH_LAST = {DEPTH_LOG2{1'b1}};
-  localparam LEAD_W = 5;
-  // V_0 and V_2 to V_28 leave the level pipeline, then l is known
-  localparam [LEAD_W-1:0] LEAD_COUNT = 5'd28;
-  localparam [LEAD_W-1:0] LEAD_NONE = 5'd0;
-  // Words read once more, kept until their V_i has been tested
-  localparam LINE_DEPTH = 5;
+  // Arrivals 1 to 29 hold the u side, 30 to 58 the other side
+  localparam COUNT_W = 6;
+  localparam [COUNT_W-1:0] OTHER_SIDE = 6'd29;
+  // Words read once more, newest first. The words of V_i+ sit at entries 4 to 6 when
+  // the capture for i comes.
+  localparam LINE_DEPTH = 7;
   localparam LINE_W = LINE_DEPTH * `VRX_FFT_WORD_W;
 
   localparam [2:0] ST_DONE = 3'd0;
@@ -350,78 +352,87 @@ module vrx_peak_early #(
     map_reg <= map_next;
   end
 
-  // Leading path. V_0 of X[k-1], X[k], X[k+1] goes in with the first bin read once more,
-  // and V_i of X[k+(i-1)u], X[k+iu], X[k+(i+1)u] with the arrival of X[k+(i+1)u], so the
-  // levels leave as V_0, V_2, ..., V_28, one a cycle. X[k+u] is X[k-1] for a down-dechirp,
-  // and the order of the two neighbours does not change Y.
-  reg                 lead_started_reg;
-  wire [  WORD_W-1:0] lead_near;
-  wire [TRIPLE_W-1:0] lead_source;
+  // Re-read bins. Arrival 1 (X[k+2u]) windows X[k+u] between X[k] and itself, arrival 30
+  // (X[k-2u]) does the same with X[k-u], and every other arrival the two before it.
+  // The order of the two neighbours does not change Y.
+  reg  [   COUNT_W-1:0] arrival_count_reg;
+  reg  [    WORD_W-1:0] older_reg;
+  reg  [    WORD_W-1:0] newer_reg;
+  reg  [    LINE_W-1:0] line_reg;
+  reg  [  TRIPLE_W-1:0] reread_source;
+  wire [    WORD_W-1:0] centre_kept;
+  wire [    WORD_W-1:0] near_up;
+  wire [    WORD_W-1:0] near_other;
+  wire                  side_start;
 
-  // Words as read, newest at the bottom. X[k+u] enters together with X[k+2u].
-  reg  [  LINE_W-1:0] line_reg;
+  assign centre_kept = peak_words[2*WORD_W-1-:WORD_W];
+  assign near_up = down ? peak_words[TRIPLE_W-1-:WORD_W] : peak_words[WORD_W-1:0];
+  assign near_other = down ? peak_words[WORD_W-1:0] : peak_words[TRIPLE_W-1-:WORD_W];
+  assign side_start = (arrival_count_reg == {COUNT_W{1'b0}}) | (arrival_count_reg == OTHER_SIDE);
 
-  assign lead_near   = down ? peak_words[TRIPLE_W-1-:WORD_W] : peak_words[WORD_W-1:0];
-  assign lead_source = lead_started_reg ? {line_reg[2*WORD_W-1:0], far_word} : peak_words;
-
-  // Window, sort and level stages, as for the stream
-  reg  [WINDOWED_W-1:0] lead_i_reg;
-  reg  [WINDOWED_W-1:0] lead_q_reg;
-  reg  [  SORTED_W-1:0] lead_sorted_reg;
-  reg  [   LEVEL_W-1:0] lead_level_reg;
-
-  always @(posedge clk) begin
-    if (far_valid) {lead_q_reg, lead_i_reg} <= windowed(lead_source);
-    lead_sorted_reg <= sorted(part_magnitude(lead_i_reg), part_magnitude(lead_q_reg));
-    lead_level_reg <= level_of(lead_sorted_reg[SORTED_W-1:LEVEL_W-1], lead_sorted_reg[LEVEL_W-2:0]);
+  always @* begin
+    if (reread_first) reread_source = peak_words;
+    else if (arrival_count_reg == {COUNT_W{1'b0}}) reread_source = {centre_kept, near_up, far_word};
+    else if (arrival_count_reg == OTHER_SIDE) reread_source = {centre_kept, near_other, far_word};
+    else reread_source = {older_reg, newer_reg, far_word};
   end
 
-  // The levels are counted out, and the offset is known once all of them have left
-  reg [       2:0] lead_stage_reg;
-  reg [LEAD_W-1:0] lead_out_count_reg;
-
   always @(posedge clk) begin
-    if (!rst_n || (state_reg == ST_DONE && start)) begin
-      lead_stage_reg <= 3'd0;
-      lead_started_reg <= 1'b0;
-      lead_out_count_reg <= {LEAD_W{1'b0}};
-    end else begin
-      lead_stage_reg <= {lead_stage_reg[1:0], far_valid};
-      if (far_valid) lead_started_reg <= 1'b1;
-      if (lead_stage_reg[2]) lead_out_count_reg <= lead_out_count_reg + 1'b1;
+    if (!rst_n || (state_reg == ST_DONE && start)) arrival_count_reg <= {COUNT_W{1'b0}};
+    else if (far_valid) arrival_count_reg <= arrival_count_reg + 1'b1;
+    if (far_valid) begin
+      older_reg <= side_start ? reread_source[2*WORD_W-1-:WORD_W] : newer_reg;
+      newer_reg <= far_word;
     end
   end
 
-  // The line moves with the level pipeline, so the three words of the V_i that leaves sit
-  // at entries 2 to 4. It also moves for the three cycles after the last read.
+  // The line takes X[k+u] ahead of the first arrival, so that V_2+ finds its three words
   always @(posedge clk) begin
-    if (far_valid && !lead_started_reg)
-      line_reg <= {line_reg[LINE_W-2*WORD_W-1:0], lead_near, far_word};
-    else if (far_valid || lead_stage_reg != 3'd0)
-      line_reg <= {line_reg[LINE_W-WORD_W-1:0], far_word};
+    if (far_valid && arrival_count_reg == {COUNT_W{1'b0}})
+      line_reg <= {line_reg[LINE_W-2*WORD_W-1:0], near_up, far_word};
+    else if (far_valid) line_reg <= {line_reg[LINE_W-WORD_W-1:0], far_word};
   end
 
-  // l is the last i whose 4 V_i passes 3 V_0, and its words replace those of a nearer one
-  reg [ THREE_W-1:0] peak_three_reg;
-  reg [  LEAD_W-1:0] lead_reg;
+  // Window, sort and level stages, as for the stream
+  reg                  reread_windowed_valid_reg;
+  reg                  reread_sorted_valid_reg;
+  reg                  reread_level_valid_reg;
+  reg [WINDOWED_W-1:0] reread_i_reg;
+  reg [WINDOWED_W-1:0] reread_q_reg;
+  reg [  SORTED_W-1:0] reread_sorted_reg;
+  reg [   LEVEL_W-1:0] reread_level_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reread_windowed_valid_reg <= 1'b0;
+      reread_sorted_valid_reg <= 1'b0;
+      reread_level_valid_reg <= 1'b0;
+    end else begin
+      reread_windowed_valid_reg <= reread_first | far_valid;
+      reread_sorted_valid_reg <= reread_windowed_valid_reg;
+      reread_level_valid_reg <= reread_sorted_valid_reg;
+    end
+    if (reread_first || far_valid) {reread_q_reg, reread_i_reg} <= windowed(reread_source);
+    if (reread_windowed_valid_reg)
+      reread_sorted_reg <= sorted(part_magnitude(reread_i_reg), part_magnitude(reread_q_reg));
+    if (reread_sorted_valid_reg)
+      reread_level_reg <= level_of(
+          reread_sorted_reg[SORTED_W-1:LEVEL_W-1], reread_sorted_reg[LEVEL_W-2:0]
+      );
+  end
+
+  assign level_valid = reread_level_valid_reg;
+  assign level_out = reread_level_reg;
+
+  // Words around the leading bin
   reg [TRIPLE_W-1:0] lead_words_reg;
 
   always @(posedge clk) begin
-    if (lead_stage_reg[2]) begin
-      if (lead_out_count_reg == {LEAD_W{1'b0}}) begin
-        peak_three_reg <= {1'b0, lead_level_reg, 1'b0} + {2'b00, lead_level_reg};
-        lead_reg <= LEAD_NONE;
-      end else if (lead_on && {lead_level_reg, 2'b00} > peak_three_reg) begin
-        lead_reg <= lead_out_count_reg + 1'b1;
-        lead_words_reg <= line_reg[5*WORD_W-1:2*WORD_W];
-      end
-    end
+    if (lead_capture) lead_words_reg <= line_reg[LINE_W-1-:TRIPLE_W];
   end
 
   // The map leaves shifted down by l bits, so that it counts from the leading bin
-  assign early = map_reg >> lead_reg;
-  assign lead_done = (lead_out_count_reg == LEAD_COUNT);
-  assign lead = lead_reg;
+  assign early = map_reg >> lead;
   assign lead_words = lead_words_reg;
 
 endmodule

@@ -1,15 +1,15 @@
-// Five-bin groups of a header window. We add the powers as they stream past, and
-// group v closes at bin 4v + 2, which also opens group v + 1. Group 0 wraps, so its
-// first three powers wait in a register and close it after bin L - 1. The strongest
-// group w is the v of the largest sum, the lowest v on a tie, and GROUP is w + 1 when
-// 4 S_(w+1) > 3 S_w, else w. The 34-bit sums and compares are cut into halves over
-// two cycles, which the stream allows because a power arrives only every other cycle.
+// Group sums of a header window. S_v, the five-bin sum centred at 4v, and with a pair
+// distance D the sum S'_v centred at 4v - D come from two running sums over the stream,
+// the second one a cycle behind, so at most one of them closes in any cycle. A sum whose
+// partner has not closed yet waits in a slot, and each pair Z_v = S_v + S'_v (or S_v
+// alone without a pair) is compared with the best so far. The lowest v wins a tie.
 `include "vrx_defs.vh"
 
 module vrx_peak_group (
     input  wire                       clk,
     input  wire                       rst_n,
     input  wire                       start,
+    input  wire [`VRX_AUX_PAIR_W-1:0] pair,
     input  wire                       power_valid,
     input  wire [   `VRX_POWER_W-1:0] power,
     input  wire [      `VRX_FFT_AW:0] bin,
@@ -20,201 +20,180 @@ module vrx_peak_group (
   localparam AW = `VRX_FFT_AW;
   localparam POWER_W = `VRX_POWER_W;
   localparam GROUP_W = `VRX_PK_GROUP_W;
-  // Five powers of at most 2^31 each
+  localparam PAIR_W = `VRX_AUX_PAIR_W;
   localparam SUM_W = 34;
-  localparam HALF_W = SUM_W / 2;
-  localparam [1:0] CLOSING = 2'd2;
-  localparam [AW:0] HEAD_LAST = 2;
+  localparam Z_W = SUM_W + 1;
+  localparam SLOTS = 8;
+  localparam SLOT_W = 3;
+  localparam [1:0] GROUP_PHASE = 2'd2;
+  localparam [PAIR_W-1:0] PAIR_FIRST = 5'd2;
+  localparam [PAIR_W-1:0] PAIR_LAST = 5'd28;
 
-  // Stage A: low halves
-  reg                tail_wait_reg;
-  reg                tail_reg;
-  reg  [ HALF_W-1:0] running_low_reg;
-  reg                carry_reg;
-  reg  [ HALF_W-1:0] operand_high_reg;
-  reg                high_valid_reg;
-  reg                high_close_reg;
-  reg                high_head_reg;
-  reg  [GROUP_W-1:0] high_index_reg;
+  reg                  paired_reg;
+  reg  [          1:0] other_phase_reg;
+  reg  [       AW-1:0] other_offset_reg;
 
-  // Stage B: high halves
-  reg  [ HALF_W-1:0] running_high_reg;
-  reg  [ HALF_W-1:0] head_low_reg;
-  reg  [ HALF_W-1:0] head_high_reg;
-  reg  [ HALF_W-1:0] sum_low_reg;
-  reg  [ HALF_W-1:0] sum_high_reg;
-  reg                sum_valid_reg;
-  reg  [GROUP_W-1:0] sum_index_reg;
+  // The stream one cycle later for the sums around the other path
+  reg                  delayed_valid_reg;
+  reg  [  POWER_W-1:0] delayed_power_reg;
+  reg  [         AW:0] delayed_bin_reg;
 
-  // Stages C and D: compare, then keep the larger
-  reg                compare_valid_reg;
-  reg  [GROUP_W-1:0] compare_index_reg;
-  reg                high_greater_reg;
-  reg                high_equal_reg;
-  reg                low_greater_reg;
-  reg                low_equal_reg;
-  reg  [ HALF_W-1:0] best_low_reg;
-  reg  [ HALF_W-1:0] best_high_reg;
-  reg  [GROUP_W-1:0] group_reg;
+  // Sums waiting for their partners, S_v by v and S'_v by v mod 8
+  reg  [SLOTS*SUM_W-1:0] group_slot_reg;
+  reg  [SLOTS*SUM_W-1:0] other_slot_reg;
+  reg  [      SLOTS-1:0] other_held_reg;
 
-  // The sum of the group above the strongest, and of group 1 for a strongest group 0
-  reg                next_pending_reg;
-  reg  [ HALF_W-1:0] next_low_reg;
-  reg  [ HALF_W-1:0] next_high_reg;
-  reg  [ HALF_W-1:0] one_low_reg;
-  reg  [ HALF_W-1:0] one_high_reg;
+  // Pair, Z and the best so far
+  reg                  pair_valid_reg;
+  reg  [    SUM_W-1:0] pair_a_reg;
+  reg  [    SUM_W-1:0] pair_b_reg;
+  reg  [  GROUP_W-1:0] pair_index_reg;
+  reg                  z_valid_reg;
+  reg  [      Z_W-1:0] z_reg;
+  reg  [  GROUP_W-1:0] z_index_reg;
+  reg                  best_valid_reg;
+  reg  [      Z_W-1:0] best_reg;
+  reg  [  GROUP_W-1:0] group_reg;
 
-  // Stages E and F: 3 S_w against 4 S_(w+1) once group 0 has been compared
-  reg                last_compare_reg;
-  reg                above_valid_reg;
-  reg  [  SUM_W+1:0] best_three_reg;
-  reg  [  SUM_W+1:0] next_four_reg;
-  reg  [GROUP_W-1:0] group_final_reg;
+  wire                 group_valid;
+  wire [    SUM_W-1:0] group_sum;
+  // The v of a sum is its bin over four, and the tail is group 0
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                 group_tail;
+  wire [       AW-1:0] group_bin;
+  wire [       AW-1:0] other_position;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                 other_valid;
+  wire [    SUM_W-1:0] other_sum;
+  wire [       AW-1:0] other_bin;
+  wire                 other_tail;
+  wire [  GROUP_W-1:0] group_index;
+  wire [  GROUP_W-1:0] other_index;
+  wire [   SLOT_W-1:0] group_slot;
+  wire [   SLOT_W-1:0] other_slot;
+  wire                 other_late;
+  wire                 wins;
+  wire [  GROUP_W-1:0] index_mask;
 
-  wire               stage_a;
-  wire               closing;
-  wire               head;
-  wire [ HALF_W-1:0] operand_low;
-  wire [ HALF_W-1:0] operand_high;
-  wire [   HALF_W:0] low_sum;
-  wire [ HALF_W-1:0] high_sum;
-  wire               wins;
-
-  // The tail closes group 0 with the three powers kept from bins 0 to 2
-  assign stage_a = power_valid | tail_reg;
-  assign head = ~tail_reg & (bin == HEAD_LAST);
-  assign closing = tail_reg | (bin[1:0] == CLOSING);
-  assign operand_low = tail_reg ? head_low_reg : power[HALF_W-1:0];
-  assign operand_high = tail_reg ? head_high_reg :
-      {{(SUM_W - POWER_W) {1'b0}}, power[POWER_W-1:HALF_W]};
-  assign low_sum = {1'b0, running_low_reg} + {1'b0, operand_low};
-  assign high_sum = running_high_reg + operand_high_reg + {{(HALF_W - 1) {1'b0}}, carry_reg};
-
-  // The tail follows the high half of bin L - 1
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tail_wait_reg <= 1'b0;
-      tail_reg <= 1'b0;
-      high_valid_reg <= 1'b0;
-      sum_valid_reg <= 1'b0;
-      compare_valid_reg <= 1'b0;
-    end else begin
-      tail_wait_reg <= power_valid & (bin == last);
-      tail_reg <= tail_wait_reg;
-      high_valid_reg <= stage_a;
-      sum_valid_reg <= high_valid_reg & high_close_reg;
-      compare_valid_reg <= sum_valid_reg;
-    end
-  end
-
-  // Stage A. A closing bin starts the next group with its own power.
-  always @(posedge clk) begin
-    if (start) begin
-      running_low_reg <= {HALF_W{1'b0}};
-    end else if (stage_a) begin
-      running_low_reg <= closing ? operand_low : low_sum[HALF_W-1:0];
-    end
-    if (stage_a) begin
-      carry_reg <= low_sum[HALF_W];
-      operand_high_reg <= operand_high;
-      high_close_reg <= closing & ~head;
-      high_head_reg <= head;
-      high_index_reg <= tail_reg ? {GROUP_W{1'b0}} : bin[AW-1:2];
-      if (head) head_low_reg <= low_sum[HALF_W-1:0];
-      else if (closing) sum_low_reg <= low_sum[HALF_W-1:0];
-    end
-  end
-
-  // Stage B
-  always @(posedge clk) begin
-    if (start) begin
-      running_high_reg <= {HALF_W{1'b0}};
-    end else if (high_valid_reg) begin
-      running_high_reg <= (high_close_reg | high_head_reg) ? operand_high_reg : high_sum;
-    end
-    if (high_valid_reg && high_head_reg) head_high_reg <= high_sum;
-    if (high_valid_reg && high_close_reg) begin
-      sum_high_reg  <= high_sum;
-      sum_index_reg <= high_index_reg;
-    end
-  end
-
-  // Stage C
-  always @(posedge clk) begin
-    if (sum_valid_reg) begin
-      compare_index_reg <= sum_index_reg;
-      high_greater_reg <= sum_high_reg > best_high_reg;
-      high_equal_reg <= sum_high_reg == best_high_reg;
-      low_greater_reg <= sum_low_reg > best_low_reg;
-      low_equal_reg <= sum_low_reg == best_low_reg;
-    end
-  end
-
-  // Stage D. Groups 1 to L/4 - 1 arrive in order and group 0 last, so group 0 alone wins
-  // a tie. The sums are still held here, because the next group closes four cycles or
-  // more after this one.
-  assign wins = high_greater_reg |
-      high_equal_reg & (low_greater_reg | low_equal_reg & (compare_index_reg == {GROUP_W{1'b0}}));
+  assign index_mask = last[AW-1:2];
 
   always @(posedge clk) begin
     if (start) begin
-      best_low_reg <= {HALF_W{1'b0}};
-      best_high_reg <= {HALF_W{1'b0}};
-      group_reg <= {GROUP_W{1'b0}};
-    end else if (compare_valid_reg && wins) begin
-      best_low_reg <= sum_low_reg;
-      best_high_reg <= sum_high_reg;
-      group_reg <= compare_index_reg;
+      paired_reg <= (pair >= PAIR_FIRST) && (pair <= PAIR_LAST);
+      other_phase_reg <= GROUP_PHASE - pair[1:0];
+      other_offset_reg <= {{(AW - PAIR_W) {1'b0}}, pair} - {{(AW - 2) {1'b0}}, GROUP_PHASE};
     end
   end
 
-  // The group that closes after a new strongest one is the group above it, except
-  // after group 0, which closes last and takes group 1 from its own register
   always @(posedge clk) begin
-    if (start) begin
-      next_pending_reg <= 1'b0;
-      next_low_reg <= {HALF_W{1'b0}};
-      next_high_reg <= {HALF_W{1'b0}};
-    end else if (compare_valid_reg && wins) begin
-      next_pending_reg <= (compare_index_reg != {GROUP_W{1'b0}});
-      if (compare_index_reg == {GROUP_W{1'b0}}) begin
-        next_low_reg  <= one_low_reg;
-        next_high_reg <= one_high_reg;
-      end
-    end else if (compare_valid_reg && next_pending_reg) begin
-      next_pending_reg <= 1'b0;
-      next_low_reg <= sum_low_reg;
-      next_high_reg <= sum_high_reg;
-    end
-    if (compare_valid_reg && compare_index_reg == {{(GROUP_W - 1) {1'b0}}, 1'b1}) begin
-      one_low_reg  <= sum_low_reg;
-      one_high_reg <= sum_high_reg;
-    end
+    if (!rst_n) delayed_valid_reg <= 1'b0;
+    else delayed_valid_reg <= power_valid & paired_reg;
+    delayed_power_reg <= power;
+    delayed_bin_reg   <= bin;
   end
 
-  // Stages E and F
+  vrx_peak_fives u_group_sums (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (start),
+      .phase      (GROUP_PHASE),
+      .power_valid(power_valid),
+      .power      (power),
+      .bin        (bin),
+      .last       (last),
+      .sum_valid  (group_valid),
+      .sum        (group_sum),
+      .sum_bin    (group_bin),
+      .sum_tail   (group_tail)
+  );
+
+  vrx_peak_fives u_other_sums (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (start),
+      .phase      (other_phase_reg),
+      .power_valid(delayed_valid_reg),
+      .power      (delayed_power_reg),
+      .bin        (delayed_bin_reg),
+      .last       (last),
+      .sum_valid  (other_valid),
+      .sum        (other_sum),
+      .sum_bin    (other_bin),
+      .sum_tail   (other_tail)
+  );
+
+  // S'_v closes at bin 4v - D + 2 modulo L
+  assign group_index = group_bin[AW-1:2] & index_mask;
+  assign other_position = other_bin + other_offset_reg;
+  assign other_index = other_position[AW-1:2] & index_mask;
+  assign group_slot = group_index[SLOT_W-1:0];
+  assign other_slot = other_index[SLOT_W-1:0];
+
+  // S'_v finds S_v waiting when S_v closed first: at the tail, or with 4v + 2 at or below
+  // its own closing bin. The slots of S_v are only taken for v up to 7, and a later S'_v
+  // with the same v mod 8 must not read them.
+  assign other_late = other_tail | ((other_index != {GROUP_W{1'b0}}) &
+      ({other_index, 2'b10} <= other_bin));
+
   always @(posedge clk) begin
     if (!rst_n || start) begin
-      last_compare_reg <= 1'b0;
-      above_valid_reg  <= 1'b0;
+      other_held_reg <= {SLOTS{1'b0}};
+      pair_valid_reg <= 1'b0;
     end else begin
-      last_compare_reg <= compare_valid_reg & (compare_index_reg == {GROUP_W{1'b0}});
-      above_valid_reg  <= last_compare_reg;
-    end
-    if (last_compare_reg) begin
-      best_three_reg <= {1'b0, best_high_reg, best_low_reg, 1'b0} +
-          {2'b00, best_high_reg, best_low_reg};
-      next_four_reg <= {next_high_reg, next_low_reg, 2'b00};
+      pair_valid_reg <= 1'b0;
+      if (group_valid && !paired_reg) begin
+        pair_valid_reg <= 1'b1;
+      end else if (group_valid && other_held_reg[group_slot]) begin
+        pair_valid_reg <= 1'b1;
+        other_held_reg[group_slot] <= 1'b0;
+      end
+      if (other_valid && other_late) begin
+        pair_valid_reg <= 1'b1;
+      end else if (other_valid) begin
+        other_held_reg[other_slot] <= 1'b1;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (start) group_final_reg <= {GROUP_W{1'b0}};
-    else if (above_valid_reg)
-      group_final_reg <= (next_four_reg > best_three_reg) ?
-          (group_reg + 1'b1) & last[AW-1:2] : group_reg;
+    if (group_valid) begin
+      pair_a_reg <= group_sum;
+      pair_b_reg <= paired_reg ? other_slot_reg[group_slot*SUM_W+:SUM_W] : {SUM_W{1'b0}};
+      pair_index_reg <= group_index;
+      group_slot_reg[group_slot*SUM_W+:SUM_W] <= group_sum;
+    end
+    if (other_valid) begin
+      pair_a_reg <= other_sum;
+      pair_b_reg <= group_slot_reg[other_slot*SUM_W+:SUM_W];
+      pair_index_reg <= other_index;
+      other_slot_reg[other_slot*SUM_W+:SUM_W] <= other_sum;
+    end
   end
 
-  assign group = group_final_reg;
+  // Z, then the compare. A larger Z wins, and an equal one with a lower v.
+  always @(posedge clk) begin
+    if (!rst_n || start) z_valid_reg <= 1'b0;
+    else z_valid_reg <= pair_valid_reg;
+    if (pair_valid_reg) begin
+      z_reg <= {1'b0, pair_a_reg} + {1'b0, pair_b_reg};
+      z_index_reg <= pair_index_reg;
+    end
+  end
+
+  assign wins = ~best_valid_reg | (z_reg > best_reg) |
+      ((z_reg == best_reg) & (z_index_reg < group_reg));
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      best_valid_reg <= 1'b0;
+      group_reg <= {GROUP_W{1'b0}};
+    end else if (z_valid_reg && wins) begin
+      best_valid_reg <= 1'b1;
+      best_reg <= z_reg;
+      group_reg <= z_index_reg;
+    end
+  end
+
+  assign group = group_reg;
 
 endmodule

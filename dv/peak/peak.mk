@@ -1,7 +1,7 @@
 # Peak unit test
 PEAK_BUILD ?= $(BUILD_ROOT)/peak
-PEAK_RTL := rtl/vrx_mult.v rtl/vrx_peak_frac.v rtl/vrx_peak_early.v rtl/vrx_peak_group.v \
-  rtl/vrx_peak.v
+PEAK_RTL := rtl/vrx_mult.v rtl/vrx_peak_frac.v rtl/vrx_peak_early.v rtl/vrx_peak_centroid.v \
+  rtl/vrx_peak_path.v rtl/vrx_peak_fives.v rtl/vrx_peak_group.v rtl/vrx_peak.v
 PEAK_DV := dv/sva/vrx_peak_sva.sv dv/sva/vrx_peak_bind.sv dv/sva/vrx_cover_peak.sv dv/peak/tb_peak.sv
 PEAK_WINDOWS := $(PEAK_BUILD)/early_windows.txt
 

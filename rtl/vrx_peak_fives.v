@@ -1,0 +1,125 @@
+// Running five-bin power sums whose closing bins are those with bin mod 4 = phase. A
+// closing bin ends one sum and starts the next with its own power, so one running sum
+// serves every window. The first closing bin (bin = phase) ends a partial sum that
+// waits in a register and closes the window across bin 0 after bin L - 1. The 34-bit
+// sums are cut into halves over two cycles, which the stream allows because a power
+// arrives only every other cycle.
+`include "vrx_defs.vh"
+
+module vrx_peak_fives (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     start,
+    input  wire [              1:0] phase,
+    input  wire                     power_valid,
+    input  wire [ `VRX_POWER_W-1:0] power,
+    input  wire [    `VRX_FFT_AW:0] bin,
+    input  wire [    `VRX_FFT_AW:0] last,
+    output wire                     sum_valid,
+    output wire [             33:0] sum,
+    // Closing bin of the sum, or phase for the window across bin 0
+    output wire [  `VRX_FFT_AW-1:0] sum_bin,
+    output wire                     sum_tail
+);
+
+  localparam AW = `VRX_FFT_AW;
+  localparam POWER_W = `VRX_POWER_W;
+  // Five powers of at most 2^31 each
+  localparam SUM_W = 34;
+  localparam HALF_W = SUM_W / 2;
+
+  // Stage A: low halves
+  reg               tail_wait_reg;
+  reg               tail_reg;
+  reg  [HALF_W-1:0] running_low_reg;
+  reg               carry_reg;
+  reg  [HALF_W-1:0] operand_high_reg;
+  reg               high_valid_reg;
+  reg               high_close_reg;
+  reg               high_head_reg;
+  reg               high_tail_reg;
+  reg  [    AW-1:0] high_bin_reg;
+
+  // Stage B: high halves
+  reg  [HALF_W-1:0] running_high_reg;
+  reg  [HALF_W-1:0] head_low_reg;
+  reg  [HALF_W-1:0] head_high_reg;
+  reg  [HALF_W-1:0] sum_low_reg;
+  reg  [HALF_W-1:0] sum_high_reg;
+  reg               sum_valid_reg;
+  reg               sum_tail_reg;
+  reg  [    AW-1:0] sum_bin_reg;
+
+  wire              stage_a;
+  wire              closing;
+  wire              head;
+  wire [HALF_W-1:0] operand_low;
+  wire [HALF_W-1:0] operand_high;
+  wire [  HALF_W:0] low_sum;
+  wire [HALF_W-1:0] high_sum;
+
+  // The tail closes the window across bin 0 with the powers kept from bins 0 to phase
+  assign stage_a = power_valid | tail_reg;
+  assign head = ~tail_reg & (bin == {{(AW - 1) {1'b0}}, phase});
+  assign closing = tail_reg | (bin[1:0] == phase);
+  assign operand_low = tail_reg ? head_low_reg : power[HALF_W-1:0];
+  assign operand_high = tail_reg ? head_high_reg :
+      {{(SUM_W - POWER_W) {1'b0}}, power[POWER_W-1:HALF_W]};
+  assign low_sum = {1'b0, running_low_reg} + {1'b0, operand_low};
+  assign high_sum = running_high_reg + operand_high_reg + {{(HALF_W - 1) {1'b0}}, carry_reg};
+
+  // The tail follows the high half of bin L - 1
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tail_wait_reg  <= 1'b0;
+      tail_reg       <= 1'b0;
+      high_valid_reg <= 1'b0;
+      sum_valid_reg  <= 1'b0;
+    end else begin
+      tail_wait_reg  <= power_valid & (bin == last);
+      tail_reg       <= tail_wait_reg;
+      high_valid_reg <= stage_a;
+      sum_valid_reg  <= high_valid_reg & high_close_reg;
+    end
+  end
+
+  // Stage A. A closing bin starts the next window with its own power.
+  always @(posedge clk) begin
+    if (start) begin
+      running_low_reg <= {HALF_W{1'b0}};
+    end else if (stage_a) begin
+      running_low_reg <= closing ? operand_low : low_sum[HALF_W-1:0];
+    end
+    if (stage_a) begin
+      carry_reg <= low_sum[HALF_W];
+      operand_high_reg <= operand_high;
+      high_close_reg <= closing & ~head;
+      high_head_reg <= head;
+      high_tail_reg <= tail_reg;
+      high_bin_reg <= tail_reg ? {{(AW - 2) {1'b0}}, phase} : bin[AW-1:0];
+      if (head) head_low_reg <= low_sum[HALF_W-1:0];
+      else if (closing) sum_low_reg <= low_sum[HALF_W-1:0];
+    end
+  end
+
+  // Stage B
+  always @(posedge clk) begin
+    if (start) begin
+      running_high_reg <= {HALF_W{1'b0}};
+    end else if (high_valid_reg) begin
+      running_high_reg <= (high_close_reg | high_head_reg) ? operand_high_reg : high_sum;
+    end
+    if (high_valid_reg && high_head_reg) head_high_reg <= high_sum;
+    if (high_valid_reg && high_close_reg) begin
+      sum_high_reg <= high_sum;
+      sum_bin_reg  <= high_bin_reg;
+      sum_tail_reg <= high_tail_reg;
+    end
+  end
+
+  assign sum_valid = sum_valid_reg;
+  assign sum = {sum_high_reg, sum_low_reg};
+  assign sum_bin = sum_bin_reg;
+  assign sum_tail = sum_tail_reg;
+
+endmodule
