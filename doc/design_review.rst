@@ -225,7 +225,7 @@ was run for it.
        limit cycle of the ingest pipeline is not tested
    * - ring-write stalls lengthen the load, so L/2 understates them
      - low
-     - T_max uses ceil(4L/7) stalls, B_start is 1,878,752 cycles
+     - T_max uses ceil(4L/7) stalls, B_start is 1,879,232 cycles
      - scheduler checker constant
 
 Review of the fractional offset solution and pilot tracking

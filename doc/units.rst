@@ -159,30 +159,68 @@ tested without its farther neighbour. Its bit is cleared again when bin 0
 leaves, if bin 0 is not lower, and bin 0 takes the level of bin 1 from a
 register of its own.
 
-Once the peak bin k is final, vrx_peak reads ``X[k+2u]`` to ``X[k+29u]`` once
-more, one a cycle, and releases the buffer. vrx_peak_early windows each of
-them with its two neighbours as soon as the next one has arrived, starting from
-the kept ``X[k+u]``, and passes ``V_0`` and then ``V_2`` to ``V_28`` through
-the window, sort and level stages of the stream, one a cycle. As each level
-leaves, ``4 V_i`` is compared with ``3 V_0``, and a passing ``V_i`` sets l to i
-and keeps its three bins, which are still held in a line of the last five words
-read. The farthest passing offset thus wins without a search over the 28
-results. When l is not 0, the three bins around the leading bin replace the
-peak and its neighbours before vrx_peak_frac starts, turned around for a
-down-dechirp so that they stand as ``X[q-1]``, ``X[q]``, ``X[q+1]``. Every CSS job does the reads, so the hold time of the
-buffer does not depend on the window's type, and only search and rotation
-windows ignore the result. The map is shifted down by l bits on its way into
-the record.
+Once the peak bin k is final, vrx_peak reads ``X[k+2u]`` to ``X[k+30u]`` and then
+``X[k-2u]`` to ``X[k-30u]`` once more, one a cycle, and releases the buffer. Every
+CSS job does the 58 reads, so the hold time of the buffer does not depend on the
+window's type or PAIR. vrx_peak_early windows each of them with the two words
+before it, so that the windowed magnitudes leave its window, sort and level
+stages one a cycle as ``V_0``, ``V_1^+`` to ``V_29^+`` and ``V_1^-`` to
+``V_29^-``. ``V_0`` takes the cycle before the first re-read word arrives and is
+formed from the kept peak and neighbours. The first word of each side is windowed
+with the kept ``X[k]`` and ``X[k+u]`` (or ``X[k-u]``), so no word is read twice.
 
-vrx_peak_group sums the five-bin groups of a header window from the squares
-as they stream past. Group v closes at bin ``4v + 2``, which opens group
-``v + 1`` at the same time, so one running sum serves all groups. Group 0 wraps
-around bin 0, so the sum of bins 0 to 2 waits in a register and closes it
-after bin L - 1, which makes group 0 the last one to be compared. It therefore
-wins a tie, while every other group must be strictly larger than the best so
-far. The 34-bit sums and compares are split into halves over two cycles, which
-the stream allows because a square arrives only every other cycle. GROUP is
-final a few cycles after the last bin, long before the record leaves.
+vrx_peak_path judges each ``V_i`` one cycle after it, when ``V_(i+1)`` has
+arrived, with ``V_(i-1)`` and ``V_i`` held in two registers. On each side it keeps
+the largest local maximum so far and its i, and replaces it only by a strictly
+larger one, so the nearest wins a tie. For the pair comparison it keeps A and B,
+the largest ``V_i^+`` and ``V_i^-`` with i in ``{D-1, D, D+1}``, and the lowest i
+that gives A, in the same way. When the u-side candidate (PAIR 0) or A (PAIR 2
+to 28) changes, vrx_peak_early keeps the three words of that bin from a line of
+the last seven words read. These become ``X[q-1]``, ``X[q]`` and ``X[q+1]`` for
+vrx_peak_frac when l is not 0, turned around for a down-dechirp.
+
+The test ``L V_i^2 > 16 T'`` needs a square, which the unit's own multiplier
+forms after the stream (it is 18 x 18 bits, so that a 17-bit level is squared in
+one issue). The u-side candidate is final with ``V_29^+`` and is squared at the
+slot of ``V_4^-``, and the other side's candidate is squared the cycle after
+``V_29^-``. ``T' = TOTAL - P_PEAK - P_LEFT - P_RIGHT`` is formed while the PAR
+test runs, and the 48-bit compare is split at bit 24 over two cycles. l is
+decided the cycle after ``V_29^-``, because with PAIR 0 it only needs the
+u-side test and ``V^+ >= V^-`` of the two candidates. OTHER follows four cycles
+later, once the other side's square has been compared. For example, a down
+window with its peak at bin 40 and a second path at bin 36 of 0.8 the peak's
+level finds the candidate i = 4 on the u side, the other side holds only leakage,
+and with a clean window the significance test passes, so OTHER = +4 and, with
+PAIR 0, l = 4 and the fraction is taken around bin 36.
+
+vrx_peak_centroid forms C from the squares of ``V_0``, ``V_1^+`` to ``V_3^+`` and
+``V_1^-`` to ``V_3^-``, which the multiplier takes as those levels pass, one a
+cycle. Each square is added to the denominator and, times ``|i|`` (a shift and
+one add), to the positive or negative part of the numerator, where i counts in
+natural bin order, so the u side counts ``+i`` in an up window and ``-i`` in a
+down window. The quotient ``floor(1024 |N| / D)`` takes twelve restoring steps
+of two cycles each, because a 40-bit subtract is split at bit 20, and a negative
+N with a remainder goes one lower. The record then carries
+``min(max(r, C - 128), C + 128)`` in place of the estimate r when the job is
+neither a search window nor a rotation, PAIR is 0, 1 or 29 to 31, l is 0 and the
+denominator is not zero. The limited estimate lies within 3,200 of zero, so
+FRAC still fits 16 bits.
+
+vrx_peak_group sums the groups of a header window with two copies of
+vrx_peak_fives, a running five-bin sum over the power stream. Group v of the
+first closes at bin ``4v + 2``, which opens group ``v + 1`` at the same time,
+and the sum of bins 0 to 2 waits in a register and closes group 0 after bin
+L - 1. With a pair distance D the second copy forms ``S'_v`` in the same way with
+its closing bins at ``4v - D + 2`` modulo L. It runs one cycle behind the first,
+so that the two never close in the same cycle. The partner of a closing sum
+waits in one of eight slots: ``S'_v`` in slot ``v mod 8`` until ``S_v`` closes,
+and ``S_v`` in slot v when its partner lies across bin 0 and closes at the end
+(v up to 7). Each pair is added and compared with the best so far, and a larger
+``Z_v``, or an equal one with a lower v, takes GROUP. Without a pair distance
+every ``S_v`` goes to the compare on its own. The five-bin sums are split into
+halves over two cycles, which the stream allows because a power arrives only
+every other cycle, and GROUP is final a few cycles after the last bin, long
+before the record leaves.
 
 The cycle counts below were measured with ``make test-peak``, from the read of
 the last bin of the stream.
@@ -193,14 +231,17 @@ the last bin of the stream.
    * - Event
      - Cycles
    * - buffer released (``res_done``)
-     - 40
+     - 70
    * - record, fraction without the reciprocal (``|d|^2 = 0``)
-     - 49
+     - 81
    * - record, fraction with the reciprocal, not counting the wait for it
-     - 80
+     - 111
 
-The earliest-path map is complete before the leading offset is known, so no
-record waits for it.
+The record with the reciprocal misses the 100 cycles that the specification
+allows after the last bin (Fractional estimate). l needs the last of the 58
+re-read bins, which arrives about 70 cycles after the last bin, and the fraction
+takes about 37 cycles after l. The earliest-path map, OTHER and the centroid are
+complete before the fraction, so no record waits for them.
 
 Symbol record
 -------------

@@ -155,18 +155,21 @@ module vrx_peak_group (
     end
   end
 
+  // A slot is written only by a sum that waits, because S_v of v from 8 up shares the
+  // slot of an S_v that waits for its partner across bin 0
   always @(posedge clk) begin
     if (group_valid) begin
       pair_a_reg <= group_sum;
       pair_b_reg <= paired_reg ? other_slot_reg[group_slot*SUM_W+:SUM_W] : {SUM_W{1'b0}};
       pair_index_reg <= group_index;
-      group_slot_reg[group_slot*SUM_W+:SUM_W] <= group_sum;
+      if (paired_reg && !other_held_reg[group_slot])
+        group_slot_reg[group_slot*SUM_W+:SUM_W] <= group_sum;
     end
     if (other_valid) begin
       pair_a_reg <= other_sum;
       pair_b_reg <= group_slot_reg[other_slot*SUM_W+:SUM_W];
       pair_index_reg <= other_index;
-      other_slot_reg[other_slot*SUM_W+:SUM_W] <= other_sum;
+      if (!other_late) other_slot_reg[other_slot*SUM_W+:SUM_W] <= other_sum;
     end
   end
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Model windows, corners, leading-path and header windows as buffers for tb_peak."""
+"""Model windows, corners, path-pair and header windows as buffers for tb_peak."""
 
 import argparse
 import math
@@ -77,6 +77,7 @@ SMALL = ("small", 3, {1: 320, 2: 256, 4: 256}, {3: 1024}, {2, 4})
 STALE_PAIRS = ((64, 64), (4096, 128))
 
 DIRECTIONS = {"U": 1, "D": -1}
+PAIR_REACH = 28
 LEAD_PEAK = 12000.0
 LEAD_WEAK = ((9, 0.3), (18, 0.25))
 # The model divides where the hardware shifts, which moves 4 V_i - 3 V_0 by less than 17.
@@ -99,13 +100,17 @@ THRESHOLD_SETS = {
     128: {"peaks": (0, 40, 127), "tested": (2, 5, 16, 28), "other": (3,), "untested": (29,)},
     4096: {"peaks": (0, 4095), "tested": (2, 28), "other": (), "untested": ()},
 }
-HELPERS = ((3, (2, 0.9)), (20, (10, 0.9)), (28, (14, 0.9)))
+# A second path beyond 2 bins needs only 2 V_i > V_0, so the margins are tried at i = 2
+HELPERS = ()
+MARGIN_DISTANCES = (2,)
 HELPER_LENGTH = 64
 
 # Clamped estimates at q: the second path more than half a bin beyond q, away from the
-# peak at l = 28, whose next bin is not tested, and more than half a bin back towards the
-# peak at l = 3 and 28. The margin keeps the datapath's error from pulling it inside 1/2.
-CLAMP_CASES = ((28, 1), (28, -1), (3, -1))
+# peak at l = 28, whose next bin the pair comparison does not take, and more than half a
+# bin back towards the peak at l = 3 and 12 with a pair one farther, so that the bin below
+# lies outside {D - 1, D, D + 1}. The margin keeps the datapath's error from pulling the
+# estimate inside 1/2. Cases as (l, sense, PAIR).
+CLAMP_CASES = ((28, 1, 28), (3, -1, 4), (12, -1, 13))
 CLAMP_FRACTIONS = ((0.3, 0.55), (0.2, 0.6), (0.1, 0.52), (0.4, 0.7))
 CLAMP_RATIOS = tuple(0.8 + 0.02 * step for step in range(40))
 CLAMP_MARGIN = 8
@@ -293,25 +298,56 @@ def exact_bins(real, imag):
     return (windowed == np.round(windowed)) & (larger % 8 == 0) & (smaller % 2 == 0)
 
 
-def model_lead(real, imag, peak, direction):
-    """The model's leading offset, or None when a bin that the model rounds otherwise than
-    the hardware lies so near the threshold that the two could differ."""
-    values = values_of(real, imag)
-    magnitude = track.magnitude_estimate(track.windowed_bins(values))
-    exact = exact_bins(real, imag)
+def integer_path(real, imag, peak, direction, pair):
+    """(l, OTHER) by the path rules on the hardware's integer levels, apart from the model."""
     length = len(real)
-    for lead in track.LEADING_OFFSETS:
-        other = (peak + lead * direction) % length
-        gap = (track.LEADING_NUMERATOR * magnitude[other]
-               - track.LEADING_DENOMINATOR * magnitude[peak])
-        if not (exact[other] and exact[peak]) and abs(gap) <= LEAD_SLACK:
-            return None
-    return track.leading_offset(values, peak, direction)[0]
+    levels = [level_at(real, imag, m) for m in range(length)]
+    power = real.astype(np.int64) ** 2 + imag.astype(np.int64) ** 2
+    rest = int(power.sum() - power[peak] - power[(peak - 1) % length]
+               - power[(peak + 1) % length])
+    sides = []
+    for sign in (1, -1):
+        v = [levels[(peak + sign * i * direction) % length] for i in range(PAIR_REACH + 2)]
+        best, found = 0, 0
+        for i in range(2, PAIR_REACH + 1):
+            top = v[i] >= v[i - 1] and v[i] > v[i + 1] and (i > 2 or 4 * v[2] > 3 * v[0])
+            if top and v[i] > best:
+                best, found = v[i], i
+        sides.append((best, found, v))
+    side = 0 if sides[0][0] >= sides[1][0] else 1
+    best, found, _ = sides[side]
+    other = 0
+    if found and 2 * best > levels[peak] and length * best * best > 16 * rest:
+        other = -found if side else found
+    lead = other if pair == 0 and other > 0 else 0
+    if 2 <= pair <= PAIR_REACH:
+        span = [i for i in (pair - 1, pair, pair + 1) if 2 <= i <= PAIR_REACH]
+        a = max(sides[0][2][i] for i in span)
+        b = max(sides[1][2][i] for i in span)
+        at = min(i for i in span if sides[0][2][i] == a)
+        lead = at if a > b and 4 * a > levels[peak] else 0
+    return lead, other
 
 
-def model_group(real, imag):
+def model_path(real, imag, peak, direction, pair=0):
+    """The model's (l, OTHER) of a window with the job's PAIR, or None when the model, which
+    forms the magnitudes without the hardware's truncation, decides otherwise than the
+    integer levels. Such a window lies too near a threshold to be used."""
+    found = track.pair_rule(values_of(real, imag), peak, direction, pair)
+    lead, other = int(found[0]), int(found[1])
+    if (lead, other) != integer_path(real, imag, peak, direction, pair):
+        return None
+    return lead, other
+
+
+def model_lead(real, imag, peak, direction, pair=0):
+    found = model_path(real, imag, peak, direction, pair)
+    return None if found is None else found[0]
+
+
+def model_group(real, imag, pair=0):
     power = (real.astype(np.int64) ** 2 + imag.astype(np.int64) ** 2).astype(np.float64)
-    return model.header_group(power)[0]
+    return model.header_group(power, 0.0, pair)[0]
 
 
 def gap_at(real, imag, peak, other):
@@ -328,10 +364,17 @@ def check_map(name, real, imag, peak, lead, problems):
     return ours
 
 
-def block(name, kind, mode, expect, lead, real, imag, peak=-1, frac=NO_FRAC):
+def block(name, kind, mode, expect, lead, real, imag, peak=-1, frac=NO_FRAC, pair=0):
+    """One window, with the model's l, OTHER and GROUP for the job's PAIR."""
     log_length = len(real).bit_length() - 1
-    group = model_group(real, imag)
-    lines = [f"W {log_length} {kind} {mode} {expect} {peak} {lead} {frac} {group} {name}"]
+    group = model_group(real, imag, pair)
+    strongest = peak if peak >= 0 else int(np.argmax(real * real + imag * imag))
+    found = model_path(real, imag, strongest, DIRECTIONS[mode], pair)
+    if found is None or found[0] != lead:
+        raise ValueError(f"{name}: the model gives {found}, the window was made for l = {lead}")
+    other = found[1]
+    lines = [f"W {log_length} {kind} {mode} {expect} {peak} {lead} {frac} {group} {pair} {other} "
+             f"{name}"]
     lines += [f"{((int(q) & 0xFFFF) << 16) | (int(i) & 0xFFFF):08x}" for i, q in zip(real, imag)]
     return lines
 
@@ -437,22 +480,23 @@ def threshold_window(length, direction, side, distance, target, peak, helper, ex
 
 
 def threshold_windows(problems):
-    """Second paths on the window's side at the offsets tested, level with the threshold
-    and one step either side, the offset read but not tested, and paths on the other side.
-    Peaks at bins 0, 1, L - 2 and L - 1 move q across the wrap."""
+    """Second paths on the window's side at the offsets tested, at i = 2 level with
+    4 V_2 = 3 V_0 and one step either side, the offset read but not tested, and paths on
+    the other side. Peaks at bins 0, 1, L - 2 and L - 1 move q across the wrap."""
     cases = []
     for length, sets in THRESHOLD_SETS.items():
         for mode, direction in DIRECTIONS.items():
             settings = [(direction, distance, target, None) for distance in sets["tested"]
-                        for target in THRESHOLD_MARGINS]
+                        for target in (THRESHOLD_MARGINS if distance in MARGIN_DISTANCES
+                                       else (1,))]
             settings += [(direction, distance, 1, None) for distance in sets["untested"]]
             settings += [(-direction, distance, 1, None) for distance in sets["other"]]
             if length == HELPER_LENGTH:
                 settings += [(direction, distance, target, helper) for distance, helper in HELPERS
                              for target in (1, -1)]
             for side, distance, target, helper in settings:
-                tested = side == direction and distance <= track.LEADING_OFFSETS[0]
-                expected = distance if tested and target > 0 else helper[0] if helper else 0
+                tested = side == direction and distance <= PAIR_REACH
+                expected = distance if tested and (target > 0 or distance > 2) else 0
                 peaks = sets["peaks"] if helper is None else (sets["peaks"][0], length - 1)
                 for peak in peaks:
                     where = "up" if side > 0 else "down"
@@ -472,7 +516,7 @@ def clamped_windows(problems):
     """The estimate at q beyond 1/2 bin, away from the peak at l = 28 and back towards it
     at l = 3 and 28, at peaks that put q on either side of the wrap."""
     cases = []
-    for lead, sense in CLAMP_CASES:
+    for lead, sense, pair in CLAMP_CASES:
         for length in CLAMP_LENGTHS:
             for mode, direction in DIRECTIONS.items():
                 for peak in (0, 5, length - 1):
@@ -493,7 +537,8 @@ def clamped_windows(problems):
                                         and sense * direction * estimate_at(real, imag, other)
                                         >= 512 + CLAMP_MARGIN
                                         and in_range(real, imag)
-                                        and model_lead(real, imag, peak, direction) == lead):
+                                        and model_lead(real, imag, peak, direction, pair)
+                                        == lead):
                                     found = real, imag
                                     break
                             if found:
@@ -503,7 +548,7 @@ def clamped_windows(problems):
                     if found is None:
                         problems.append(f"{name}: no spectrum gives a clamped estimate at q")
                         continue
-                    cases.append((name, mode, peak) + found + (lead, sense))
+                    cases.append((name, mode, peak) + found + (lead, sense, pair))
     return cases
 
 
@@ -729,6 +774,224 @@ def header_windows(problems):
     return cases
 
 
+# Pair windows
+
+
+PAIR_LENGTHS = (64, 128)
+PAIR_PEAK = 21
+PAIR_DISTANCES = (3, 5, 12, 27)
+PAIR_RATIO = 0.8
+PAIR_TRIES = 24
+PAIR_FRACTIONS = ((0.1, -0.1), (-0.2, 0.15), (0.25, 0.05), (0.0, 0.0))
+WEAK_RATIO = 0.2
+NOISE_RATIO = 0.62
+NOISE_LEVELS = tuple(40 * step for step in range(1, 60))
+NOISE_LENGTH = 128
+MERGED_RATIO = 0.75
+MERGED_DELAY = 0.7
+MERGED_FRACTIONS = tuple(-0.45 + 0.1 * step for step in range(10))
+MERGED_PHASES = tuple(2 * np.pi * step / 12 for step in range(12))
+MERGED_COUNT = 4
+MERGED_MARGIN = 8
+HEADER_PAIRS = (4, 6, 9, 17)
+HEADER_PAIR_TRIES = 40
+
+
+def noisy(real, imag, rng, level):
+    if level == 0:
+        return real, imag
+    return (real + rng.integers(-level, level + 1, len(real)),
+            imag + rng.integers(-level, level + 1, len(real)))
+
+
+def centroid_at(real, imag, peak):
+    """C of the specification in 2^-10 bin from the integer levels, or None."""
+    length = len(real)
+    weights = [level_at(real, imag, peak + i) ** 2 for i in range(-3, 4)]
+    total = sum(weights)
+    if total == 0:
+        return None
+    return (1024 * sum(i * w for i, w in zip(range(-3, 4), weights))) // total
+
+
+def pair_search(length, mode, peak, others, rng, pair, want, noise=0, tries=PAIR_TRIES,
+                fractions=PAIR_FRACTIONS):
+    """Two or more paths at (bin, ratio) and the strongest at peak, over uniform noise,
+    whose model decision want accepts, or None."""
+    direction = DIRECTIONS[mode]
+    for fraction in fractions:
+        for _ in range(tries // len(fractions)):
+            phases = rng.uniform(0, 2 * np.pi, 3)
+            real, imag = two_paths(length, peak, others, (direction * fraction[0],
+                                                          direction * fraction[1]),
+                                   phases, ())
+            real, imag = noisy(real, imag, rng, noise)
+            if single_peak(real, imag) != peak or not in_range(real, imag):
+                continue
+            found = model_path(real, imag, peak, direction, pair)
+            if found is not None and want(real, imag, *found):
+                return real, imag, found[0]
+    return None
+
+
+def side_levels(real, imag, peak, direction, pair):
+    """A, B and V_0 of the pair comparison on the integer levels."""
+    length = len(real)
+    span = [i for i in (pair - 1, pair, pair + 1) if 2 <= i <= PAIR_REACH]
+    a = max(level_at(real, imag, (peak + i * direction) % length) for i in span)
+    b = max(level_at(real, imag, (peak - i * direction) % length) for i in span)
+    return a, b, level_at(real, imag, peak)
+
+
+def pair_windows(problems):
+    """A second path on either side with PAIR 0, 1 and its distance, a weak one for a
+    pair, a path near the noise test, merged paths for the centroid limit."""
+    cases = []
+    for length in PAIR_LENGTHS:
+        for mode, direction in DIRECTIONS.items():
+            for side in (1, -1):
+                for distance in PAIR_DISTANCES:
+                    other = (PAIR_PEAK + side * direction * distance) % length
+                    for pair in (0, 1, distance):
+                        earlier = side > 0 and pair in (0, distance)
+                        lead = distance if earlier else 0
+                        name = (f"pair_{mode}_{'up' if side > 0 else 'down'}{distance}_p{pair}"
+                                f"_L{length}")
+                        rng = np.random.default_rng(11000 + length + 7 * distance + 100 * pair
+                                                    + (side > 0) + 2 * (mode == "U"))
+                        found = pair_search(length, mode, PAIR_PEAK, [(other, PAIR_RATIO)], rng,
+                                            pair, lambda r, i, l, o, want=lead, s=side * distance:
+                                            l == want and o == s)
+                        if found is None:
+                            problems.append(f"{name}: no spectrum gives the decision")
+                            continue
+                        cases.append((name, mode, PAIR_PEAK) + found + (pair,))
+
+                # A weak path on the u side of a pair: A > B, but not 4 A > V_0
+                distance = PAIR_DISTANCES[side > 0]
+                other = (PAIR_PEAK + direction * distance) % length
+                name = f"pairweak_{mode}_{distance}_s{side}_L{length}"
+                rng = np.random.default_rng(12000 + length + distance + 3 * side)
+
+                def weak(r, i, l, o, pair=distance):
+                    a, b, v0 = side_levels(r, i, PAIR_PEAK, direction, pair)
+                    return l == 0 and a > b and 4 * a <= v0
+
+                found = pair_search(length, mode, PAIR_PEAK, [(other, WEAK_RATIO)], rng, distance,
+                                    weak)
+                if found is None:
+                    problems.append(f"{name}: no spectrum gives A > B below V_0 / 4")
+                    continue
+                cases.append((name, mode, PAIR_PEAK) + found + (distance,))
+
+    # A path within 6 dB over noise that the noise test keeps out, and one that it passes
+    for mode, direction in DIRECTIONS.items():
+        for distance in (4, 15):
+            other = (PAIR_PEAK + direction * distance) % NOISE_LENGTH
+            for passing in (False, True):
+                name = f"noise_{mode}_{distance}_{'pass' if passing else 'held'}"
+                rng = np.random.default_rng(13000 + distance + 2 * passing + (mode == "U"))
+                chosen = None
+                for level in NOISE_LEVELS:
+                    def close(r, i, l, o, passing=passing):
+                        levels = level_at(r, i, other)
+                        v0 = level_at(r, i, PAIR_PEAK)
+                        return (2 * levels > v0 and (o == distance) == passing
+                                and (passing or o == 0))
+                    found = pair_search(NOISE_LENGTH, mode, PAIR_PEAK, [(other, NOISE_RATIO)],
+                                        rng, 0, close, noise=level, tries=4,
+                                        fractions=((0.1, 0.05),))
+                    if found is not None:
+                        chosen = found
+                        if not passing:
+                            break
+                    elif passing and chosen is not None:
+                        break
+                if chosen is None:
+                    problems.append(f"{name}: no noise level gives the decision")
+                    continue
+                cases.append((name, mode, PAIR_PEAK) + chosen + (0,))
+
+    # Level paths on both sides, written exactly: the u side takes OTHER, and A = B keeps
+    # l = 0 for the pair
+    for length in PAIR_LENGTHS:
+        for mode, direction in DIRECTIONS.items():
+            for distance in (3, 9):
+                bins = {PAIR_PEAK: 9600 + 3200j, PAIR_PEAK + distance: 6400 + 3200j,
+                        PAIR_PEAK - distance: 3200 + 6400j}
+                real, imag = placed(length, bins)
+                for pair, lead in ((0, distance), (1, 0), (distance, 0)):
+                    name = f"level_{mode}_{distance}_p{pair}_L{length}"
+                    found = model_path(real, imag, PAIR_PEAK, direction, pair)
+                    if found != (lead, distance):
+                        problems.append(f"{name}: the model gives {found}")
+                        continue
+                    cases.append((name, mode, PAIR_PEAK, real.copy(), imag.copy(), lead, pair))
+
+    # Two paths 0.7 bins apart in opposite phase, where the centroid moves the estimate
+    for length in PAIR_LENGTHS:
+        for mode, direction in DIRECTIONS.items():
+            for pair in (0, 1):
+                count = 0
+                settings = [(fraction, phase) for phase in MERGED_PHASES
+                            for fraction in MERGED_FRACTIONS]
+                for fraction, phase in settings:
+                    if count == MERGED_COUNT:
+                        break
+                    n = np.arange(length)
+                    tone = PAIR_PEAK + direction * fraction
+                    signal = (np.exp(2j * np.pi * tone * n / length)
+                              + MERGED_RATIO * np.exp(1j * phase) * np.exp(
+                                  2j * np.pi * (tone + direction * MERGED_DELAY) * n / length))
+                    spectrum = np.fft.fft(signal * np.exp(0.7j)) * (LEAD_PEAK / length)
+                    real = np.round(spectrum.real).astype(np.int64)
+                    imag = np.round(spectrum.imag).astype(np.int64)
+                    peak = single_peak(real, imag)
+                    if peak < 0 or not in_range(real, imag):
+                        continue
+                    found = model_path(real, imag, peak, direction, pair)
+                    centre = centroid_at(real, imag, peak)
+                    if found is None or found[0] != 0 or centre is None:
+                        continue
+                    estimate = max(-512, min(512, math.floor(estimate_at(real, imag, peak) + 0.5)))
+                    if abs(estimate - centre) <= 128 + MERGED_MARGIN:
+                        continue
+                    name = f"merged_{mode}_f{fraction:+.2f}_a{phase:.2f}_p{pair}_L{length}"
+                    cases.append((name, mode, peak, real, imag, 0, pair))
+                    count += 1
+                if count == 0:
+                    problems.append(f"merged_{mode}_p{pair}_L{length}: the limit never moves")
+    return cases
+
+
+def header_pair_windows(problems):
+    """Header windows with a pair distance D, the earlier path at 4v and the stronger later
+    path at 4v - D, where Z_v holds both and S_v only the earlier one."""
+    cases = []
+    for length in (64, 128, 4096):
+        rng = np.random.default_rng(14000 + length)
+        for pair in HEADER_PAIRS:
+            chosen = None
+            for _ in range(HEADER_PAIR_TRIES):
+                value = int(rng.integers(0, length // 4))
+                first = 4 * value + rng.uniform(-0.4, 0.4)
+                real, imag = tones(length, [(first, 12000 * 0.71), (first - pair, 12000)], rng,
+                                   HEADER_NOISE // 3)
+                if not in_range(real, imag):
+                    continue
+                peak = int(np.argmax(real * real + imag * imag))
+                lead = model_lead(real, imag, peak, 1, pair)
+                if (lead is not None and model_group(real, imag, pair) == value
+                        and model_group(real, imag, 0) != value):
+                    chosen = real, imag, lead
+                    break
+            if chosen is None:
+                problems.append(f"header_pair{pair}_L{length}: no spectrum moves the group")
+                continue
+            cases.append((f"header_pair{pair}_L{length}",) + chosen + (pair,))
+    return cases
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("out", help="file of windows for tb_peak")
@@ -808,13 +1071,13 @@ def main():
         count += 1
 
     # Clamped windows also carry FRAC from the formula
-    for name, mode, peak, real, imag, lead, sense in clamped_windows(problems):
+    for name, mode, peak, real, imag, lead, sense, pair in clamped_windows(problems):
         direction = DIRECTIONS[mode]
         early = check_map(name, real, imag, peak, lead, problems) if mode == "D" else 0
         frac = record_frac(real, imag, peak, direction, lead)
         if frac != direction * (1024 * lead + 512 * sense):
             problems.append(f"{name}: FRAC {frac} in the generator")
-        lines += block(name, "C", mode, early, lead, real, imag, peak, frac)
+        lines += block(name, "C", mode, early, lead, real, imag, peak, frac, pair)
         leads[lead] = leads.get(lead, 0) + 1
         count += 1
 
@@ -823,6 +1086,18 @@ def main():
     for name, real, imag, lead in header_windows(problems):
         lines += block(name, "H", "U", 0, lead, real, imag)
         headers += 1
+        count += 1
+    for name, real, imag, lead, pair in header_pair_windows(problems):
+        lines += block(name, "H", "U", 0, lead, real, imag, pair=pair)
+        headers += 1
+        count += 1
+
+    # Pair windows: OTHER, the pair comparison, the noise test and the centroid limit
+    pairs = 0
+    for name, mode, peak, real, imag, lead, pair in pair_windows(problems):
+        early = check_map(name, real, imag, peak, lead, problems) if mode == "D" else 0
+        lines += block(name, "P", mode, early, lead, real, imag, peak, pair=pair)
+        pairs += 1
         count += 1
 
     for problem in problems:
@@ -833,7 +1108,7 @@ def main():
     offsets = ", ".join(f"{lead}: {leads[lead]}" for lead in sorted(leads))
     print(f"gen_peak: {count} windows, worst single-path bin 2 to 32 below the peak "
           f"{worst:.1f} dB, two-path windows by leading offset {offsets}, {headers} header "
-          f"windows")
+          f"windows, {pairs} pair windows")
     return 0
 
 

@@ -1,4 +1,4 @@
-// Read-out, record, PAR, leading path, earliest-path map, group and reciprocal checks of vrx_peak
+// Read-out, record, PAR, path pair, earliest-path map, group and reciprocal checks of vrx_peak
 `include "vrx_defs.vh"
 
 module vrx_peak_sva #(
@@ -25,8 +25,10 @@ module vrx_peak_sva #(
 );
 
   localparam int LATENCY_LIMIT = 100;
-  localparam int RELEASE_LIMIT = 40;
-  localparam int REREADS = 28;
+  localparam int RELEASE_LIMIT = 70;
+  localparam int REREADS = 58;
+  // Reads of the u side, X[k+2u] to X[k+30u]
+  localparam int UP_READS = 29;
   localparam int LEAD_LAST = 28;
   localparam int FRAC_LIMIT = 1024 * LEAD_LAST + 512;
 
@@ -67,7 +69,7 @@ module vrx_peak_sva #(
   a_done_pulse :
   assert property (res_done |=> !res_done);
 
-  // Every bin once in order from bin 0, two cycles apart, then 28 more reads
+  // Every bin once in order from bin 0, two cycles apart, then 58 more reads
   logic [12:0] read_count;
   logic [12:0] job_size;
   logic [11:0] reread_addr[REREADS];
@@ -91,7 +93,7 @@ module vrx_peak_sva #(
   a_reads_done :
   assert property (res_done |-> read_count == job_size + 13'(REREADS));
 
-  // The buffer is released at most 40 cycles after the last bin of the stream is read
+  // The buffer is released at most 70 cycles after the last bin of the stream is read
   int release_wait;
   always_ff @(posedge clk) begin
     if (!rst_n) release_wait <= RELEASE_LIMIT;
@@ -210,107 +212,177 @@ module vrx_peak_sva #(
   end
   assign record_new = pk_valid && (!pk_valid_last || pk_ready_last);
 
-  // Leading offset: the largest i from 2 to 28 with 4 |Y[k + iu]| > 3 |Y[k]|, else 0
-  function automatic int lead_model(int k, int size, int direction);
-    longint reference;
-    reference = 3 * longint'(windowed_level(k, size));
-    for (int i = LEAD_LAST; i >= 2; i--)
-    if (4 * longint'(windowed_level(((k + i * direction) % size + size) % size, size)) > reference)
-      return i;
-    return 0;
+  // PAIR of the job whose record comes next
+  logic       busy;
+  logic [4:0] job_pair;
+  always_ff @(posedge clk) begin
+    if (!rst_n) busy <= 1'b0;
+    else if (record_new) busy <= 1'b0;
+    else if (res_valid && !busy) begin
+      busy <= 1'b1;
+      job_pair <= res_desc[`VRX_JOB_AUX] & 16'h1F;
+    end
+  end
+
+  // OTHER and l by the path rules, from V_i+ = |Y[k + iu]| and V_i- = |Y[k - iu]|
+  function automatic void path_model(int k, int size, int direction, int pair, longint rest,
+                                     output int other, output int lead);
+    longint v[2][30];
+    longint best[2];
+    longint v0;
+    int found[2];
+    int side;
+    v0 = windowed_level(k, size);
+    for (int s = 0; s < 2; s++) begin
+      for (int i = 0; i < 30; i++)
+      v[s][i] = windowed_level(((k + (s ? -i : i) * direction) % size + size) % size, size);
+      best[s]  = 0;
+      found[s] = 0;
+      for (int i = 2; i <= LEAD_LAST; i++)
+      if (v[s][i] >= v[s][i-1] && v[s][i] > v[s][i+1] && (i > 2 || 4 * v[s][2] > 3 * v0) &&
+          v[s][i] > best[s]) begin
+        best[s]  = v[s][i];
+        found[s] = i;
+      end
+    end
+    side  = (best[0] >= best[1]) ? 0 : 1;
+    other = 0;
+    if (found[side] != 0 && 2 * best[side] > v0 && longint'(size) * best[side] * best[side] > 16 * rest)
+      other = side ? -found[side] : found[side];
+    lead = 0;
+    if (pair == 0 && other > 0) lead = other;
+    if (pair >= 2 && pair <= LEAD_LAST) begin
+      longint a, b;
+      int at;
+      a  = -1;
+      b  = -1;
+      at = 0;
+      for (int i = (pair > 2 ? pair - 1 : 2); i <= (pair < LEAD_LAST ? pair + 1 : LEAD_LAST); i++) begin
+        if (v[0][i] > a) begin
+          a  = v[0][i];
+          at = i;
+        end
+        if (v[1][i] > b) b = v[1][i];
+      end
+      if (a > b && 4 * a > v0) lead = at;
+    end
   endfunction
 
-  // The reads after the stream hold bins k + 2u to k + 29u in that order
+  // C = floor(1024 sum i W / sum W) over bins k - 3 to k + 3, W = |Y|^2; ok when sum W > 0
+  function automatic int centroid_model(int k, int size, output bit ok);
+    longint numerator, denominator, q;
+    numerator   = 0;
+    denominator = 0;
+    for (int i = -3; i <= 3; i++) begin
+      longint w;
+      w = windowed_level(((k + i) % size + size) % size, size);
+      numerator += i * w * w;
+      denominator += w * w;
+    end
+    ok = denominator != 0;
+    if (!ok) return 0;
+    q = (1024 * numerator) / denominator;
+    if ((1024 * numerator) % denominator != 0 && numerator < 0) q = q - 1;
+    return int'(q);
+  endfunction
+
+  // The reads after the stream hold bins k + 2u to k + 30u, then k - 2u to k - 30u
   function automatic logic rereads_match(int k, int size, int direction);
-    for (int i = 0; i < REREADS; i++)
-    if (int'(reread_addr[i]) != ((k + (i + 2) * direction) % size + size) % size) return 1'b0;
+    for (int i = 0; i < REREADS; i++) begin
+      int step;
+      step = (i < UP_READS) ? (i + 2) * direction : -(i - UP_READS + 2) * direction;
+      if (int'(reread_addr[i]) != ((k + step) % size + size) % size) return 1'b0;
+    end
     return 1'b1;
   endfunction
 
-  // GROUP: the v of the largest P[4v-2] + ... + P[4v+2], the lowest v on a tie
-  function automatic int group_model(int size);
-    longint best, sum, above;
-    longint sums[1024];
+  // GROUP: the v of the largest S_v = P[4v-2] + ... + P[4v+2], plus the same sum centred at
+  // 4v - D for a pair distance D from 2 to 28, the lowest v on a tie
+  function automatic longint power_at(int m, int size);
+    logic [31:0] word;
+    word = buffer_copy[(m%size+size)%size];
+    return longint'($signed(word[15:0])) * longint'($signed(word[15:0])) +
+        longint'($signed(word[31:16])) * longint'($signed(word[31:16]));
+  endfunction
+
+  function automatic int group_model(int size, int pair);
+    longint best, sum;
     int group;
     best  = -1;
     group = 0;
     for (int v = 0; v < size / 4; v++) begin
       sum = 0;
       for (int m = 4 * v - 2; m <= 4 * v + 2; m++) begin
-        logic [31:0] word;
-        word = buffer_copy[(m+size)%size];
-        sum += longint'($signed(
-            word[15:0]
-        )) * longint'($signed(
-            word[15:0]
-        )) + longint'($signed(
-            word[31:16]
-        )) * longint'($signed(
-            word[31:16]
-        ));
+        sum += power_at(m, size);
+        if (pair >= 2 && pair <= LEAD_LAST) sum += power_at(m - pair, size);
       end
-      sums[v] = sum;
       if (sum > best) begin
         best  = sum;
         group = v;
       end
     end
-    // The group above the strongest takes GROUP when 4 S_(w+1) > 3 S_w
-    above = sums[(group+1)%(size/4)];
-    if (4 * above > 3 * best) group = (group + 1) % (size / 4);
     return group;
-  endfunction
-
-  // Lower bound of l from FRAC alone, which lies within 512 of 1024 l u
-  function automatic int lead_floor(int value);
-    int magnitude;
-    magnitude = value < 0 ? -value : value;
-    return magnitude > 512 ? (magnitude + 511) / 1024 : 0;
   endfunction
 
   logic down;
   logic up;
   logic [30:0] early;
   logic signed [`VRX_PK_FRAC_W-1:0] frac;
+  logic signed [`VRX_PK_OTHER_W-1:0] other;
   int length;
   int up_lead;
   int down_lead;
+  int expected_other;
   assign down = (pk_record[`VRX_PK_MODE] == `VRX_MODE_DOWN);
   assign up = (pk_record[`VRX_PK_MODE] == `VRX_MODE_UP);
   assign early = pk_record[`VRX_PK_EARLY];
   assign frac = pk_record[`VRX_PK_FRAC];
+  assign other = pk_record[`VRX_PK_OTHER];
   assign length = 1 << log2n;
 
   function automatic logic near(int value, int centre);
     return value >= centre - 512 && value <= centre + 512;
   endfunction
 
-  // Search windows and rotations keep offset 0. A rotation still reads 28 bins again, in a
-  // direction that it does not define.
+  // Search windows and rotations keep OTHER and l at 0 and take no centroid limit. A
+  // rotation still reads 58 bins again, in a direction that it does not define.
   logic exempt;
   logic exempt_passing;
-  logic frac_shape;
+  logic limit;
   logic frac_lead;
   logic rereads;
+  int   would_lead;
   assign exempt = pk_record[`VRX_PK_TYPE] == `VRX_TYPE_SEARCH || (!up && !down);
   always_comb begin
+    int lead, found, centre;
+    longint rest;
+    bit ok;
     up_lead = 0;
     down_lead = 0;
+    expected_other = 0;
+    would_lead = 0;
     exempt_passing = 1'b0;
-    if (record_new && !exempt) begin
-      up_lead   = up ? lead_model(int'(bin), length, 1) : 0;
-      down_lead = down ? lead_model(int'(bin), length, -1) : 0;
+    limit = 1'b0;
+    frac_lead = 1'b1;
+    rereads = 1'b1;
+    if (record_new) begin
+      rest = longint'(total) - longint'(p_peak) - longint'(p_left) - longint'(p_right);
+      path_model(int'(bin), length, down ? -1 : 1, int'(job_pair), rest, found, lead);
+      if (exempt) begin
+        would_lead = lead;
+        exempt_passing = found != 0;
+      end else begin
+        expected_other = found;
+        if (up) up_lead = lead;
+        if (down) down_lead = lead;
+      end
+      centre = centroid_model(int'(bin), length, ok);
+      limit = !exempt && !(job_pair >= 2 && job_pair <= LEAD_LAST) && lead == 0 && ok;
+      frac_lead = limit ? (int'(frac) >= centre - 128 && int'(frac) <= centre + 128) :
+          near(int'(frac), 1024 * up_lead - 1024 * down_lead);
+      rereads = (!down && rereads_match(int'(bin), length, 1)) ||
+          (!up && rereads_match(int'(bin), length, -1));
     end
-    if (record_new && exempt && (up || down))
-      exempt_passing = lead_model(int'(bin), length, up ? 1 : -1) != 0;
-    frac_shape = near(int'(frac), 0);
-    for (int i = 2; i <= LEAD_LAST; i++) begin
-      if (up && !exempt) frac_shape |= near(int'(frac), 1024 * i);
-      if (down && !exempt) frac_shape |= near(int'(frac), -1024 * i);
-    end
-    frac_lead = near(int'(frac), 1024 * up_lead - 1024 * down_lead);
-    rereads = (!down && rereads_match(int'(bin), length, 1)) ||
-        (!up && rereads_match(int'(bin), length, -1));
   end
 
   a_early_up_zero :
@@ -325,7 +397,7 @@ module vrx_peak_sva #(
     search_shifted_map = '0;
     if (record_new && down) begin
       expected_map = early_model(bin, length) >> down_lead;
-      if (exempt) search_shifted_map = expected_map >> lead_model(int'(bin), length, -1);
+      if (exempt) search_shifted_map = expected_map >> would_lead;
     end
   end
   a_early :
@@ -336,20 +408,20 @@ module vrx_peak_sva #(
   assert property (record_new && down && exempt |->
                    early == expected_map || early == search_shifted_map);
 
-  // FRAC in [-28.5, 28.5] bin, within half a bin of 0 or of 2 to 28 bins in the window's
-  // direction, and the top bits of EARLY clear as its offset asks
+  // FRAC in [-28.5, 28.5] bin, within half a bin of l u, or within 1/8 bin of the centroid
+  // when the limit applies, and the top l bits of EARLY clear
   a_frac_range :
   assert property (pk_valid |-> frac >= -FRAC_LIMIT && frac <= FRAC_LIMIT);
-  a_frac_offset :
-  assert property (pk_valid |-> frac_shape);
   a_frac_lead :
   assert property (record_new |-> frac_lead);
   a_early_top :
-  assert property (pk_valid && down && frac < -512 |-> (early >> (31 - lead_floor(
-      int'(frac)
-  ))) == '0);
+  assert property (record_new && down |-> (early >> (31 - down_lead)) == '0);
   a_rereads :
   assert property (record_new |-> rereads);
+  a_other :
+  assert property (record_new |-> int'(other) == expected_other);
+  a_other_zero :
+  assert property (pk_valid && exempt |-> other == '0);
 
   // GROUP of header windows, zero in every other record
   logic header;
@@ -359,7 +431,7 @@ module vrx_peak_sva #(
   assign group  = pk_record[`VRX_PK_GROUP];
   always_comb begin
     expected_group = 0;
-    if (record_new && header) expected_group = group_model(length);
+    if (record_new && header) expected_group = group_model(length, int'(job_pair));
   end
   a_group :
   assert property (record_new && header |-> int'(group) == expected_group);
@@ -392,6 +464,12 @@ module vrx_peak_sva #(
   cover property (record_new && down && down_lead == LEAD_LAST);
   c_search_kept :
   cover property (record_new && exempt_passing);
+  c_other_up :
+  cover property (record_new && expected_other > 0);
+  c_other_down :
+  cover property (record_new && expected_other < 0);
+  c_limit :
+  cover property (record_new && limit);
   c_lead_wrap :
   cover property (record_new && (up && up_lead != 0 && int'(bin) + up_lead >= length ||
                                  down && down_lead != 0 && int'(bin) < down_lead));

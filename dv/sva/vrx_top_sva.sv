@@ -56,7 +56,7 @@ module vrx_top_sva #(
   localparam longint RING_LEN = 3 << (RING_LOG2 - 1);
   localparam longint INDEX_MOD = 64'h0_C000_0000;
   localparam longint L_MAX = 1 << MAX_SF;
-  localparam longint T_CSS = 2 * L_MAX * (MAX_SF + 2) + 24 * MAX_SF + 105 + (4 * L_MAX + 6) / 7;
+  localparam longint T_CSS = 2 * L_MAX * (MAX_SF + 2) + 24 * MAX_SF + 135 + (4 * L_MAX + 6) / 7;
   localparam longint T_OFDM = 2 * 256 * 9 + 24 * 8 + 64 + (4 * 256 + 6) / 7 + 32 * 256;
   localparam longint T_MAX = (T_CSS > T_OFDM) ? T_CSS : T_OFDM;
   // Demand bound R of the specification at eight channels, in samples

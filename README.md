@@ -162,7 +162,7 @@ same deadlines in ticks. The test plan names them.
 | Packets received over two near-equal paths two samples apart at the port, SF7, four channels | 32 of 32, LLRs as the model's | every packet | `test-top` (`near_paths_sf7_set`) |
 | Wrong window moves at 5 dB SNR in the model, 12 packets of 1,024 symbols, M = 64 to 256, +-20 ppm | 0.098% of symbols (the former single-reading rule 7.07%) | none set | `slip-study` |
 | OFDM payload symbol with tracking, hand-off cycles | 1,393 at M = 64, 5,274 at M = 256 | 10,800 at M = 64 (eight 500 kHz channels) | `test-ofdm` |
-| Least slack of any chain of a packet against the ring when its window is offered, eight channels at MAX_SF 12 | 1,857 samples (header), against a demand bound of 100 | not below the demand bound | `chain-bound` |
+| Least slack of any chain of a packet against the ring when its window is offered, eight channels at MAX_SF 12 | 1,856 samples (header), against a demand bound of 100 | not below the demand bound | `chain-bound` |
 | SRAM of the asap7 macros in the netlist, beside the logical bits of the RAM wrappers | 2,277,376 bits in 34 macros, over the target (96,427 um^2 by the platform's LEF sizes, logical 1,235,776 bits) | at most 1,250,000 bits | `synth` |
 | General multipliers | 4 | 4 | `synth` |
 | Standard cells after synthesis (plus 34 macros) | 212,779 | | `synth` |
