@@ -21,7 +21,7 @@ CHAINS = ('search', 'aligned', 'E1 with D1', 'DF or E2', 'header',
 
 def css_cost(length):
     l = length.bit_length() - 1
-    return 2 * length * (l + 2) + 24 * l + 105 + math.ceil(4 * length / 7)
+    return 2 * length * (l + 2) + 24 * l + 135 + math.ceil(4 * length / 7)
 
 
 def ofdm_cost(m_points):

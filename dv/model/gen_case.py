@@ -594,14 +594,20 @@ def intent_tolerance(sent, n_chips):
 
 
 def leading_delay(taps):
-    """Delay of the path that the receiver follows: the earliest one within 2.5 dB of the
-    strongest and 2 to 28 samples ahead of it, else the strongest."""
+    """Delay of the reference path that the receiver follows."""
     if not taps:
         return 0
     strongest, amplitude = max(taps, key=lambda tap: abs(tap[1]))
-    near = [delay for delay, value in taps
-            if 4 * abs(value) > 3 * abs(amplitude) and 2 <= strongest - delay <= 28]
-    return min(near + [strongest])
+    # A path within 6 dB 2 to 28 samples from the strongest forms a pair with it, the
+    # largest such one, and the earlier path of the pair is the reference
+    partners = [(abs(value), delay) for delay, value in taps
+                if 2 * abs(value) > abs(amplitude) and 2 <= abs(delay - strongest) <= 28]
+    if partners:
+        return min(strongest, max(partners)[1])
+    # Paths less than two samples apart merge into one peak, whose power centroid sits at
+    # their energy-weighted mean delay
+    merged = [(abs(value) ** 2, delay) for delay, value in taps if abs(delay - strongest) < 2]
+    return sum(energy * delay for energy, delay in merged) / sum(energy for energy, _ in merged)
 
 
 def intended_boundary(sent, n_chips):

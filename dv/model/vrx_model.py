@@ -30,6 +30,11 @@ FRAC_BITS = 10
 SOLUTION_BITS = 11
 REPORT_BITS = 8
 FRAC_LIMIT = 1 << (FRAC_BITS - 1)
+# The fraction of a window without a pair stays within 1/8 bin of the centroid of the seven
+# windowed bins around its peak
+CENTROID_REACH = 3
+CENTROID_LIMIT_CODE = 1 << (FRAC_BITS - 3)
+CENTROID_LIMIT = CENTROID_LIMIT_CODE / float(1 << FRAC_BITS)
 # The hardware forms g from its own 2^-10 bin codes, which may sit one LSB from the model's
 # where a FRAC code lay near its rounding, so g within this of a half of 2^-8 may round
 # the other way
@@ -176,14 +181,37 @@ def fraction_code(fraction):
     return min(max(int(math.floor(fraction * (1 << FRAC_BITS) + 0.5)), -FRAC_LIMIT), FRAC_LIMIT)
 
 
-class Window:
-    """One transform, its peak, and FRAC as the record carries it: the leading offset l u
-    plus the three-bin estimate on the leading bin. Search windows (leading False) keep
-    l = 0."""
+def power_centroid(magnitude, peak):
+    """Numerator and denominator of C = sum i V[k+i]^2 / sum V[k+i]^2 over i = -3 to 3."""
+    length = len(magnitude)
+    offsets = range(-CENTROID_REACH, CENTROID_REACH + 1)
+    squares = [float(magnitude[(peak + i) % length]) ** 2 for i in offsets]
+    return sum(i * square for i, square in zip(offsets, squares)), sum(squares)
 
-    def __init__(self, ring, start, length, sigma, nu=0, phi0=0, leading=True):
+
+def centroid_code(numerator, denominator):
+    """C in 2^-10 bin, rounded toward minus infinity."""
+    return int(math.floor(numerator * (1 << FRAC_BITS) / denominator))
+
+
+def centroid_limited(pair):
+    return pair in (track.PAIR_UNDECIDED, track.PAIR_NONE) \
+        or not track.PATH_FIRST <= pair <= track.PATH_LAST
+
+
+class Window:
+    """One transform, its peak, OTHER, and FRAC as the record carries it: the leading
+    offset l u plus the fractional estimate on the leading bin, limited by the power
+    centroid when l = 0 and PAIR is 0 or 1. Search windows (leading False) keep l = 0.
+
+    pair is the job's PAIR, and pair_choices every PAIR that the hardware may hold
+    instead, for the strict checks."""
+
+    def __init__(self, ring, start, length, sigma, nu=0, phi0=0, leading=True, pair=0,
+                 pair_choices=None):
         self.start = start
         self.length = length
+        self.sigma = sigma
         self.product = ring[start:start + length] * generator(length, sigma, nu, phi0)
         self.spectrum = np.fft.fft(self.product)
         self.power = np.abs(self.spectrum) ** 2
@@ -192,23 +220,67 @@ class Window:
         self.total = float(self.power.sum())
         self.leading = leading
         self.direction = {SIGMA_UP: 1, SIGMA_DOWN: -1}.get(sigma, 0) if leading else 0
+        self.pair = pair
+        self.pair_choices = {pair} if pair_choices is None else set(pair_choices) | {pair}
+        self.magnitude = track.path_magnitudes(self.spectrum)
+        self.other, self.other_choices = self.other_path(self.peak)
         self.lead, self.lead_choices = self.leading_offset(self.peak)
         self.lead_bin = (self.peak + self.lead * self.direction) % length
         self.frac_exact, self.frac_code = self.leading_frac(self.lead, self.peak)
         self.fine_checked = False
 
-    def leading_offset(self, peak):
-        """l of the window if its peak were at bin peak, and the values a margin allows."""
+    def other_path(self, peak):
+        """OTHER of the window if its peak were at bin peak, and the values a margin allows."""
         if not self.direction:
             return 0, {0}
-        return track.leading_offset(self.spectrum, peak, self.direction, MARGIN)
+        return track.other_path(self.magnitude, self.power, peak, self.direction, MARGIN)
 
-    def leading_frac(self, lead, peak):
+    def pair_leads(self, peak, pair):
+        """l with the peak at bin peak and the job's PAIR pair, and the values a margin
+        allows."""
+        if not self.direction:
+            return 0, {0}
+        other, others = self.other_path(peak)
+        return track.leading_offset(self.magnitude, peak, self.direction, pair,
+                                    [other] + sorted(others - {other}), MARGIN)
+
+    def leading_offset(self, peak):
+        """l of the window if its peak were at bin peak, and every l that a margin or
+        another PAIR allows."""
+        lead, choices = self.pair_leads(peak, self.pair)
+        for pair in self.pair_choices - {self.pair}:
+            choices |= self.pair_leads(peak, pair)[1]
+        return lead, choices
+
+    def leading_frac(self, lead, peak, pair=None):
         """FRAC of peak bin peak with leading offset lead, exact and as the 2^-10 bin code."""
+        pair = self.pair if pair is None else pair
         fraction = three_bin_fraction(self.spectrum, (peak + lead * self.direction)
                                       % self.length)
+        code = fraction_code(fraction)
+        if self.direction and lead == 0 and centroid_limited(pair):
+            numerator, denominator = power_centroid(self.magnitude, peak)
+            if denominator > 0:
+                centre = numerator / denominator
+                fraction = min(max(fraction, centre - CENTROID_LIMIT), centre + CENTROID_LIMIT)
+                centre = centroid_code(numerator, denominator)
+                code = min(max(code, centre - CENTROID_LIMIT_CODE), centre + CENTROID_LIMIT_CODE)
         return (lead * self.direction + fraction,
-                (lead * self.direction << FRAC_BITS) + fraction_code(fraction))
+                (lead * self.direction << FRAC_BITS) + code)
+
+    def fine_values(self, peak):
+        """(leading bin, BIN + FRAC in the double flavour) of every l and PAIR that the
+        hardware may take with its peak at bin peak."""
+        values = set()
+        for pair in self.pair_choices:
+            for lead in self.pair_leads(peak, pair)[1]:
+                exact, _ = self.leading_frac(lead, peak, pair)
+                values.add(((peak + lead * self.direction) % self.length, peak + exact))
+        return values
+
+    def close_peaks(self):
+        """Bins within 1% of the peak power, any of which the hardware may take as k."""
+        return [int(k) for k in np.nonzero(self.power >= (1 - MARGIN) * self.peak_power)[0]]
 
     @property
     def end(self):
@@ -229,35 +301,39 @@ class Window:
                     f"{what}: bins {self.peak} and {int(k)} tie within 1% at {self.start}")
 
     def check_fine_peak(self, what):
-        """Fail when the leading offset sits within the margin of its threshold, or when a
-        bin within 1% of the peak power would lead more than one bin away.
+        """Fail when a bin within 1% of the peak power, a leading offset or a PAIR within
+        the margin would lead more than one bin away, or would move the fractional peak
+        from the same leading bin.
 
-        Leading bins next to each other may swap, because the fractional peak is the same
-        either way.
+        Leading bins next to each other may swap, because such ties come from a path half
+        way between them, whose fractional peak is the same either way.
         """
         if self.fine_checked:
             return
         if self.peak_power <= 0:
             raise MarginalDecision(f"{what}: empty window at {self.start}")
-        if len(self.lead_choices) > 1:
-            raise MarginalDecision(f"{what}: leading offset {sorted(self.lead_choices)} "
-                                   f"within 1% of 4 V_i = 3 V_0 at {self.start}")
-        close = np.nonzero(self.power >= (1 - MARGIN) * self.peak_power)[0]
-        for k in close:
-            if int(k) == self.peak:
-                continue
-            lead, choices = self.leading_offset(int(k))
-            lead_bin = int(k) + lead * self.direction
-            if len(choices) > 1 or abs(signed_mod(lead_bin - self.lead_bin, self.length)) > 1:
-                raise MarginalDecision(
-                    f"{what}: bins {self.peak} and {int(k)} tie within 1% at {self.start} "
-                    f"and lead to {self.lead_bin} and {lead_bin % self.length}")
+        nominal = self.peak + self.frac_exact
+        for peak in self.close_peaks():
+            for lead_bin, value in self.fine_values(peak):
+                if abs(signed_mod(lead_bin - self.lead_bin, self.length)) > 1:
+                    raise MarginalDecision(
+                        f"{what}: leading bin {lead_bin} against {self.lead_bin} within the "
+                        f"margin at {self.start} (peak {peak}, leading offsets "
+                        f"{sorted(self.lead_choices)}, PAIR {sorted(self.pair_choices)})")
+                if lead_bin == self.lead_bin and abs(signed_mod(value - nominal, self.length)) \
+                        > SPREAD_LIMIT:
+                    raise MarginalDecision(
+                        f"{what}: fractional peak {value % self.length:.4f} against "
+                        f"{nominal % self.length:.4f} within the margin at {self.start}")
         self.fine_checked = True
 
     def group(self):
-        """GROUP of a header window and the values it may take within the 1% margin."""
+        """GROUP of a header window and the values it may take within the 1% margin and
+        with every PAIR that the hardware may hold."""
         if not hasattr(self, "group_choices"):
-            self.group_value, self.group_choices = header_group(self.power, MARGIN)
+            self.group_value, self.group_choices = header_group(self.power, MARGIN, self.pair)
+            for pair in self.pair_choices - {self.pair}:
+                self.group_choices |= header_group(self.power, MARGIN, pair)[1]
         return self.group_value, self.group_choices
 
     def error_bounds(self):
@@ -283,31 +359,26 @@ def average_peak(first, fine_peaks, n_chips, log2_count=None):
     return (first + rounded / float(1 << FRAC_BITS)) % n_chips
 
 
-def header_group(power, margin=0.0):
-    """GROUP of a header window from the five-bin sums S_v = P[4v-2] + ... + P[4v+2]
-    (indices modulo N): the strongest group w, the lowest v on a tie, or w + 1 when
-    4 S_(w+1) > 3 S_w. Also returns every value that the hardware may take instead, where
-    a sum within a relative margin of the largest could be w or 4 S_(w+1) lies within the
-    margin of 3 S_w."""
+def header_group(power, margin=0.0, pair=0):
+    """GROUP of a header window: the v of the largest Z_v = S_v + S'_v, with
+    S_v = P[4v-2] + ... + P[4v+2] and, for PAIR D from 2 to 28, S'_v the same sum around
+    4v - D (indices modulo N), or of the largest S_v for any other PAIR, the lowest v on a
+    tie. Also returns every v whose sum lies within a relative margin of the largest."""
     power = np.asarray(power, dtype=np.float64)
     sums = sum(np.roll(power, 2 - offset)[::4] for offset in range(5))
-    count = len(sums)
+    if track.PATH_FIRST <= pair <= track.PATH_LAST:
+        sums = sums + sum(np.roll(power, pair + 2 - offset)[::4] for offset in range(5))
+    group = int(np.argmax(sums))
+    close = {int(v) for v in np.nonzero(sums >= (1 - margin) * sums[group])[0]}
+    return group, close | {group}
 
-    def decide(strongest):
-        above = (strongest + 1) % count
-        upper = 4 * sums[above]
-        lower = 3 * sums[strongest]
-        value = above if upper > lower else strongest
-        if abs(upper - lower) <= margin * lower:
-            return value, {strongest, above}
-        return value, {value}
 
-    strongest = int(np.argmax(sums))
-    group = decide(strongest)[0]
-    close = {group}
-    for candidate in np.nonzero(sums >= (1 - margin) * sums[strongest])[0]:
-        close |= decide(int(candidate))[1]
-    return group, close
+def refined_pair(pair, other):
+    """PAIR for the header windows: |OTHER| of the fine down window when it lies within
+    one of a pair distance."""
+    if pair >= track.PATH_FIRST and other and abs(abs(other) - pair) <= 1:
+        return abs(other)
+    return pair
 
 
 def round_half_away(x):
@@ -471,9 +542,10 @@ class Receiver:
     def near(self, value, boundary):
         return self.strict and abs(value - boundary) < FINE_MARGIN
 
-    def peak_value(self, window, peak, lead):
-        """p = BIN + FRAC of the window with its peak at bin peak and leading offset lead."""
-        exact, code = window.leading_frac(lead, peak)
+    def peak_value(self, window, peak, lead, pair=None):
+        """p = BIN + FRAC of the window with its peak at bin peak, leading offset lead and
+        PAIR pair (the window's own by default)."""
+        exact, code = window.leading_frac(lead, peak, pair)
         if self.exact:
             return peak + exact
         return peak + code / float(1 << FRAC_BITS)
@@ -491,9 +563,9 @@ class Receiver:
 
     def leading_choices(self, window):
         """(BIN, Q) of a window, and every pair that the hardware may report instead: bins
-        within 1% of the peak power, each with the leading offsets that the margin allows,
-        and both bins beside a fractional peak near a half. Without strict only the
-        model's own pair."""
+        within 1% of the peak power, each with the leading offsets that the margin and the
+        PAIR choices allow, and both bins beside a fractional peak near a half. Without
+        strict only the model's own pair."""
         nominal = (window.peak, self.leading_bin(self.peak_value(window, window.peak,
                                                                  window.lead)))
         if not self.strict:
@@ -501,12 +573,11 @@ class Receiver:
         if window.peak_power <= 0:
             raise MarginalDecision(f"leading bin: empty window at {window.start}")
         pairs = set()
-        for peak in np.nonzero(window.power >= (1 - MARGIN) * window.peak_power)[0]:
-            peak = int(peak)
-            lead, leads = window.leading_offset(peak)
-            for other in leads | {lead}:
-                pairs |= {(peak, q) for q in self.leading_bins(self.peak_value(window, peak,
-                                                                                other))}
+        for peak in window.close_peaks():
+            for pair in window.pair_choices:
+                for lead in window.pair_leads(peak, pair)[1]:
+                    value = self.peak_value(window, peak, lead, pair)
+                    pairs |= {(peak, q) for q in self.leading_bins(value)}
         return nominal, pairs
 
     def report(self, value):
@@ -574,7 +645,7 @@ class Receiver:
             elif state == STATE_SYNC:
                 if position + n_chips > length:
                     break
-                window = Window(ring, position, n_chips, SIGMA_UP)
+                window = self.css_window(ring, position, SIGMA_UP, context)
                 outcome = self.sync_step(window, context)
                 position += n_chips
                 if outcome == "fail":
@@ -591,7 +662,7 @@ class Receiver:
                 start = context["down_starts"][len(context["down"])]
                 if start + n_chips > length:
                     break
-                window = Window(ring, start, n_chips, SIGMA_DOWN)
+                window = self.css_window(ring, start, SIGMA_DOWN, context)
                 context["down"].append(window)
                 if len(context["down"]) == 2:
                     context["down_starts"].append(self.coarse_solution(context))
@@ -607,8 +678,9 @@ class Receiver:
             elif state == STATE_HEADER:
                 if position + n_chips > length:
                     break
-                window = Window(ring, position, n_chips, SIGMA_UP, context["header_nu"])
-                others = [Window(ring, position, n_chips, SIGMA_UP, nu)
+                window = self.css_window(ring, position, SIGMA_UP, context,
+                                         context["header_nu"])
+                others = [self.css_window(ring, position, SIGMA_UP, context, nu)
                           for nu in context["header_nu_others"]]
                 if self.capture_step(window, context, others):
                     context = self.capture(context, position)
@@ -660,6 +732,11 @@ class Receiver:
         self.final_context = context
         return self.bursts
 
+    def css_window(self, ring, start, sigma, context, nu=0):
+        """An aligned, down or header window with the channel's PAIR in its job."""
+        return Window(ring, start, self.n_chips, sigma, nu, pair=context["pair"],
+                      pair_choices=context["pair_choices"])
+
     def mark(self, end, state):
         self.timeline.append((end, state, dict(self.counters)))
 
@@ -704,7 +781,8 @@ class Receiver:
                 "aligned": aligned, "preamble": 0, "preamble_limit": 9 - count, "sync_step": 0,
                 "reference_bin": 0, "reference_choices": {0}, "first_window": True,
                 "provisional": None, "levels": levels, "detection": detection,
-                "reference": windows[-1], "last_preamble": None}
+                "reference": windows[-1], "last_preamble": None,
+                "pair": track.PAIR_UNDECIDED, "pair_choices": {track.PAIR_UNDECIDED}}
 
     # Capture of a stronger preamble
 
@@ -787,7 +865,9 @@ class Receiver:
         provisional window and this one turn out preamble, ("down",) or ("fail",)."""
         if context["sync_step"]:
             if (self.within(lead_bin, self.s2 + reference, SYNC_SLACK)
-                    or self.within(peak, self.s2, SYNC_SLACK)):
+                    or self.within(peak, self.s2, SYNC_SLACK)
+                    or (kept is not None
+                        and self.within(lead_bin, self.s2 + kept - self.s1, SYNC_SLACK))):
                 return ("down",)
             if kept is not None and self.within(lead_bin, kept, PREAMBLE_SLACK):
                 return ("both", lead_bin)
@@ -797,7 +877,8 @@ class Receiver:
         preamble_open = context["preamble"] < context["preamble_limit"]
         if context["first_window"]:
             # Held as the sync word for one window wherever s1 lies, also beyond r + 31
-            if (self.within(lead_bin, self.s1 + reference, SYNC_SLACK)
+            if ((self.within(lead_bin, self.s1 + reference, SYNC_SLACK)
+                 or self.within(peak, self.s1, SYNC_SLACK))
                     and not self.within(peak, 0, PREAMBLE_SLACK)):
                 return ("provisional", lead_bin)
             above = (lead_bin - reference) % self.n_chips
@@ -836,6 +917,8 @@ class Receiver:
 
         kind = outcome[0]
         if kind in ("preamble", "both"):
+            if context["pair"] == track.PAIR_UNDECIDED:
+                self.decide_pair(window, context)
             context["preamble"] += 1 if kind == "preamble" else 2
             context["sync_step"] = 0
             context["last_preamble"] = window
@@ -853,6 +936,16 @@ class Receiver:
             context["sync_step"] = 1
             return "wait"
         return "down" if kind == "down" else "fail"
+
+    def decide_pair(self, window, context):
+        """PAIR = max(|OTHER|, 1) from the first window accepted as preamble by its Q, with
+        the values of the bins and OTHERs within the margin."""
+        context["pair"] = max(abs(window.other), track.PAIR_NONE)
+        context["pair_choices"] = {context["pair"]}
+        if self.strict:
+            context["pair_choices"] = {max(abs(other), track.PAIR_NONE)
+                                       for peak in window.close_peaks()
+                                       for other in window.other_path(peak)[1]}
 
     # Offset solution
 
@@ -951,6 +1044,13 @@ class Receiver:
             c = whole + n_chips // 4 if context["positive"] else whole - n_chips // 4
         self.check_fine_peak(window, "fine down peak")
         context["fine_window"] = window
+        context["down_pair"] = context["pair"]
+        context["pair"] = refined_pair(context["pair"], window.other)
+        if self.strict:
+            context["pair_choices"] = {refined_pair(pair, other)
+                                       for pair in context["pair_choices"]
+                                       for peak in window.close_peaks()
+                                       for other in window.other_path(peak)[1]}
         header_window = first.start + 2 * n_chips - whole
         offset = self.header_offset(u_prime - whole)
         others = self.header_offset_others(u_prime - whole)
@@ -993,14 +1093,16 @@ class Receiver:
         """First header symbol made only of padding bits, so of value 0."""
         return -(-tx.HEADER_BITS // (self.sf - 2))
 
-    def evaluate(self, ring, a_j, u_prime, edge=None, positive=None, whole=None, offset=None):
-        """(f, t') from the windows at A_j taken afresh, with decisions forced where given."""
+    def evaluate(self, ring, a_j, u_prime, pair, edge=None, positive=None, whole=None,
+                 offset=None):
+        """(f, t') from the windows at A_j taken afresh with the PAIR of the down windows,
+        with decisions forced where given."""
         n_chips = self.n_chips
 
         def window(start, sigma, nu=0):
             if start < 0 or start + n_chips > len(ring):
                 raise IndexError(start)
-            return Window(ring, start, n_chips, sigma, nu)
+            return Window(ring, start, n_chips, sigma, nu, pair=pair)
 
         first = window(a_j, SIGMA_DOWN)
         s, near_edge, f_coarse = self.coarse(u_prime, self.fine_peak(first))
@@ -1022,6 +1124,7 @@ class Receiver:
             c = 0
         if offset is None:
             offset = self.header_offset(u_prime - whole)
+        pair = refined_pair(pair, down.other)
         header = window(a_j + (2 + self.padding_symbol()) * n_chips - whole, SIGMA_UP,
                         self.header_word(offset))
         return self.fine(offset, f_coarse, t_coarse, whole, self.fine_peak(down), c,
@@ -1060,10 +1163,12 @@ class Receiver:
                     moved = context["u_prime"] + shift
                 else:
                     moved = signed_mod(self.fine_peak(Window(ring, last.start + shift,
-                                                             self.n_chips, SIGMA_UP)),
+                                                             self.n_chips, SIGMA_UP,
+                                                             pair=last.pair)),
                                        self.n_chips)
             try:
-                f_other, t_other = self.evaluate(ring, a_j + shift, moved, **forced)
+                f_other, t_other = self.evaluate(ring, a_j + shift, moved,
+                                                 context["down_pair"], **forced)
             except IndexError:
                 continue
             t_other += context["alignment"] - shift
@@ -1195,12 +1300,13 @@ class Receiver:
         if self.strict:
             peaks = np.nonzero(window.power >= (1 - MARGIN) * window.peak_power)[0]
             for peak in peaks:
-                lead, _ = window.leading_offset(int(peak))
-                other, near = track.early_map(window.spectrum, int(peak), MARGIN, lead)
-                if {track.earliest_path(other | near, m),
-                        track.earliest_path(other & ~near, m)} != {advance}:
-                    raise MarginalDecision(f"earliest path: a bin within 1% of the threshold "
-                                           f"of the fine down window at {window.start}")
+                for lead in window.leading_offset(int(peak))[1]:
+                    other, near = track.early_map(window.spectrum, int(peak), MARGIN, lead)
+                    if {track.earliest_path(other | near, m),
+                            track.earliest_path(other & ~near, m)} != {advance}:
+                        raise MarginalDecision(f"earliest path: a bin or leading offset "
+                                               f"within 1% of its threshold in the fine down "
+                                               f"window at {window.start}")
         record = self.packets_by_sequence(context)
         record.update({"early": early, "advance": advance, "early_window": window.start})
         return advance

@@ -1,5 +1,7 @@
 """OFDM pilot tracking, fine frequency, sample slip and earliest-path placement."""
 
+import itertools
+
 import numpy as np
 
 import vrx_tx as tx
@@ -18,11 +20,18 @@ SLOPE_WRAP_MARGIN = 0.05
 EARLIEST_PATH_FACTOR = 8
 EARLY_FIRST = 2
 EARLY_LAST = 32
-# A path 2 to 28 bins toward earlier timing leads when 4 V_i > 3 V_0 (2.5 dB), the
-# farthest one that passes
-LEADING_OFFSETS = tuple(range(28, 1, -1))
-LEADING_NUMERATOR = 4
-LEADING_DENOMINATOR = 3
+# OTHER and the leading offset look at bins 2 to 28 either side of the peak
+PATH_FIRST = 2
+PATH_LAST = 28
+# Bin 2 may hold the second lobe of one smeared peak, so it counts only within 2.5 dB
+NEAR_NUMERATOR = 4
+NEAR_DENOMINATOR = 3
+# L V_i^2 > 16 T', 12 dB above the mean power of the bins outside the peak
+SIGNIFICANCE = 16
+PAIR_UNDECIDED = 0
+# More near-equal neighbours than this around a path would take too long to enumerate
+OPEN_LIMIT = 12
+PAIR_NONE = 1
 # FINE matches within two LSB of arg Z
 FINE_TOLERANCE = 2
 
@@ -260,28 +269,126 @@ def early_map(spectrum, peak, margin=0.0, lead=0):
     return bits >> lead, close >> lead
 
 
-def leading_offset(spectrum, peak, direction, margin=0.0):
-    """l of a window with peak k: the largest i from 2 to 28 with 4 |Y[k + i u]| > 3 |Y[k]|,
-    else 0, on the magnitude estimate of the windowed bins. u is +1 for an up-dechirped
-    window and -1 for a down-dechirped one.
+def path_magnitudes(spectrum):
+    """V of every bin: the magnitude estimate of the windowed bins."""
+    return magnitude_estimate(windowed_bins(np.asarray(spectrum, dtype=np.complex128)))
 
-    Also returns every l that a relative error of margin in the magnitudes could give: the
-    largest offset that passes with the margin against it, and every larger one that
-    passes with the margin in its favour.
+
+def outcomes(larger, smaller, margin, or_equal=False):
+    """The results that larger > smaller (or >=) may take in the hardware, where values
+    within a relative margin of each other may compare either way."""
+    nominal = bool(larger >= smaller) if or_equal else bool(larger > smaller)
+    if margin > 0 and abs(larger - smaller) <= margin * max(abs(larger), abs(smaller)):
+        return {True, False}
+    return {nominal}
+
+
+def both(*tests):
+    if any(test == {False} for test in tests):
+        return {False}
+    if all(test == {True} for test in tests):
+        return {True}
+    return {True, False}
+
+
+def other_path(magnitude, power, peak, direction, margin=0.0):
+    """OTHER of a window with peak k and direction u, and every value that a relative error
+    of margin in the magnitudes and powers could give.
+
+    On each side the candidate is the largest local maximum V_i for i from 2 to 28, the
+    nearest on a tie, with i = 2 only when 4 V_2 > 3 V_0. The larger candidate, the u side
+    on a tie, is OTHER = +i or -i when 2 V_i > V_0 and L V_i^2 > 16 T'.
     """
-    length = len(spectrum)
-    magnitude = magnitude_estimate(windowed_bins(np.asarray(spectrum, dtype=np.complex128)))
-    limit = LEADING_DENOMINATOR * magnitude[peak]
-    values = [LEADING_NUMERATOR * magnitude[(peak + lead * direction) % length]
-              for lead in LEADING_OFFSETS]
+    length = len(magnitude)
+    v0 = magnitude[peak]
+    rest = (power.sum() - power[peak] - power[(peak - 1) % length]
+            - power[(peak + 1) % length])
 
-    def passing(slack):
-        return [lead for lead, value in zip(LEADING_OFFSETS, values)
-                if value > limit * (1 + slack)]
+    def passing(value, sign, i, slack):
+        return {sign * i if result else 0
+                for result in both(outcomes(2 * value, v0, slack),
+                                   outcomes(length * value * value, SIGNIFICANCE * rest, slack))}
 
-    nominal = max(passing(0.0), default=0)
-    certain = max(passing(margin), default=0)
-    choices = {certain} | {lead for lead in passing(-margin) if lead > certain}
+    def sides():
+        return [[magnitude[(peak + sign * i * direction) % length] for i in range(PATH_LAST + 2)]
+                for sign in (1, -1)]
+
+    def candidates(values, falls, slack):
+        """(V_i, side, i) of every local maximum, where falls[side][j] tells whether
+        V_j > V_(j+1), and whether i = 2 may count."""
+        found = []
+        for side, sign in enumerate((1, -1)):
+            for i in range(PATH_FIRST, PATH_LAST + 1):
+                if falls[side][i - 1] or not falls[side][i]:
+                    continue
+                near = outcomes(NEAR_NUMERATOR * values[side][i], NEAR_DENOMINATOR * v0, slack)
+                if i > PATH_FIRST or True in near:
+                    found.append((values[side][i], sign, i, i > PATH_FIRST or near == {True}))
+        return found
+
+    values = sides()
+    nominal_falls = [[values[side][j] > values[side][j + 1] for j in range(PATH_LAST + 1)]
+                     for side in (0, 1)]
+    nominal = 0
+    exact = [c for c in candidates(values, nominal_falls, 0.0) if c[3]]
+    if exact:
+        value, sign, i, _ = max(exact, key=lambda c: (c[0], c[1], -c[2]))
+        nominal = passing(value, sign, i, 0.0).pop()
+    choices = {nominal}
+    if margin <= 0:
+        return nominal, choices
+
+    # Neighbours within the margin may compare either way. Only those that can make a
+    # path within 6 dB a maximum change OTHER, so the others keep the model's order.
+    open_pairs = [(side, j) for side in (0, 1) for j in range(PATH_LAST + 1)
+                  if len(outcomes(values[side][j], values[side][j + 1], margin)) > 1
+                  and 2 * max(values[side][j], values[side][j + 1]) >= v0 * (1 - margin)]
+    if len(open_pairs) > OPEN_LIMIT:
+        return nominal, choices | {0} | {
+            sign * i for side, sign in enumerate((1, -1)) for i in range(PATH_FIRST, PATH_LAST + 1)
+            if 2 * values[side][i] >= v0 * (1 - margin)}
+    for flips in itertools.product((False, True), repeat=len(open_pairs)):
+        falls = [list(row) for row in nominal_falls]
+        for (side, j), flip in zip(open_pairs, flips):
+            falls[side][j] ^= flip
+        found = candidates(values, falls, margin)
+        largest = max((c[0] for c in found if c[3]), default=None)
+        if largest is None:
+            choices.add(0)
+        for value, sign, i, _ in found:
+            if largest is None or largest <= value * (1 + margin):
+                choices |= passing(value, sign, i, margin)
+    return nominal, choices
+
+
+def leading_offset(magnitude, peak, direction, pair, others, margin=0.0):
+    """l of a window with peak k, direction u and the job's PAIR, given the values that its
+    OTHER may take (the model's first), and every l that a relative error of margin could
+    give.
+
+    PAIR 0 takes a positive OTHER. PAIR D from 2 to 28 compares A and B, the largest V_i
+    either side for i in {D - 1, D, D + 1}, and takes the lowest i that gives A when
+    A > B and 4 A > V_0. Any other PAIR keeps l = 0.
+    """
+    if pair == PAIR_UNDECIDED:
+        nominal = max(others[0], 0)
+        return nominal, {max(other, 0) for other in others}
+    if not PATH_FIRST <= pair <= PATH_LAST:
+        return 0, {0}
+    length = len(magnitude)
+    v0 = magnitude[peak]
+    offsets = [i for i in (pair - 1, pair, pair + 1) if PATH_FIRST <= i <= PATH_LAST]
+    above = [magnitude[(peak + i * direction) % length] for i in offsets]
+    below = [magnitude[(peak - i * direction) % length] for i in offsets]
+    a = max(above)
+    b = max(below)
+    nominal = offsets[above.index(a)] if a > b and 4 * a > v0 else 0
+    passes = both(outcomes(a, b, margin), outcomes(4 * a, v0, margin))
+    choices = {nominal}
+    if False in passes:
+        choices.add(0)
+    if True in passes:
+        choices |= {i for i, value in zip(offsets, above) if value >= a * (1 - margin)}
     return nominal, choices
 
 
