@@ -394,9 +394,10 @@ search windows and plain rotations. The squares and sums are exact, and C is
 formed in 2^-10 bin, rounded toward minus infinity, by a shift-and-subtract
 division; a zero denominator leaves the estimate as it is. For a single
 noise-free path C lies within 0.04 bin of the tone, so the limit never moves
-the estimate. With noise it does move it now and then toward the noisier C,
-which raises the RMS error of f at the 90 % detection point of SF 7
-(``make lead-study``, Leading path).
+the estimate. With noise it moves it toward the noisier C in about two
+aligned windows in five at the 90 % detection point of SF 7 (-5.5 dB), and the
+received single-path packets there carry an RMS error of f of 0.082 bin
+(``make lead-study``, 4,000 packets).
 
 Leading path
 ~~~~~~~~~~~~
@@ -480,6 +481,13 @@ earlier one, only the bins below hold a path, so l = 0. Either way q is the
 earlier path. With taps 1.0 and 0.78 at 5.5 samples, a sync-word window whose
 wrap splits the first path into two lobes of 0.72 of the echo still has l = 5
 from the echo, where a fixed threshold on the split lobes would fail.
+
+The test against ``16 T'`` keeps noise out of OTHER. At the 90 % detection
+point of SF 7 (-5.5 dB), none of the 18,949 aligned windows of 4,000
+single-path packets in the model gives an OTHER, so no packet decides a pair
+and every leading offset is 0. Of the 3,673 packets detected there, 57 are
+lost after detection (55 with a sync failure, 2 with a header error), and no
+received packet has f more than half a bin off (``make lead-study``).
 
 Receive algorithm
 -----------------
@@ -565,9 +573,11 @@ sync-word window peaked on the echo at s1 and took ``s1 + r`` as its Q. BIN
 guards against noise, which can move Q but not BIN. The sync-word test by Q
 comes before the preamble test by BIN, because with an echo whose delay is
 near s1 the echo of the first sync-word chirp lies near bin 0. A noise offset
-that puts Q within three bins of ``s1 + r`` in a preamble window therefore ends
-the preamble early, which at the 90 % detection point of SF 7 costs about one
-packet in 400 in the model (``make lead-study``). Three bins of slack remain
+that puts Q within three bins of ``s1 + r`` in a preamble window would
+therefore end the preamble early. Noise can move Q that far only through a
+leading offset, which it does not give at low SNR (Leading path), and none of
+the 3,673 packets detected at the 90 % detection point of SF 7 ends its
+preamble this way in the model (``make lead-study``). Three bins of slack remain
 for the lobes of a split reference path and for the bias of the search
 windows. The slack raises the chance that a false detection passes both
 sync-word windows from ``(3/N)^2`` to about ``(14/N)^2``, because each window

@@ -16,9 +16,9 @@ model-cases: $(patsubst dv/tests/cases/%.json,$(MODEL_BUILD)/cases/%/stim.txt,$(
 $(MODEL_BUILD)/cases/%/stim.txt: dv/tests/cases/%.json $(MODEL_SOURCES)
 	python3 $(MODEL_DIR)/gen_case.py $< $(@D)
 
-# Leading offsets, losses and wide f errors of single-path packets at SF7 near the 90%
-# detection point, in the double flavour
-LEAD_PACKETS ?= 600
+# OTHER, leading offsets, centroid limits, losses and f errors of single-path packets at SF7
+# near the 90% detection point, in the double flavour
+LEAD_PACKETS ?= 4000
 
 lead-study:
 	python3 $(MODEL_DIR)/test_model.py --lead-study -5.5 -5.07 --packets $(LEAD_PACKETS) --jobs 2

@@ -2812,17 +2812,22 @@ def lead_study_packet(arguments):
 
     def recorded(window, context):
         chirp = int(round((window.start - start) / n_chips))
-        leads.append((chirp, window.lead))
+        plain = model.three_bin_fraction(window.spectrum, window.lead_bin)
+        limited = window.lead == 0 and abs(window.frac_exact - plain) > 1e-12
+        leads.append((chirp, window.lead, window.other, limited))
         before = context["sync_step"]
         outcome = sync_step(window, context)
         steps.append((chirp, before, context["sync_step"], context["provisional"] is not None,
                       outcome))
+        pairs.append(context["pair"])
         return outcome
 
+    pairs = []
     receiver.sync_step = recorded
     receiver.run(ring)
     good = [p for p in receiver.packets if p["good"] and p["header"] == header]
     return {"leads": leads, "steps": steps, "detected": receiver.counters["detect"] > 0,
+            "pair": pairs[-1] if pairs else 0,
             "sync_fail": receiver.counters["sync_fail"] > 0,
             "header_error": receiver.counters["header_error"] > 0,
             "received": bool(good), "f_error": good[0]["f"] - foff if good else None}
@@ -2861,12 +2866,15 @@ def lead_study(snrs, packets, jobs):
                   ("on sync-word chirps", lambda chirp: chirp in (8, 9)),
                   ("elsewhere", lambda chirp: not 0 <= chirp <= 9))
         for name, place in places:
-            leads = [lead for outcome in outcomes for chirp, lead in outcome["leads"]
-                     if place(chirp)]
-            near = sum(1 for lead in leads if lead in (2, 3))
-            far = sum(1 for lead in leads if lead >= 4)
-            print(f"SF7 {snr_db} dB, {name}: {len(leads)}, l = 2 or 3 in {near}, "
-                  f"l >= 4 in {far}")
+            windows = [entry for outcome in outcomes for entry in outcome["leads"]
+                       if place(entry[0])]
+            near = sum(1 for _, lead, _, _ in windows if lead in (2, 3))
+            far = sum(1 for _, lead, _, _ in windows if lead >= 4)
+            others = sum(1 for _, _, other, _ in windows if other)
+            limited = sum(1 for *_, moved in windows if moved)
+            print(f"SF7 {snr_db} dB, {name}: {len(windows)}, l = 2 or 3 in {near}, "
+                  f"l >= 4 in {far}, OTHER not 0 in {others}, moved by the centroid limit "
+                  f"in {limited}")
         detected = [o for o in outcomes if o["detected"]]
         lost = [o for o in detected if not o["received"]]
         wide = [o for o in outcomes if o["received"] and abs(o["f_error"]) > 0.5]
@@ -2882,6 +2890,8 @@ def lead_study(snrs, packets, jobs):
             causes[cause] = causes.get(cause, 0) + 1
         print(f"SF7 {snr_db} dB, lost after detection by cause: "
               + ", ".join(f"{cause} {count}" for cause, count in sorted(causes.items())))
+        paired = sum(1 for o in detected if o["pair"] >= 2)
+        print(f"SF7 {snr_db} dB, detected packets that decided a pair: {paired}")
         provisional = sum(1 for o in detected if any(p for *_, p, _ in o["steps"]))
         print(f"SF7 {snr_db} dB, detected packets with a provisional first window: {provisional}")
         errors = [o["f_error"] for o in outcomes if o["received"] and abs(o["f_error"]) <= 0.5]
