@@ -113,24 +113,33 @@ Unit tests
        add peaks at bins 0 to 3, L - 1, L - 2, L - 33 and L - 34 for L = 64,
        128 and 4096, with paths and ties on bins 0, 1 and L - 1 and full-scale
        windows followed by small ones, where EARLY must equal the model's map.
-       The leading offset, the bin its fraction is taken on and the shifted
-       map are checked on every window against the testbench's own rendering.
-       Two-path windows from ``gen_peak.py`` put a second path 2 to 28 bins
-       above and below the strongest, level with ``4 V_i = 3 V_0``, one above
-       and one below it, with leading bins across the wrap. Every window with a
-       leading offset is sent again as a search window and as a rotation,
-       where l must be 0, and single tones swept in fraction must give l = 0
-       as well. Windows with l = 28 and the estimate clamped give FRAC of
-       +29184 and -29184, and down windows carry paths that tell the shifted
-       map from a map counted from q or thresholded on ``|Y[q]|``. Header jobs
-       check GROUP against the testbench's own five-bin sums and the group
-       above, on random spectra, ties (group 0 across the wrap among them),
+       OTHER, the leading offset for the job's PAIR (random over 0, 1, 2 to 28
+       and 29 to 31), the bin its fraction is taken on, the centroid limit and
+       the shifted map are checked on every window against the testbench's own
+       rendering, and on the windows of ``gen_peak.py`` also against the
+       model's l and OTHER. Two-path windows put a second path 2 to 28 bins
+       above and below the strongest, at i = 2 level with ``4 V_2 = 3 V_0``
+       and one step either side, with leading bins across the wrap. Pair
+       windows put a second path of 0.8 on either side at 3, 5, 12 and 27 bins
+       with PAIR 0, 1 and its distance, a path of 0.2 on the u side of a pair
+       (A > B without ``4 A > V_0``), level paths on both sides, a path within
+       6 dB over noise just held back and just passed by the noise test, and
+       two paths 0.7 bins apart whose merged peak the centroid limit moves.
+       Every window with a leading offset is sent again as a search window and
+       as a rotation, where OTHER and l must be 0, and single tones swept in
+       fraction must give l = 0 under the centroid limit as well. Windows with
+       l = 28 and the estimate clamped give FRAC of +29184 and -29184, and down
+       windows carry paths that tell the shifted map from a map counted from q
+       or thresholded on ``|Y[q]|``. Header jobs check GROUP against the
+       testbench's own sums, ``Z_v`` with a pair distance and ``S_v``
+       without, on random spectra, ties (group 0 across the wrap among them),
        the last group, peaks on a shared bin, groups that lead by one LSB and
-       groups above within and just short of 1.25 dB, and every other record
-       must carry GROUP 0. The testbench counts each of these cases and fails
-       when any count is zero. The buffer is released 40 cycles after the last
-       bin of the stream, and the record's latency after the last
-       bin is checked against 100 cycles
+       header windows whose later path moves the largest ``S_v`` off the
+       symbol, and every other record must carry GROUP 0. The testbench counts
+       each of these cases and fails when any count is zero. The buffer is
+       released 70 cycles after the last bin of the stream, and the record's
+       latency after the last bin is checked against 100 cycles, which the
+       record with the reciprocal misses (a known failure of the target)
    * - ``test-ofdm``
      - vrx_ofdm, vrx_recip
      - channel estimate and LLRs for every modulation and M against the

@@ -210,9 +210,14 @@ vrx_peak_group sums the groups of a header window with two copies of
 vrx_peak_fives, a running five-bin sum over the power stream. Group v of the
 first closes at bin ``4v + 2``, which opens group ``v + 1`` at the same time,
 and the sum of bins 0 to 2 waits in a register and closes group 0 after bin
-L - 1. With a pair distance D the second copy forms ``S'_v`` in the same way with
-its closing bins at ``4v - D + 2`` modulo L. It runs one cycle behind the first,
-so that the two never close in the same cycle. The partner of a closing sum
+L - 1. With a pair distance D the second copy forms ``S'_v``, the bins around
+``4v - D`` that ``S_v`` does not hold, so that ``Z_v = S_v + S'_v`` counts each bin
+once. From D = 5 on, ``S'_v`` is the five-bin sum around ``4v - D`` and closes at
+``4v - D + 2``. For D of 2 to 4 the spans overlap, and ``S'_v`` is the D bins from
+``4v - D - 2`` to ``4v - 3``, a narrow window that leaves the bins between windows
+out. For example, with D = 3 and v = 5, ``S'_5`` holds bins 15 to 17 and ``S_5``
+bins 18 to 22. The second copy runs one cycle behind the first, so that the two
+never close in the same cycle. The partner of a closing sum
 waits in one of eight slots: ``S'_v`` in slot ``v mod 8`` until ``S_v`` closes,
 and ``S_v`` in slot v when its partner lies across bin 0 and closes at the end
 (v up to 7). Each pair is added and compared with the best so far, and a larger
@@ -446,7 +451,7 @@ vrx_fft:
    * - pk_rd_en, pk_rd_addr, of_rd_en, of_rd_addr
      - in
      - 1, 12
-     - buffer read by bin number, in natural order (vrx_peak then reads three
+     - buffer read by bin number, in natural order (vrx_peak then reads 58
        bins near the peak again)
    * - buf_rd_data
      - out

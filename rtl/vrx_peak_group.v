@@ -1,8 +1,10 @@
 // Group sums of a header window. S_v, the five-bin sum centred at 4v, and with a pair
-// distance D the sum S'_v centred at 4v - D come from two running sums over the stream,
-// the second one a cycle behind, so at most one of them closes in any cycle. A sum whose
-// partner has not closed yet waits in a slot, and each pair Z_v = S_v + S'_v (or S_v
-// alone without a pair) is compared with the best so far. The lowest v wins a tie.
+// distance D the sum S'_v over the bins around 4v - D that S_v does not hold come from
+// two running sums over the stream, the second one a cycle behind, so at most one of
+// them closes in any cycle. S'_v is the five bins around 4v - D for D from 5, and bins
+// 4v - D - 2 to 4v - 3 for D up to 4. A sum whose partner has not closed yet waits in a
+// slot, and each Z_v = S_v + S'_v (or S_v alone without a pair) is compared with the best
+// so far. The lowest v wins a tie.
 `include "vrx_defs.vh"
 
 module vrx_peak_group (
@@ -28,9 +30,15 @@ module vrx_peak_group (
   localparam [1:0] GROUP_PHASE = 2'd2;
   localparam [PAIR_W-1:0] PAIR_FIRST = 5'd2;
   localparam [PAIR_W-1:0] PAIR_LAST = 5'd28;
+  localparam [PAIR_W-1:0] OVERLAP_LAST = 5'd4;
+  localparam [2:0] SHARED_WIDTH = 3'd5;
+  // The narrow windows end at 4v - 3
+  localparam [1:0] NARROW_PHASE = 2'd1;
+  localparam [AW-1:0] NARROW_OFFSET = 3;
 
   reg                  paired_reg;
   reg  [          1:0] other_phase_reg;
+  reg  [          2:0] other_width_reg;
   reg  [       AW-1:0] other_offset_reg;
 
   // The stream one cycle later for the sums around the other path
@@ -80,8 +88,15 @@ module vrx_peak_group (
   always @(posedge clk) begin
     if (start) begin
       paired_reg <= (pair >= PAIR_FIRST) && (pair <= PAIR_LAST);
-      other_phase_reg <= GROUP_PHASE - pair[1:0];
-      other_offset_reg <= {{(AW - PAIR_W) {1'b0}}, pair} - {{(AW - 2) {1'b0}}, GROUP_PHASE};
+      if (pair <= OVERLAP_LAST) begin
+        other_phase_reg  <= NARROW_PHASE;
+        other_width_reg  <= pair[2:0];
+        other_offset_reg <= NARROW_OFFSET;
+      end else begin
+        other_phase_reg  <= GROUP_PHASE - pair[1:0];
+        other_width_reg  <= SHARED_WIDTH;
+        other_offset_reg <= {{(AW - PAIR_W) {1'b0}}, pair} - {{(AW - 2) {1'b0}}, GROUP_PHASE};
+      end
     end
   end
 
@@ -97,6 +112,7 @@ module vrx_peak_group (
       .rst_n      (rst_n),
       .start      (start),
       .phase      (GROUP_PHASE),
+      .width      (SHARED_WIDTH),
       .power_valid(power_valid),
       .power      (power),
       .bin        (bin),
@@ -112,6 +128,7 @@ module vrx_peak_group (
       .rst_n      (rst_n),
       .start      (start),
       .phase      (other_phase_reg),
+      .width      (other_width_reg),
       .power_valid(delayed_valid_reg),
       .power      (delayed_power_reg),
       .bin        (delayed_bin_reg),
@@ -122,7 +139,7 @@ module vrx_peak_group (
       .sum_tail   (other_tail)
   );
 
-  // S'_v closes at bin 4v - D + 2 modulo L
+  // S'_v closes at bin 4v - D + 2, or 4v - 3 for D up to 4, modulo L
   assign group_index = group_bin[AW-1:2] & index_mask;
   assign other_position = other_bin + other_offset_reg;
   assign other_index = other_position[AW-1:2] & index_mask;

@@ -77,7 +77,7 @@ SMALL = ("small", 3, {1: 320, 2: 256, 4: 256}, {3: 1024}, {2, 4})
 STALE_PAIRS = ((64, 64), (4096, 128))
 
 DIRECTIONS = {"U": 1, "D": -1}
-PAIR_REACH = 28
+PAIR_REACH = track.PATH_LAST
 LEAD_PEAK = 12000.0
 LEAD_WEAK = ((9, 0.3), (18, 0.25))
 # The model divides where the hardware shifts, which moves 4 V_i - 3 V_0 by less than 17.
@@ -333,8 +333,11 @@ def model_path(real, imag, peak, direction, pair=0):
     """The model's (l, OTHER) of a window with the job's PAIR, or None when the model, which
     forms the magnitudes without the hardware's truncation, decides otherwise than the
     integer levels. Such a window lies too near a threshold to be used."""
-    found = track.pair_rule(values_of(real, imag), peak, direction, pair)
-    lead, other = int(found[0]), int(found[1])
+    values = values_of(real, imag)
+    magnitude = track.path_magnitudes(values)
+    power = np.abs(values) ** 2
+    other = int(track.other_path(magnitude, power, peak, direction)[0])
+    lead = int(track.leading_offset(magnitude, peak, direction, pair, [other])[0])
     if (lead, other) != integer_path(real, imag, peak, direction, pair):
         return None
     return lead, other
@@ -793,7 +796,7 @@ MERGED_FRACTIONS = tuple(-0.45 + 0.1 * step for step in range(10))
 MERGED_PHASES = tuple(2 * np.pi * step / 12 for step in range(12))
 MERGED_COUNT = 4
 MERGED_MARGIN = 8
-HEADER_PAIRS = (4, 6, 9, 17)
+HEADER_PAIRS = (5, 6, 9, 17)
 HEADER_PAIR_TRIES = 40
 
 

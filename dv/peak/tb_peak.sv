@@ -383,10 +383,11 @@ module tb_peak;
     if (on && !(pair >= 2 && pair <= 28) && lead == 0 && denominator == 0) limit_zero++;
   endfunction
 
-  // GROUP: the v of the largest Z_v = S_v + S'_v with a pair distance D from 2 to 28, else
-  // of the largest S_v, the lowest v on a tie. S_v = P[4v-2] + ... + P[4v+2] and S'_v is
-  // the same sum centred at 4v - D. Also how many groups reach the largest sum, by how
-  // much it passes the largest of the others, and the v of the largest S_v alone.
+  // GROUP: the v of the largest Z_v with a pair distance D from 2 to 28, else of the
+  // largest S_v, the lowest v on a tie. S_v = P[4v-2] + ... + P[4v+2], and Z_v sums P over
+  // the bins of S_v and of the same span around 4v - D, each bin once. Also how many
+  // groups reach the largest sum, by how much it passes the largest of the others, and
+  // the v of the largest S_v alone.
   function automatic void group_reference(int l, int pair, output int group, output int ties,
                                           output longint lead_margin, output int plain);
     int L;
@@ -402,10 +403,9 @@ module tb_peak;
       longint sum, shifted;
       sum = 0;
       shifted = 0;
-      for (int m = 4 * v - 2; m <= 4 * v + 2; m++) begin
-        sum += pw(mem[(m+L)%L]);
-        shifted += pw(mem[((m-pair)%L+L)%L]);
-      end
+      for (int m = 4 * v - 2; m <= 4 * v + 2; m++) sum += pw(mem[(m+L)%L]);
+      for (int m = 4 * v - pair - 2; m <= 4 * v - pair + 2; m++)
+      if (m < 4 * v - 2) shifted += pw(mem[(m%L+L)%L]);
       if (sum > plain_best) begin
         plain_best = sum;
         plain = v;
@@ -1033,7 +1033,8 @@ module tb_peak;
             $display("ERROR %s: EARLY %08x, generator %08x", name, pk_record[`VRX_PK_EARLY],
                      expected);
           end
-          if (distance(got, 1024 * lead * reference_direction) > 512) begin
+          // Under the centroid limit FRAC follows C, which check_frac has tested
+          if (!reference_limit && distance(got, 1024 * lead * reference_direction) > 512) begin
             errors++;
             $display("ERROR %s: FRAC %0d, model's leading offset %0d", name, got,
                      lead * reference_direction);

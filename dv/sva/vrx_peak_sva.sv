@@ -296,8 +296,9 @@ module vrx_peak_sva #(
     return 1'b1;
   endfunction
 
-  // GROUP: the v of the largest S_v = P[4v-2] + ... + P[4v+2], plus the same sum centred at
-  // 4v - D for a pair distance D from 2 to 28, the lowest v on a tie
+  // GROUP: the v of the largest S_v = P[4v-2] + ... + P[4v+2], with a pair distance D from
+  // 2 to 28 summed over the bins of S_v and of the same span around 4v - D, each bin
+  // once, the lowest v on a tie
   function automatic longint power_at(int m, int size);
     logic [31:0] word;
     word = buffer_copy[(m%size+size)%size];
@@ -312,10 +313,10 @@ module vrx_peak_sva #(
     group = 0;
     for (int v = 0; v < size / 4; v++) begin
       sum = 0;
-      for (int m = 4 * v - 2; m <= 4 * v + 2; m++) begin
-        sum += power_at(m, size);
-        if (pair >= 2 && pair <= LEAD_LAST) sum += power_at(m - pair, size);
-      end
+      for (int m = 4 * v - 2; m <= 4 * v + 2; m++) sum += power_at(m, size);
+      if (pair >= 2 && pair <= LEAD_LAST)
+        for (int m = 4 * v - pair - 2; m <= 4 * v - pair + 2; m++)
+        if (m < 4 * v - 2) sum += power_at(m, size);
       if (sum > best) begin
         best  = sum;
         group = v;
