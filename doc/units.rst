@@ -186,7 +186,7 @@ slot of ``V_4^-``, and the other side's candidate is squared the cycle after
 ``V_29^-``. ``T' = TOTAL - P_PEAK - P_LEFT - P_RIGHT`` is formed while the PAR
 test runs, and the 48-bit compare is split at bit 24 over two cycles. l is
 decided the cycle after ``V_29^-``, because with PAIR 0 it only needs the
-u-side test and ``V^+ >= V^-`` of the two candidates. OTHER follows four cycles
+u-side test and ``V^+ >= V^-`` of the two candidates. OTHER follows a few cycles
 later, once the other side's square has been compared. For example, a down
 window with its peak at bin 40 and a second path at bin 36 of 0.8 the peak's
 level finds the candidate i = 4 on the u side, the other side holds only leakage,
@@ -245,8 +245,10 @@ the last bin of the stream.
 The record with the reciprocal misses the 100 cycles that the specification
 allows after the last bin (Fractional estimate). l needs the last of the 58
 re-read bins, which arrives about 70 cycles after the last bin, and the fraction
-takes about 37 cycles after l. The earliest-path map, OTHER and the centroid are
-complete before the fraction, so no record waits for them.
+takes about 37 cycles after l. The earliest-path map is complete before l is
+known. OTHER and the centroid follow within a few cycles of l, well before a
+fraction that waits for the reciprocal, and a record without the reciprocal
+leaves once all of them are ready.
 
 Symbol record
 -------------

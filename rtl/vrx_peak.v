@@ -91,170 +91,170 @@ module vrx_peak #(
   localparam [3:0] ST_LEAD = 4'd13;
 
   // Control state
-  reg     [               3:0] state_reg;
-  reg     [               3:0] state_next;
-  reg     [         BIN_W-1:0] read_addr_reg;
-  reg     [         BIN_W-1:0] read_addr_next;
-  reg                          read_phase_reg;
-  reg                          read_phase_next;
-  reg     [         BIN_W-1:0] capture_count_reg;
-  reg     [         BIN_W-1:0] capture_count_next;
-  reg     [         BIN_W-1:0] bin_a_reg;
-  reg     [         BIN_W-1:0] bin_a_next;
-  reg     [         BIN_W-1:0] bin_b_reg;
-  reg     [         BIN_W-1:0] bin_b_next;
-  reg     [               1:0] wait_count_reg;
-  reg     [               1:0] wait_count_next;
-  reg                          done_pulse_reg;
-  reg                          done_pulse_next;
-  reg                          pk_valid_reg;
-  reg                          pk_valid_next;
-  reg     [       READS_W-1:0] lead_count_reg;
-  reg     [       READS_W-1:0] lead_count_next;
+  reg         [               3:0] state_reg;
+  reg         [               3:0] state_next;
+  reg         [         BIN_W-1:0] read_addr_reg;
+  reg         [         BIN_W-1:0] read_addr_next;
+  reg                              read_phase_reg;
+  reg                              read_phase_next;
+  reg         [         BIN_W-1:0] capture_count_reg;
+  reg         [         BIN_W-1:0] capture_count_next;
+  reg         [         BIN_W-1:0] bin_a_reg;
+  reg         [         BIN_W-1:0] bin_a_next;
+  reg         [         BIN_W-1:0] bin_b_reg;
+  reg         [         BIN_W-1:0] bin_b_next;
+  reg         [               1:0] wait_count_reg;
+  reg         [               1:0] wait_count_next;
+  reg                              done_pulse_reg;
+  reg                              done_pulse_next;
+  reg                              pk_valid_reg;
+  reg                              pk_valid_next;
+  reg         [       READS_W-1:0] lead_count_reg;
+  reg         [       READS_W-1:0] lead_count_next;
 
   // Valid pipeline of the power stream
-  reg                          read_d1_reg;
-  reg                          read_d2_reg;
-  reg                          sample_valid_reg;
-  reg                          square_q_reg;
-  reg                          product_i_reg;
-  reg                          product_q_reg;
-  reg                          power_valid_reg;
-  reg                          stage_b_valid_reg;
-  reg                          lead_d1_reg;
-  reg                          lead_d2_reg;
-  reg                          far_valid_reg;
+  reg                              read_d1_reg;
+  reg                              read_d2_reg;
+  reg                              sample_valid_reg;
+  reg                              square_q_reg;
+  reg                              product_i_reg;
+  reg                              product_q_reg;
+  reg                              power_valid_reg;
+  reg                              stage_b_valid_reg;
+  reg                              lead_d1_reg;
+  reg                              lead_d2_reg;
+  reg                              far_valid_reg;
 
   // Job fields
-  reg     [               2:0] job_ch_reg;
-  reg                          job_gen_reg;
-  reg     [               2:0] job_type_reg;
-  reg     [               1:0] job_mode_reg;
-  reg     [               3:0] job_log2n_reg;
-  reg     [`VRX_FFT_EXP_W-1:0] job_exp_reg;
-  reg     [         THR_W-1:0] job_thr_reg;
-  reg     [         BIN_W-1:0] job_last_reg;
-  reg     [         BIN_W-1:0] job_release_reg;
-  reg     [        PAIR_W-1:0] job_pair_reg;
+  reg         [               2:0] job_ch_reg;
+  reg                              job_gen_reg;
+  reg         [               2:0] job_type_reg;
+  reg         [               1:0] job_mode_reg;
+  reg         [               3:0] job_log2n_reg;
+  reg         [`VRX_FFT_EXP_W-1:0] job_exp_reg;
+  reg         [         THR_W-1:0] job_thr_reg;
+  reg         [         BIN_W-1:0] job_last_reg;
+  reg         [         BIN_W-1:0] job_release_reg;
+  reg         [        PAIR_W-1:0] job_pair_reg;
 
   // Power datapath
-  reg     [              15:0] sample_i_reg;
-  reg     [              15:0] sample_q_reg;
-  reg     [       POWER_W-1:0] square_i_reg;
-  reg     [       POWER_W-1:0] power_reg;
-  reg     [       POWER_W-1:0] power_b_reg;
-  reg                          greater_reg;
-  reg     [         LOW_W-1:0] total_low_reg;
-  reg                          total_carry_reg;
-  reg     [ POWER_W-LOW_W-1:0] power_high_reg;
-  reg     [        HIGH_W-1:0] total_high_reg;
+  reg         [              15:0] sample_i_reg;
+  reg         [              15:0] sample_q_reg;
+  reg         [       POWER_W-1:0] square_i_reg;
+  reg         [       POWER_W-1:0] power_reg;
+  reg         [       POWER_W-1:0] power_b_reg;
+  reg                              greater_reg;
+  reg         [         LOW_W-1:0] total_low_reg;
+  reg                              total_carry_reg;
+  reg         [ POWER_W-LOW_W-1:0] power_high_reg;
+  reg         [        HIGH_W-1:0] total_high_reg;
 
   // Peak tracking
-  reg     [       POWER_W-1:0] peak_power_reg;
-  reg     [       POWER_W-1:0] peak_power_next;
-  reg     [   `VRX_FFT_AW-1:0] peak_bin_reg;
-  reg     [   `VRX_FFT_AW-1:0] peak_bin_next;
-  reg     [       POWER_W-1:0] left_power_reg;
-  reg     [       POWER_W-1:0] left_power_next;
-  reg     [       POWER_W-1:0] right_power_reg;
-  reg     [       POWER_W-1:0] right_power_next;
-  reg                          right_pending_reg;
-  reg                          right_pending_next;
-  reg     [       POWER_W-1:0] first_power_reg;
-  reg     [       POWER_W-1:0] first_power_next;
-  reg     [       POWER_W-1:0] last_power_reg;
-  reg     [       POWER_W-1:0] last_power_next;
+  reg         [       POWER_W-1:0] peak_power_reg;
+  reg         [       POWER_W-1:0] peak_power_next;
+  reg         [   `VRX_FFT_AW-1:0] peak_bin_reg;
+  reg         [   `VRX_FFT_AW-1:0] peak_bin_next;
+  reg         [       POWER_W-1:0] left_power_reg;
+  reg         [       POWER_W-1:0] left_power_next;
+  reg         [       POWER_W-1:0] right_power_reg;
+  reg         [       POWER_W-1:0] right_power_next;
+  reg                              right_pending_reg;
+  reg                              right_pending_next;
+  reg         [       POWER_W-1:0] first_power_reg;
+  reg         [       POWER_W-1:0] first_power_next;
+  reg         [       POWER_W-1:0] last_power_reg;
+  reg         [       POWER_W-1:0] last_power_next;
 
   // Complex bins beside the power stream
-  reg     [        WORD_W-1:0] bin_square_reg;
-  reg     [        WORD_W-1:0] bin_product_reg;
-  reg     [        WORD_W-1:0] bin_b_word_reg;
-  reg     [        WORD_W-1:0] peak_word_reg;
-  reg     [        WORD_W-1:0] peak_word_next;
-  reg     [        WORD_W-1:0] left_word_reg;
-  reg     [        WORD_W-1:0] left_word_next;
-  reg     [        WORD_W-1:0] right_word_reg;
-  reg     [        WORD_W-1:0] right_word_next;
-  reg     [        WORD_W-1:0] first_word_reg;
-  reg     [        WORD_W-1:0] first_word_next;
-  reg     [        WORD_W-1:0] last_word_reg;
-  reg     [        WORD_W-1:0] last_word_next;
+  reg         [        WORD_W-1:0] bin_square_reg;
+  reg         [        WORD_W-1:0] bin_product_reg;
+  reg         [        WORD_W-1:0] bin_b_word_reg;
+  reg         [        WORD_W-1:0] peak_word_reg;
+  reg         [        WORD_W-1:0] peak_word_next;
+  reg         [        WORD_W-1:0] left_word_reg;
+  reg         [        WORD_W-1:0] left_word_next;
+  reg         [        WORD_W-1:0] right_word_reg;
+  reg         [        WORD_W-1:0] right_word_next;
+  reg         [        WORD_W-1:0] first_word_reg;
+  reg         [        WORD_W-1:0] first_word_next;
+  reg         [        WORD_W-1:0] last_word_reg;
+  reg         [        WORD_W-1:0] last_word_next;
   // The last bin read once more
-  reg     [        WORD_W-1:0] far_word_reg;
+  reg         [        WORD_W-1:0] far_word_reg;
 
   // PAR test
-  reg     [               5:0] total_msb_reg;
-  reg     [          MANT_W:0] trim_reg;
-  reg     [               5:0] scale_reg;
-  reg     [        MANT_W-1:0] mant_reg;
-  reg     [     PRODUCT_W-1:0] product_reg;
-  reg     [        WIDE_W-1:0] lhs_reg;
-  reg     [        WIDE_W-1:0] rhs_reg;
-  reg                          high_greater_reg;
-  reg                          high_equal_reg;
-  reg                          low_greater_reg;
-  reg                          par_reg;
-  reg     [        SUM3_W-1:0] sum3_reg;
-  reg     [       TOTAL_W-1:0] rest_reg;
-  reg     [     `VRX_PK_W-1:0] record_reg;
-  reg     [     `VRX_PK_W-1:0] record_next;
+  reg         [               5:0] total_msb_reg;
+  reg         [          MANT_W:0] trim_reg;
+  reg         [               5:0] scale_reg;
+  reg         [        MANT_W-1:0] mant_reg;
+  reg         [     PRODUCT_W-1:0] product_reg;
+  reg         [        WIDE_W-1:0] lhs_reg;
+  reg         [        WIDE_W-1:0] rhs_reg;
+  reg                              high_greater_reg;
+  reg                              high_equal_reg;
+  reg                              low_greater_reg;
+  reg                              par_reg;
+  reg         [        SUM3_W-1:0] sum3_reg;
+  reg         [       TOTAL_W-1:0] rest_reg;
+  reg         [     `VRX_PK_W-1:0] record_reg;
+  reg         [     `VRX_PK_W-1:0] record_next;
 
-  wire    [       TOTAL_W-1:0] total;
+  wire        [       TOTAL_W-1:0] total;
   // Bits above the kept 18 are zero, because we shift the leading one down to bit 17
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [       TOTAL_W-1:0] total_shifted;
+  wire        [       TOTAL_W-1:0] total_shifted;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                         rd_issue;
-  wire                         capture_last;
-  wire                         record_free;
-  wire    [      MULT_A_W-1:0] mult_a;
-  wire    [      MULT_B_W-1:0] mult_b;
+  wire                             rd_issue;
+  wire                             capture_last;
+  wire                             record_free;
+  wire        [      MULT_A_W-1:0] mult_a;
+  wire        [      MULT_B_W-1:0] mult_b;
   // Every product fits 34 bits, so the top two are sign copies
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [FULL_PRODUCT_W-1:0] mult_p;
+  wire        [FULL_PRODUCT_W-1:0] mult_p;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire    [      MULT_A_W-1:0] frac_mult_a;
-  wire    [ FRAC_MULT_B_W-1:0] frac_mult_b;
-  wire                         frac_start;
-  wire                         frac_done;
-  wire    [    ESTIMATE_W-1:0] estimate;
-  wire                         early_start;
-  wire                         early_down;
-  wire                         early_done;
-  wire    [       EARLY_W-1:0] early;
-  wire                         lead_done;
-  wire    [        LEAD_W-1:0] lead;
-  wire                         lead_on;
-  wire    [       GROUP_W-1:0] group;
-  wire                         reread_first;
-  wire                         level_valid;
-  wire    [       LEVEL_W-1:0] level;
-  wire                         capture;
-  wire                         path_issue;
-  wire    [       LEVEL_W-1:0] path_operand;
-  wire                         path_done;
-  wire    [       OTHER_W-1:0] other;
-  wire                         limit;
-  wire    [    CENTROID_W-1:0] centroid;
-  wire signed [ LIMITED_W-1:0] estimate_wide;
-  wire signed [ LIMITED_W-1:0] centroid_low;
-  wire signed [ LIMITED_W-1:0] centroid_high;
-  reg signed  [ LIMITED_W-1:0] limited;
+  wire        [      MULT_A_W-1:0] frac_mult_a;
+  wire        [ FRAC_MULT_B_W-1:0] frac_mult_b;
+  wire                             frac_start;
+  wire                             frac_done;
+  wire        [    ESTIMATE_W-1:0] estimate;
+  wire                             early_start;
+  wire                             early_down;
+  wire                             early_done;
+  wire        [       EARLY_W-1:0] early;
+  wire                             lead_done;
+  wire        [        LEAD_W-1:0] lead;
+  wire                             lead_on;
+  wire        [       GROUP_W-1:0] group;
+  wire                             reread_first;
+  wire                             level_valid;
+  wire        [       LEVEL_W-1:0] level;
+  wire                             capture;
+  wire                             path_issue;
+  wire        [       LEVEL_W-1:0] path_operand;
+  wire                             path_done;
+  wire        [       OTHER_W-1:0] other;
+  wire                             limit;
+  wire        [    CENTROID_W-1:0] centroid;
+  wire signed [     LIMITED_W-1:0] estimate_wide;
+  wire signed [     LIMITED_W-1:0] centroid_low;
+  wire signed [     LIMITED_W-1:0] centroid_high;
+  reg signed  [     LIMITED_W-1:0] limited;
   // Leading path: the reads, the bins around the leading bin, and l u
-  wire                         lead_issue;
-  wire    [            AW-1:0] lead_step;
-  wire                         lead_load;
-  wire    [      3*WORD_W-1:0] lead_words;
-  wire    [      OFFSET_W-1:0] lead_offset;
+  wire                             lead_issue;
+  wire        [            AW-1:0] lead_step;
+  wire                             lead_load;
+  wire        [      3*WORD_W-1:0] lead_words;
+  wire        [      OFFSET_W-1:0] lead_offset;
   // PAIR is the only part of AUX that a CSS job carries
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [              15:0] res_aux;
+  wire        [              15:0] res_aux;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire    [          MANT_W:0] rounded;
-  reg     [         THR_W-1:0] thr_select;
-  reg     [               5:0] msb_index;
-  integer                      c;
-  integer                      b;
+  wire        [          MANT_W:0] rounded;
+  reg         [         THR_W-1:0] thr_select;
+  reg         [               5:0] msb_index;
+  integer                          c;
+  integer                          b;
 
   assign total = {total_high_reg, total_low_reg};
   assign total_shifted = total >> (total_msb_reg - MANT_W);
@@ -309,9 +309,7 @@ module vrx_peak #(
     if (lead_issue) begin
       lead_count_next = lead_count_reg - 1'b1;
       if (lead_count_reg == TURN_COUNT)
-        read_addr_next = {
-          1'b0, (peak_bin_reg - {lead_step[AW-2:0], 1'b0}) & job_last_reg[AW-1:0]
-        };
+        read_addr_next = {1'b0, (peak_bin_reg - {lead_step[AW-2:0], 1'b0}) & job_last_reg[AW-1:0]};
       else if (lead_count_reg > TURN_COUNT)
         read_addr_next = {1'b0, (read_addr_reg[AW-1:0] + lead_step) & job_last_reg[AW-1:0]};
       else read_addr_next = {1'b0, (read_addr_reg[AW-1:0] - lead_step) & job_last_reg[AW-1:0]};
@@ -626,28 +624,28 @@ module vrx_peak #(
 
   // Earliest-path map
   vrx_peak_early u_early (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (early_start),
-      .down      (early_down),
-      .last      (job_last_reg),
-      .word_valid(stage_b_valid_reg),
-      .word      (bin_b_word_reg),
-      .previous  (last_word_reg),
-      .first     (first_word_reg),
-      .bin       (bin_b_reg),
-      .peak_move (greater_reg),
-      .peak_words({left_word_reg, peak_word_reg, right_word_reg}),
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (early_start),
+      .down        (early_down),
+      .last        (job_last_reg),
+      .word_valid  (stage_b_valid_reg),
+      .word        (bin_b_word_reg),
+      .previous    (last_word_reg),
+      .first       (first_word_reg),
+      .bin         (bin_b_reg),
+      .peak_move   (greater_reg),
+      .peak_words  ({left_word_reg, peak_word_reg, right_word_reg}),
       .reread_first(reread_first),
-      .far_valid (far_valid_reg),
-      .far_word  (far_word_reg),
-      .done      (early_done),
-      .early     (early),
-      .level_valid(level_valid),
-      .level_out (level),
+      .far_valid   (far_valid_reg),
+      .far_word    (far_word_reg),
+      .done        (early_done),
+      .early       (early),
+      .level_valid (level_valid),
+      .level_out   (level),
       .lead_capture(capture),
-      .lead      (lead),
-      .lead_words(lead_words)
+      .lead        (lead),
+      .lead_words  (lead_words)
   );
 
   // Path tests on the bins read once more
@@ -741,9 +739,9 @@ module vrx_peak #(
 
   // Record. FRAC is l u plus the estimate on the leading bin, which the centroid limits
   // to within 1/8 bin when l = 0 without a pair.
-  assign lead_offset = early_down ? -{1'b0, lead} : {1'b0, lead};
+  assign lead_offset   = early_down ? -{1'b0, lead} : {1'b0, lead};
   assign estimate_wide = {{(LIMITED_W - ESTIMATE_W) {estimate[ESTIMATE_W-1]}}, estimate};
-  assign centroid_low = {centroid[CENTROID_W-1], centroid} - CENTROID_SLACK;
+  assign centroid_low  = {centroid[CENTROID_W-1], centroid} - CENTROID_SLACK;
   assign centroid_high = {centroid[CENTROID_W-1], centroid} + CENTROID_SLACK;
 
   always @* begin

@@ -37,38 +37,38 @@ module vrx_peak_centroid (
   localparam [2:0] ST_DONE = 3'd6;
 
   // Control state
-  reg  [       2:0] state_reg;
-  reg  [       2:0] state_next;
-  reg  [STEP_W-1:0] step_reg;
-  reg  [STEP_W-1:0] step_next;
+  reg  [           2:0] state_reg;
+  reg  [           2:0] state_next;
+  reg  [    STEP_W-1:0] step_reg;
+  reg  [    STEP_W-1:0] step_next;
 
   // Terms and sums
-  reg               term_valid_reg;
-  reg               term_last_reg;
-  reg               term_negative_reg;
-  reg  [TERM_W-1:0] term_reg;
-  reg  [TERM_W-1:0] term_weight_reg;
-  reg               summed_reg;
-  reg  [ SUM_W-1:0] denominator_reg;
-  reg  [ SUM_W-1:0] positive_reg;
-  reg  [ SUM_W-1:0] negative_reg;
+  reg                   term_valid_reg;
+  reg                   term_last_reg;
+  reg                   term_negative_reg;
+  reg  [    TERM_W-1:0] term_reg;
+  reg  [    TERM_W-1:0] term_weight_reg;
+  reg                   summed_reg;
+  reg  [     SUM_W-1:0] denominator_reg;
+  reg  [     SUM_W-1:0] positive_reg;
+  reg  [     SUM_W-1:0] negative_reg;
 
   // Division
-  reg  [ SUM_W-1:0] difference_reg;
-  reg               below_reg;
-  reg  [ SUM_W-1:0] remainder_reg;
-  reg  [HALF_W-1:0] low_reg;
-  reg               borrow_reg;
+  reg  [     SUM_W-1:0] difference_reg;
+  reg                   below_reg;
+  reg  [     SUM_W-1:0] remainder_reg;
+  reg  [    HALF_W-1:0] low_reg;
+  reg                   borrow_reg;
   reg  [QUOTIENT_W-1:0] quotient_reg;
-  reg  [     C_W-1:0] centroid_reg;
+  reg  [       C_W-1:0] centroid_reg;
 
-  wire [TERM_W-1:0] weight_wide;
-  wire [       1:0] distance;
-  wire [ SUM_W-1:0] divisor;
-  wire [  HALF_W:0] low_trial;
-  wire [  HALF_W:0] high_trial;
-  wire [ SUM_W-1:0] kept;
-  wire              fits;
+  wire [    TERM_W-1:0] weight_wide;
+  wire [           1:0] distance;
+  wire [     SUM_W-1:0] divisor;
+  wire [      HALF_W:0] low_trial;
+  wire [      HALF_W:0] high_trial;
+  wire [     SUM_W-1:0] kept;
+  wire                  fits;
 
   // |i| W from shifts and one add
   assign weight_wide = {2'b00, weight};
@@ -86,7 +86,7 @@ module vrx_peak_centroid (
     end
     if (weight_valid) begin
       term_negative_reg <= coef[2];
-      term_weight_reg <= weight_wide;
+      term_weight_reg   <= weight_wide;
       case (distance)
         2'd1: term_reg <= weight_wide;
         2'd2: term_reg <= weight_wide << 1;
@@ -168,7 +168,7 @@ module vrx_peak_centroid (
       borrow_reg <= low_trial[HALF_W];
     end
     if (state_reg == ST_HIGH) begin
-      quotient_reg  <= {quotient_reg[QUOTIENT_W-2:0], fits};
+      quotient_reg <= {quotient_reg[QUOTIENT_W-2:0], fits};
       remainder_reg <= (step_reg == {STEP_W{1'b0}} || step_reg == STEP_LAST) ? kept :
           {kept[SUM_W-2:0], 1'b0};
     end

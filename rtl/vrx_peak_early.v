@@ -32,7 +32,7 @@ module vrx_peak_early #(
     output wire [`VRX_PK_EARLY_W-1:0] early,
     // V_0, V_1+ to V_29+, V_1- to V_29-, one a cycle
     output wire                       level_valid,
-    output wire [                16:0] level_out,
+    output wire [               16:0] level_out,
     // Keeps the words of V_i+ one cycle after V_(i+1)+ has left
     input  wire                       lead_capture,
     input  wire [                4:0] lead,
@@ -355,15 +355,15 @@ module vrx_peak_early #(
   // Re-read bins. Arrival 1 (X[k+2u]) windows X[k+u] between X[k] and itself, arrival 30
   // (X[k-2u]) does the same with X[k-u], and every other arrival the two before it.
   // The order of the two neighbours does not change Y.
-  reg  [   COUNT_W-1:0] arrival_count_reg;
-  reg  [    WORD_W-1:0] older_reg;
-  reg  [    WORD_W-1:0] newer_reg;
-  reg  [    LINE_W-1:0] line_reg;
-  reg  [  TRIPLE_W-1:0] reread_source;
-  wire [    WORD_W-1:0] centre_kept;
-  wire [    WORD_W-1:0] near_up;
-  wire [    WORD_W-1:0] near_other;
-  wire                  side_start;
+  reg  [ COUNT_W-1:0] arrival_count_reg;
+  reg  [  WORD_W-1:0] older_reg;
+  reg  [  WORD_W-1:0] newer_reg;
+  reg  [  LINE_W-1:0] line_reg;
+  reg  [TRIPLE_W-1:0] reread_source;
+  wire [  WORD_W-1:0] centre_kept;
+  wire [  WORD_W-1:0] near_up;
+  wire [  WORD_W-1:0] near_other;
+  wire                side_start;
 
   assign centre_kept = peak_words[2*WORD_W-1-:WORD_W];
   assign near_up = down ? peak_words[TRIPLE_W-1-:WORD_W] : peak_words[WORD_W-1:0];
@@ -422,7 +422,7 @@ module vrx_peak_early #(
   end
 
   assign level_valid = reread_level_valid_reg;
-  assign level_out = reread_level_reg;
+  assign level_out   = reread_level_reg;
 
   // Words around the leading bin
   reg [TRIPLE_W-1:0] lead_words_reg;

@@ -7,21 +7,21 @@
 `include "vrx_defs.vh"
 
 module vrx_peak_fives (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     start,
-    input  wire [              1:0] phase,
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    start,
+    input  wire [             1:0] phase,
     // 5, or 1 to 4 bins ending at the closing bin
-    input  wire [              2:0] width,
-    input  wire                     power_valid,
-    input  wire [ `VRX_POWER_W-1:0] power,
-    input  wire [    `VRX_FFT_AW:0] bin,
-    input  wire [    `VRX_FFT_AW:0] last,
-    output wire                     sum_valid,
-    output wire [             33:0] sum,
+    input  wire [             2:0] width,
+    input  wire                    power_valid,
+    input  wire [`VRX_POWER_W-1:0] power,
+    input  wire [   `VRX_FFT_AW:0] bin,
+    input  wire [   `VRX_FFT_AW:0] last,
+    output wire                    sum_valid,
+    output wire [            33:0] sum,
     // Closing bin of the sum, or phase for the window across bin 0
-    output wire [  `VRX_FFT_AW-1:0] sum_bin,
-    output wire                     sum_tail
+    output wire [ `VRX_FFT_AW-1:0] sum_bin,
+    output wire                    sum_tail
 );
 
   localparam AW = `VRX_FFT_AW;

@@ -36,15 +36,15 @@ module vrx_peak_group (
   localparam [1:0] NARROW_PHASE = 2'd1;
   localparam [AW-1:0] NARROW_OFFSET = 3;
 
-  reg                  paired_reg;
-  reg  [          1:0] other_phase_reg;
-  reg  [          2:0] other_width_reg;
-  reg  [       AW-1:0] other_offset_reg;
+  reg                    paired_reg;
+  reg  [            1:0] other_phase_reg;
+  reg  [            2:0] other_width_reg;
+  reg  [         AW-1:0] other_offset_reg;
 
   // The stream one cycle later for the sums around the other path
-  reg                  delayed_valid_reg;
-  reg  [  POWER_W-1:0] delayed_power_reg;
-  reg  [         AW:0] delayed_bin_reg;
+  reg                    delayed_valid_reg;
+  reg  [    POWER_W-1:0] delayed_power_reg;
+  reg  [           AW:0] delayed_bin_reg;
 
   // Sums waiting for their partners, S_v by v and S'_v by v mod 8
   reg  [SLOTS*SUM_W-1:0] group_slot_reg;
@@ -52,36 +52,36 @@ module vrx_peak_group (
   reg  [      SLOTS-1:0] other_held_reg;
 
   // Pair, Z and the best so far
-  reg                  pair_valid_reg;
-  reg  [    SUM_W-1:0] pair_a_reg;
-  reg  [    SUM_W-1:0] pair_b_reg;
-  reg  [  GROUP_W-1:0] pair_index_reg;
-  reg                  z_valid_reg;
-  reg  [      Z_W-1:0] z_reg;
-  reg  [  GROUP_W-1:0] z_index_reg;
-  reg                  best_valid_reg;
-  reg  [      Z_W-1:0] best_reg;
-  reg  [  GROUP_W-1:0] group_reg;
+  reg                    pair_valid_reg;
+  reg  [      SUM_W-1:0] pair_a_reg;
+  reg  [      SUM_W-1:0] pair_b_reg;
+  reg  [    GROUP_W-1:0] pair_index_reg;
+  reg                    z_valid_reg;
+  reg  [        Z_W-1:0] z_reg;
+  reg  [    GROUP_W-1:0] z_index_reg;
+  reg                    best_valid_reg;
+  reg  [        Z_W-1:0] best_reg;
+  reg  [    GROUP_W-1:0] group_reg;
 
-  wire                 group_valid;
-  wire [    SUM_W-1:0] group_sum;
+  wire                   group_valid;
+  wire [      SUM_W-1:0] group_sum;
   // The v of a sum is its bin over four, and the tail is group 0
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                 group_tail;
-  wire [       AW-1:0] group_bin;
-  wire [       AW-1:0] other_position;
+  wire                   group_tail;
+  wire [         AW-1:0] group_bin;
+  wire [         AW-1:0] other_position;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                 other_valid;
-  wire [    SUM_W-1:0] other_sum;
-  wire [       AW-1:0] other_bin;
-  wire                 other_tail;
-  wire [  GROUP_W-1:0] group_index;
-  wire [  GROUP_W-1:0] other_index;
-  wire [   SLOT_W-1:0] group_slot;
-  wire [   SLOT_W-1:0] other_slot;
-  wire                 other_late;
-  wire                 wins;
-  wire [  GROUP_W-1:0] index_mask;
+  wire                   other_valid;
+  wire [      SUM_W-1:0] other_sum;
+  wire [         AW-1:0] other_bin;
+  wire                   other_tail;
+  wire [    GROUP_W-1:0] group_index;
+  wire [    GROUP_W-1:0] other_index;
+  wire [     SLOT_W-1:0] group_slot;
+  wire [     SLOT_W-1:0] other_slot;
+  wire                   other_late;
+  wire                   wins;
+  wire [    GROUP_W-1:0] index_mask;
 
   assign index_mask = last[AW-1:2];
 

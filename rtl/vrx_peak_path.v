@@ -6,28 +6,28 @@
 `include "vrx_defs.vh"
 
 module vrx_peak_path (
-    input  wire                               clk,
-    input  wire                               rst_n,
-    input  wire                               start,
-    input  wire [        `VRX_AUX_PAIR_W-1:0] pair,
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       start,
+    input  wire [`VRX_AUX_PAIR_W-1:0] pair,
     // Neither a search window nor a rotation
-    input  wire                               lead_on,
-    input  wire                               down,
-    input  wire [                        3:0] log2n,
+    input  wire                       lead_on,
+    input  wire                       down,
+    input  wire [                3:0] log2n,
     // TOTAL - P_PEAK - P_LEFT - P_RIGHT, stable before the first square
-    input  wire [           `VRX_TOTAL_W-1:0] rest,
-    input  wire                               level_valid,
-    input  wire [                       16:0] level,
-    output wire                               mult_issue,
-    output wire [                       16:0] mult_operand,
-    input  wire [                       33:0] mult_p,
-    output wire                               capture,
-    output wire                               lead_done,
-    output wire [                        4:0] lead,
-    output wire [       `VRX_PK_OTHER_W-1:0] other,
-    output wire                               limit,
-    output wire [                       12:0] centroid,
-    output wire                               done
+    input  wire [   `VRX_TOTAL_W-1:0] rest,
+    input  wire                       level_valid,
+    input  wire [               16:0] level,
+    output wire                       mult_issue,
+    output wire [               16:0] mult_operand,
+    input  wire [               33:0] mult_p,
+    output wire                       capture,
+    output wire                       lead_done,
+    output wire [                4:0] lead,
+    output wire [`VRX_PK_OTHER_W-1:0] other,
+    output wire                       limit,
+    output wire [               12:0] centroid,
+    output wire                       done
 );
 
   localparam LEVEL_W = 17;
@@ -58,70 +58,70 @@ module vrx_peak_path (
   localparam [1:0] TAG_OTHER = 2'd3;
 
   // Level history
-  reg  [  COUNT_W-1:0] count_reg;
-  reg  [  LEVEL_W-1:0] zero_reg;
+  reg  [COUNT_W-1:0] count_reg;
+  reg  [LEVEL_W-1:0] zero_reg;
   reg  [LEVEL_W+1:0] zero_three_reg;
-  reg  [  LEVEL_W-1:0] nearer_reg;
-  reg  [  LEVEL_W-1:0] farther_reg;
+  reg  [LEVEL_W-1:0] nearer_reg;
+  reg  [LEVEL_W-1:0] farther_reg;
 
   // Candidates of both sides and the pair comparison
-  reg  [  LEVEL_W-1:0] up_best_reg;
-  reg  [  INDEX_W-1:0] up_index_reg;
-  reg  [  LEVEL_W-1:0] other_best_reg;
-  reg  [  INDEX_W-1:0] other_index_reg;
-  reg  [  LEVEL_W-1:0] pair_up_reg;
-  reg  [  INDEX_W-1:0] pair_index_reg;
-  reg  [  LEVEL_W-1:0] pair_other_reg;
-  reg                  capture_reg;
+  reg  [LEVEL_W-1:0] up_best_reg;
+  reg  [INDEX_W-1:0] up_index_reg;
+  reg  [LEVEL_W-1:0] other_best_reg;
+  reg  [INDEX_W-1:0] other_index_reg;
+  reg  [LEVEL_W-1:0] pair_up_reg;
+  reg  [INDEX_W-1:0] pair_index_reg;
+  reg  [LEVEL_W-1:0] pair_other_reg;
+  reg                capture_reg;
 
   // Squares in flight and the significance test
-  reg  [          1:0] tag_d1_reg;
-  reg  [          1:0] tag_d2_reg;
-  reg  [          2:0] coef_d1_reg;
-  reg  [          2:0] coef_d2_reg;
-  reg                  last_d1_reg;
-  reg                  last_d2_reg;
-  reg  [   WIDE_W-1:0] scaled_reg;
-  reg  [          1:0] scaled_tag_reg;
-  reg                  high_greater_reg;
-  reg                  high_equal_reg;
-  reg                  low_greater_reg;
-  reg  [          1:0] compare_tag_reg;
-  reg                  up_twice_reg;
-  reg                  up_significant_reg;
-  reg                  other_twice_reg;
+  reg  [        1:0] tag_d1_reg;
+  reg  [        1:0] tag_d2_reg;
+  reg  [        2:0] coef_d1_reg;
+  reg  [        2:0] coef_d2_reg;
+  reg                last_d1_reg;
+  reg                last_d2_reg;
+  reg  [ WIDE_W-1:0] scaled_reg;
+  reg  [        1:0] scaled_tag_reg;
+  reg                high_greater_reg;
+  reg                high_equal_reg;
+  reg                low_greater_reg;
+  reg  [        1:0] compare_tag_reg;
+  reg                up_twice_reg;
+  reg                up_significant_reg;
+  reg                other_twice_reg;
 
   // Decisions
-  reg                  final_reg;
-  reg                  decided_reg;
-  reg                  up_wins_reg;
-  reg  [  INDEX_W-1:0] lead_reg;
-  reg  [  OTHER_W-1:0] other_reg;
-  reg                  other_done_reg;
+  reg                final_reg;
+  reg                decided_reg;
+  reg                up_wins_reg;
+  reg  [INDEX_W-1:0] lead_reg;
+  reg  [OTHER_W-1:0] other_reg;
+  reg                other_done_reg;
 
-  wire [  INDEX_W-1:0] index;
-  wire                 up_step;
-  wire                 other_step;
-  wire                 local_top;
-  wire                 in_pair;
-  wire                 up_update;
-  wire                 other_update;
-  wire                 pair_up_update;
-  wire                 pair_other_update;
-  wire                 pair_none;
-  wire                 pair_distance;
-  wire                 centroid_slot;
-  wire                 up_slot;
-  wire [          2:0] coef;
-  wire [   WIDE_W-1:0] rest_scaled;
-  wire                 significant;
-  wire                 up_passes;
-  wire                 other_passes;
-  wire                 centroid_done;
-  wire                 centroid_zero;
-  wire [  INDEX_W-1:0] up_distance;
-  wire [  INDEX_W-1:0] other_distance;
-  wire [          2:0] centroid_distance;
+  wire [INDEX_W-1:0] index;
+  wire               up_step;
+  wire               other_step;
+  wire               local_top;
+  wire               in_pair;
+  wire               up_update;
+  wire               other_update;
+  wire               pair_up_update;
+  wire               pair_other_update;
+  wire               pair_none;
+  wire               pair_distance;
+  wire               centroid_slot;
+  wire               up_slot;
+  wire [        2:0] coef;
+  wire [ WIDE_W-1:0] rest_scaled;
+  wire               significant;
+  wire               up_passes;
+  wire               other_passes;
+  wire               centroid_done;
+  wire               centroid_zero;
+  wire [INDEX_W-1:0] up_distance;
+  wire [INDEX_W-1:0] other_distance;
+  wire [        2:0] centroid_distance;
 
   assign pair_none = (pair == {PAIR_W{1'b0}});
   assign pair_distance = (pair >= PAIR_FIRST) & (pair <= PAIR_LAST);
