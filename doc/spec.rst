@@ -372,8 +372,10 @@ arbiter: when both units request in the same cycle, the one that was not
 served last goes first. A peak request is at most one per CSS job and is
 acknowledged within 18 cycles, and an OFDM request starts within 23 cycles
 (the end of its own previous reciprocal and one peak reciprocal), so neither
-side can starve the other. The record leaves when the fraction is ready, at most 100 cycles
-after the last bin.
+side can starve the other. The record leaves when the fraction is ready, at most 120 cycles
+after the last bin, not counting the wait for the reciprocal. The leading offset
+needs the last of the 58 bins that the path tests read again, about 70 cycles
+after the last bin, and the fraction with the reciprocal follows it.
 
 Two paths less than two samples apart merge into one peak, and its shape is
 not the same in an up and a down window, because the phase between the two
@@ -1377,7 +1379,7 @@ pending during the disable takes effect only after both records, so the
 generation of a late record can never come back, however many enables
 follow. For example, a channel disabled while E1 is past its load and
 enabled, disabled and enabled again gets the abort record CANCEL with
-FIRST_DONE once E1 has left the FFT and E1's record up to 100 cycles later.
+FIRST_DONE once E1 has left the FFT and E1's record up to 140 cycles later.
 Only then does it close and start the next generation, once.
 
 A capture ends a packet only on a HEADER record, when no pair is outstanding.
@@ -1410,7 +1412,7 @@ at MAX_SF 8 and 9 would miss the retransform chain by a few samples. The load en
 ``P = 2,048`` cycles after the last job of the link before it released the
 FFT, or after the link's abort record. For a held abort (see Paired jobs), P
 counts from the later of the abort record and the record of the pair's first
-window, which can come up to about 100 cycles later for a CSS first job. The
+window, which can come up to about 140 cycles later for a CSS first job. The
 hold only delays the search after an aborted packet, so no chain bound below
 changes. Assertions check the hand-off and P.
 

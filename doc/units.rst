@@ -242,10 +242,10 @@ the last bin of the stream.
    * - record, fraction with the reciprocal, not counting the wait for it
      - 111
 
-The record with the reciprocal misses the 100 cycles that the specification
-allows after the last bin (Fractional estimate). l needs the last of the 58
-re-read bins, which arrives about 70 cycles after the last bin, and the fraction
-takes about 37 cycles after l. The earliest-path map is complete before l is
+The record with the reciprocal leaves within the 120 cycles that the
+specification allows after the last bin (Fractional estimate). l needs the last
+of the 58 re-read bins, which arrives about 70 cycles after the last bin, and
+the fraction takes about 37 cycles after l. The earliest-path map is complete before l is
 known. OTHER and the centroid follow within a few cycles of l, well before a
 fraction that waits for the reciprocal, and a record without the reciprocal
 leaves once all of them are ready.

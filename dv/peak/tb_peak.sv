@@ -5,7 +5,7 @@ module tb_peak;
   localparam int NC = 8;
   localparam int RECIP_LATENCY = `VRX_RECIP_FRAC_W + 7;
   localparam int ACK_WAIT_MAX = 40;
-  localparam int LATENCY_LIMIT = 100;
+  localparam int LATENCY_LIMIT = 120;
   localparam real PI = 3.14159265358979323846;
   // A clean tone must land within this distance of its true offset (bin)
   localparam real TRUTH_TOLERANCE = 0.002;

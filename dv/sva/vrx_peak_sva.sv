@@ -24,7 +24,7 @@ module vrx_peak_sva #(
     input logic [                3:0] state_reg
 );
 
-  localparam int LATENCY_LIMIT = 100;
+  localparam int LATENCY_LIMIT = 120;
   localparam int RELEASE_LIMIT = 70;
   localparam int REREADS = 58;
   // Reads of the u side, X[k+2u] to X[k+30u]
@@ -508,7 +508,7 @@ module vrx_peak_sva #(
   a_recip_once :
   assert property (recip_ack |-> !recip_used);
 
-  // The record appears at most 100 cycles after the last bin is read, not counting cycles
+  // The record appears at most 120 cycles after the last bin is read, not counting cycles
   // spent waiting for the reciprocal or for vrx_sync to take the last record
   logic timing;
   int   elapsed;

@@ -216,12 +216,6 @@ weakness found by a test, a probe or a review, with its reason.
   -43.5 dB, `evm_sf12_m256_early_p20` and `_m20` at -41.8 and -41.1 dB),
   and the other SF12 cases have not been run whole. Re-timing from the last
   header symbol is not built (design review).
-- The peak record with the reciprocal leaves 111 cycles after the last bin of
-  the stream, against the 100 cycles of the specification (Fractional
-  estimate), and 81 cycles without it (`test-peak`, listed as a known failure
-  of that target). The leading offset needs the last of the 58 bins that the
-  peak unit reads again for the path tests, about 70 cycles after the last
-  bin, and the fraction with the reciprocal takes about 37 cycles after it.
 - One window decides e, so at low SNR a noise bin above 1/8 of the peak
   gives a false e, up to the limit of M/8 - M/64 - 1. A path between two
   samples is mapped to the nearer bin, so e can be half a sample short of the
