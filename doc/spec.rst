@@ -372,8 +372,10 @@ arbiter: when both units request in the same cycle, the one that was not
 served last goes first. A peak request is at most one per CSS job and is
 acknowledged within 18 cycles, and an OFDM request starts within 23 cycles
 (the end of its own previous reciprocal and one peak reciprocal), so neither
-side can starve the other. The record leaves when the fraction is ready, at most 100 cycles
-after the last bin.
+side can starve the other. The record leaves when the fraction is ready, at most 120 cycles
+after the last bin, not counting the wait for the reciprocal. The leading offset
+needs the last of the 58 bins that the path tests read again, about 70 cycles
+after the last bin, and the fraction with the reciprocal follows it.
 
 Two paths less than two samples apart merge into one peak, and its shape is
 not the same in an up and a down window, because the phase between the two
@@ -394,9 +396,10 @@ search windows and plain rotations. The squares and sums are exact, and C is
 formed in 2^-10 bin, rounded toward minus infinity, by a shift-and-subtract
 division; a zero denominator leaves the estimate as it is. For a single
 noise-free path C lies within 0.04 bin of the tone, so the limit never moves
-the estimate. With noise it does move it now and then toward the noisier C,
-which raises the RMS error of f at the 90 % detection point of SF 7
-(``make lead-study``, Leading path).
+the estimate. With noise it moves it toward the noisier C in about two
+aligned windows in five at the 90 % detection point of SF 7 (-5.5 dB), and the
+received single-path packets there carry an RMS error of f of 0.082 bin
+(``make lead-study``, 4,000 packets).
 
 Leading path
 ~~~~~~~~~~~~
@@ -482,6 +485,13 @@ hold a path, so l = 0. Either way q is the earlier path. With taps 1.0 and 0.78 
 wrap splits the first path into two lobes of 0.72 of the echo still has l = 5
 from the echo, where a fixed threshold on the split lobes would fail.
 
+The test against ``16 T'`` keeps noise out of OTHER. At the 90 % detection
+point of SF 7 (-5.5 dB), none of the 18,949 aligned windows of 4,000
+single-path packets in the model gives an OTHER, so no packet decides a pair
+and every leading offset is 0. Of the 3,673 packets detected there, 57 are
+lost after detection (55 with a sync failure, 2 with a header error), and no
+received packet has f more than half a bin off (``make lead-study``).
+
 Receive algorithm
 -----------------
 
@@ -566,9 +576,11 @@ sync-word window peaked on the echo at s1 and took ``s1 + r`` as its Q. BIN
 guards against noise, which can move Q but not BIN. The sync-word test by Q
 comes before the preamble test by BIN, because with an echo whose delay is
 near s1 the echo of the first sync-word chirp lies near bin 0. A noise offset
-that puts Q within three bins of ``s1 + r`` in a preamble window therefore ends
-the preamble early, which at the 90 % detection point of SF 7 costs about one
-packet in 400 in the model (``make lead-study``). Three bins of slack remain
+that puts Q within three bins of ``s1 + r`` in a preamble window would
+therefore end the preamble early. Noise can move Q that far only through a
+leading offset, which it does not give at low SNR (Leading path), and none of
+the 3,673 packets detected at the 90 % detection point of SF 7 ends its
+preamble this way in the model (``make lead-study``). Three bins of slack remain
 for the lobes of a split reference path and for the bias of the search
 windows. The slack raises the chance that a false detection passes both
 sync-word windows from ``(3/N)^2`` to about ``(14/N)^2``, because each window
@@ -1367,7 +1379,7 @@ pending during the disable takes effect only after both records, so the
 generation of a late record can never come back, however many enables
 follow. For example, a channel disabled while E1 is past its load and
 enabled, disabled and enabled again gets the abort record CANCEL with
-FIRST_DONE once E1 has left the FFT and E1's record up to 100 cycles later.
+FIRST_DONE once E1 has left the FFT and E1's record up to 140 cycles later.
 Only then does it close and start the next generation, once.
 
 A capture ends a packet only on a HEADER record, when no pair is outstanding.
@@ -1395,12 +1407,12 @@ for the whole tracking rotation before its products. The bounds below leave
 capture mode out. It is a measurement mode, and with it the six-channel builds
 at MAX_SF 8 and 9 would miss the retransform chain by a few samples. The load ends at most
 ``4L + ceil(4L / 7)`` cycles after dispatch. The longest job is
-``T_max = max(T_CSS(2^MAX_SF), T_OFDM(256))``, 117,422 cycles at MAX_SF 12 and
+``T_max = max(T_CSS(2^MAX_SF), T_OFDM(256))``, 117,452 cycles at MAX_SF 12 and
 13,203 at MAX_SF 8 and 9. vrx_sync writes a channel's next job at most
 ``P = 2,048`` cycles after the last job of the link before it released the
 FFT, or after the link's abort record. For a held abort (see Paired jobs), P
 counts from the later of the abort record and the record of the pair's first
-window, which can come up to about 100 cycles later for a CSS first job. The
+window, which can come up to about 140 cycles later for a CSS first job. The
 hold only delays the search after an aborted packet, so no chain bound below
 changes. Assertions check the hand-off and P.
 
@@ -1408,7 +1420,7 @@ A ready job of a channel at rate code r starts within
 
 ``B_start = 2 NUM_CHANNELS T_max 2^r``
 
-cycles, 1,878,752 for a 500 kHz channel in the default build, counting only
+cycles, 1,879,232 for a 500 kHz channel in the default build, counting only
 the cycles in which the job was eligible. The argument: a job passes a waiting
 job only with an earlier overwrite time. Every other channel holds at most
 ``2^r`` rings' worth of such windows, which is at most ``2^(r+1) T_max`` of
@@ -1498,19 +1510,19 @@ bound the time at which records come back:
      - 512
      - 256
    * - header windows
-     - 1,857
+     - 1,856
      - 512
      - 245
    * - jobs 0 with 1
-     - 2,111
+     - 2,109
      - 128
      - 128
    * - jobs 2 with 3
-     - 2,373
+     - 2,372
      - 199
      - 84
    * - payload windows
-     - 2,925
+     - 2,924
      - 512
      - 422
 
