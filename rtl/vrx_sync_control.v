@@ -113,10 +113,11 @@ module vrx_sync_control #(
   reg [2:0] sel_reg;
   reg [2:0] sel_next;
 
-  // Peak record being processed: GROUP, EARLY, FRAC, BIN, PAR, EXP, P_PEAK and TOTAL
+  // Peak record being processed: OTHER, GROUP, EARLY, FRAC, BIN, PAR, EXP, P_PEAK and TOTAL
+  localparam OTHER_W = `VRX_PK_OTHER_W;
   localparam GROUP_W = `VRX_PK_GROUP_W;
   localparam EARLY_W = `VRX_PK_EARLY_W;
-  localparam REC_W = GROUP_W + EARLY_W + FRAC_W + BIN_W + 1 + EXP_W + POWER_W + TOTAL_W;
+  localparam REC_W = OTHER_W + GROUP_W + EARLY_W + FRAC_W + BIN_W + 1 + EXP_W + POWER_W + TOTAL_W;
   reg [REC_W-1:0] rec_reg;
   reg [REC_W-1:0] rec_next;
   reg rec_gen_reg;
@@ -189,6 +190,7 @@ module vrx_sync_control #(
   // record type, mode and size repeat what the channel context already holds.
   wire [2:0] pk_ch = pk_record[`VRX_PK_CH];
   wire [REC_W-1:0] pk_fields = {
+    pk_record[`VRX_PK_OTHER],
     pk_record[`VRX_PK_GROUP],
     pk_record[`VRX_PK_EARLY],
     pk_record[`VRX_PK_FRAC],
@@ -198,6 +200,7 @@ module vrx_sync_control #(
     pk_record[`VRX_PK_P_PEAK],
     pk_record[`VRX_PK_TOTAL]
   };
+  wire [OTHER_W-1:0] rec_other;
   wire [GROUP_W-1:0] rec_group;
   wire [EARLY_W-1:0] rec_early;
   wire [FRAC_W-1:0] rec_frac;
@@ -206,7 +209,7 @@ module vrx_sync_control #(
   wire [EXP_W-1:0] rec_exp;
   wire [POWER_W-1:0] rec_peak;
   wire [TOTAL_W-1:0] rec_total;
-  assign {rec_group, rec_early, rec_frac, rec_bin, rec_par, rec_exp, rec_peak, rec_total} = rec_reg;
+  assign {rec_other, rec_group, rec_early, rec_frac, rec_bin, rec_par, rec_exp, rec_peak, rec_total} = rec_reg;
   wire [2:0] of_ch = of_record[`VRX_OF_CH];
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`VRX_PK_W-1:0] pk_unused = pk_record;
@@ -297,6 +300,7 @@ module vrx_sync_control #(
       .rec_frac     (rec_frac),
       .rec_group    (rec_group),
       .rec_early    (rec_early),
+      .rec_other    (rec_other),
       .rec_par      (rec_par),
       .rec_exp      (rec_exp),
       .rec_peak     (rec_peak),

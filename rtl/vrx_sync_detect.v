@@ -4,7 +4,8 @@
 // aligned grid at R = round(U). Aligned records are tested by their leading
 // bin Q against the reference bin r first and by BIN against bin 0 after it,
 // and only a window taken as preamble by Q moves r to Q and replaces U' with
-// its peak.
+// its peak. The first such window of a packet also decides the path pair
+// PAIR from its OTHER.
 `include "vrx_defs.vh"
 `include "vrx_sync_ctx.vh"
 
@@ -15,6 +16,7 @@ module vrx_sync_detect (
     input  wire [    `VRX_CTX_W-1:0] work_in,
     input  wire [   `VRX_FFT_AW-1:0] rec_bin,
     input  wire [`VRX_PK_FRAC_W-1:0] rec_frac,
+    input  wire [`VRX_PK_OTHER_W-1:0] rec_other,
     input  wire                      rec_par,
     input  wire [`VRX_FFT_EXP_W-1:0] rec_exp,
     input  wire [  `VRX_POWER_W-1:0] rec_peak,
@@ -39,9 +41,12 @@ module vrx_sync_detect (
   localparam PEAK_W = `VRX_CTX_PEAK_W;
   localparam SUM_W = `VRX_CTX_RUN_SUM_W;
   localparam FRAC_W = `VRX_PK_FRAC_W;
+  localparam OTHER_W = `VRX_PK_OTHER_W;
+  localparam PAIR_W = `VRX_AUX_PAIR_W;
 
   localparam [BIN_W-1:0] ALIGNED_SLACK = 3;
   localparam [BIN_W-1:0] FIRST_REACH = 31;
+  localparam [OTHER_W-1:0] PAIR_MAX = 28;
 
   localparam [3:0] D_IDLE = 4'd0;
   localparam [3:0] D_SEARCH_DIFF = 4'd1;
@@ -66,6 +71,10 @@ module vrx_sync_detect (
   reg [BIN_W-1:0] lead_shift_next;
   reg [BIN_W-1:0] lead_held_reg;
   reg [BIN_W-1:0] lead_held_next;
+  reg [BIN_W-1:0] kept_base_reg;
+  reg [BIN_W-1:0] kept_base_next;
+  reg [BIN_W-1:0] lead_kept_reg;
+  reg [BIN_W-1:0] lead_kept_next;
   reg [BIN_W-1:0] bin_pre_reg;
   reg [BIN_W-1:0] bin_pre_next;
   reg [BIN_W-1:0] bin_shift_reg;
@@ -90,6 +99,7 @@ module vrx_sync_detect (
   wire [BIN_W-1:0] held_lead = work_in[`VRX_CTX_HELD_Q];
   wire [3:0] pre_limit = work_in[`VRX_CTX_PRE_LIMIT];
   wire [2:0] state = work_in[`VRX_CTX_STATE];
+  wire [PAIR_W-1:0] pair = work_in[`VRX_CTX_PAIR];
 
   wire [12:0] n_value = 13'd1 << sf;
   wire [BIN_W-1:0] n_mask = n_value[BIN_W-1:0] - 12'd1;
@@ -157,9 +167,12 @@ module vrx_sync_detect (
   // path the grid was aligned on, with s = s1 in ALIGN and s2 in SYNC. The first
   // aligned window after a detection or a capture is also preamble when Q lies
   // from r - 3 to r + 31, because the search windows keep l = 0 and U can sit on
-  // an echo up to 28 bins below the leading path. Such a window with Q near
-  // s1 + r and BIN away from 0 may instead be the first sync-word chirp of a late
-  // detection, so it is held as one with its Q kept, and the next window decides.
+  // an echo up to 28 bins below the reference path. Such a window with Q near
+  // s1 + r or BIN near s1, and BIN away from 0, may instead be the first
+  // sync-word chirp of a late detection, so it is held as one with its Q kept,
+  // and the next window decides. That window also passes as s2 when its Q lies
+  // near s2 + Q_kept - s1, which covers a grid aligned on the later path of a
+  // pair.
   wire aligning = (state == `VRX_STATE_ALIGN);
   wire [11:0] shift = aligning ? s1 : s2;
   wire preamble_open = aligning && (count < pre_limit);
@@ -168,13 +181,22 @@ module vrx_sync_detect (
   wire lead_expected = near_slack(lead_shift_reg, n_mask);
   wire bin_near = near_slack(bin_pre_reg, n_mask);
   wire bin_expected = near_slack(bin_shift_reg, n_mask);
+  wire kept_expected = held & near_slack(lead_kept_reg, n_mask);
   wire lead_reach = (lead_pre_reg <= FIRST_REACH) |
       (lead_pre_reg >= n_mask - (ALIGNED_SLACK - 1'b1));
-  wire first_held = first_window & lead_expected & ~bin_near;
-  wire lead_wide = first_window & lead_reach & ~first_held;
-  wire lead_preamble = preamble_open & (lead_near | lead_wide);
+  wire first_held = first_window & (lead_expected | bin_expected) & ~bin_near;
+  wire lead_open = first_window ? lead_reach : lead_near;
+  wire lead_preamble = preamble_open & lead_open & ~first_held;
   wire bin_preamble = preamble_open & bin_near;
   wire held_preamble = held & near_slack(lead_held_reg, n_mask);
+  wire sync_passed = lead_expected | bin_expected | kept_expected;
+
+  // PAIR from the first window taken as preamble by Q, max(|OTHER|, 1). A
+  // distance past 28 is written as 1, because the peak unit reads 29 to 31 as 1.
+  wire [OTHER_W-1:0] other_size = rec_other[OTHER_W-1] ? -rec_other : rec_other;
+  wire other_paired = (other_size >= 6'd2) & (other_size <= PAIR_MAX);
+  wire [PAIR_W-1:0] pair_decided = other_paired ? other_size[PAIR_W-1:0] : 5'd1;
+  wire pair_open = (pair == {PAIR_W{1'b0}});
 
   always @(*) begin
     step_next = step_reg;
@@ -182,6 +204,8 @@ module vrx_sync_detect (
     lead_next = lead_reg;
     lead_pre_next = lead_pre_reg;
     lead_held_next = lead_held_reg;
+    kept_base_next = kept_base_reg;
+    lead_kept_next = lead_kept_reg;
     lead_shift_next = lead_shift_reg;
     bin_pre_next = bin_pre_reg;
     bin_shift_next = bin_shift_reg;
@@ -256,6 +280,7 @@ module vrx_sync_detect (
         work_out[`VRX_CTX_UPRIME] = up_prime;
         work_out[`VRX_CTX_REF] = {BIN_W{1'b0}};
         work_out[`VRX_CTX_HELD] = 1'b0;
+        work_out[`VRX_CTX_PAIR] = {PAIR_W{1'b0}};
         conv_start = 1'b1;
         step_next = D_DETECT_CONV;
       end
@@ -279,6 +304,7 @@ module vrx_sync_detect (
       // Remaining preamble and the sync word, Q against r and BIN against 0
       D_SYNC_LEAD: begin
         lead_next = rec_lead;
+        kept_base_next = s2 + held_lead - s1;
         step_next = D_SYNC_DIFF;
       end
 
@@ -286,6 +312,7 @@ module vrx_sync_detect (
         lead_pre_next = (lead_reg - ref_bin) & n_mask;
         lead_shift_next = (lead_reg - shift - ref_bin) & n_mask;
         lead_held_next = (lead_reg - held_lead) & n_mask;
+        lead_kept_next = (lead_reg - kept_base_reg) & n_mask;
         bin_pre_next = rec_bin & n_mask;
         bin_shift_next = (rec_bin - shift) & n_mask;
         step_next = D_SYNC_CHECK;
@@ -300,6 +327,7 @@ module vrx_sync_detect (
           work_out[`VRX_CTX_COUNT]  = count + 4'd1;
           work_out[`VRX_CTX_REF]    = lead_reg;
           work_out[`VRX_CTX_UPRIME] = rec_signed;
+          if (pair_open) work_out[`VRX_CTX_PAIR] = pair_decided;
         end else if (bin_preamble && !lead_expected) begin
           work_out[`VRX_CTX_COUNT] = count + 4'd1;
         end else if (first_held) begin
@@ -308,7 +336,7 @@ module vrx_sync_detect (
           work_out[`VRX_CTX_HELD_Q] = lead_reg;
         end else if (aligning && (lead_expected || bin_expected)) begin
           work_out[`VRX_CTX_STATE] = `VRX_STATE_SYNC;
-        end else if (state == `VRX_STATE_SYNC && (lead_expected || bin_expected)) begin
+        end else if (state == `VRX_STATE_SYNC && sync_passed) begin
           work_out[`VRX_CTX_STATE] = `VRX_STATE_DOWN;
           work_out[`VRX_CTX_COUNT] = 4'd0;
           work_out[`VRX_CTX_HELD]  = 1'b0;
@@ -322,6 +350,7 @@ module vrx_sync_detect (
           work_out[`VRX_CTX_REF]    = lead_reg;
           work_out[`VRX_CTX_UPRIME] = rec_signed;
           work_out[`VRX_CTX_HELD]   = 1'b0;
+          work_out[`VRX_CTX_PAIR]   = pair_decided;
         end else begin
           work_out[`VRX_CTX_STATE] = `VRX_STATE_SEARCH;
           work_out[`VRX_CTX_COUNT] = 4'd0;
@@ -345,6 +374,8 @@ module vrx_sync_detect (
       lead_pre_reg <= {BIN_W{1'b0}};
       lead_shift_reg <= {BIN_W{1'b0}};
       lead_held_reg <= {BIN_W{1'b0}};
+      kept_base_reg <= {BIN_W{1'b0}};
+      lead_kept_reg <= {BIN_W{1'b0}};
       bin_pre_reg <= {BIN_W{1'b0}};
       bin_shift_reg <= {BIN_W{1'b0}};
       up_reg <= {PEAK_W{1'b0}};
@@ -355,6 +386,8 @@ module vrx_sync_detect (
       lead_pre_reg <= lead_pre_next;
       lead_shift_reg <= lead_shift_next;
       lead_held_reg <= lead_held_next;
+      kept_base_reg <= kept_base_next;
+      lead_kept_reg <= lead_kept_next;
       bin_pre_reg <= bin_pre_next;
       bin_shift_reg <= bin_shift_next;
       up_reg <= up_next;

@@ -29,6 +29,7 @@ module vrx_sync_job (
   wire [2:0] job_type = plan[`VRX_PLAN_TYPE];
   wire job_ofdm = (job_type == `VRX_TYPE_TRAINING) | (job_type == `VRX_TYPE_PAYLOAD);
   wire job_corrected = job_ofdm | (job_type == `VRX_TYPE_HEADER);
+  wire job_search = (job_type == `VRX_TYPE_SEARCH);
 
   // Header windows remove g, which FC keeps in 2^-11 but already rounded to
   // 2^-8 bin, and OFDM windows F. The choice follows the channel state,
@@ -45,14 +46,21 @@ module vrx_sync_job (
   wire corrected = state_payload | (state_training & work[`VRX_CTX_COUNT_LSB+1]);
   assign nu = corrected ? work[`VRX_CTX_NU] : nu_offset;
 
-  reg [15:0] aux;
+  // CSS jobs past the search carry the packet's PAIR
+  reg [15:0] css_aux;
   always @(*) begin
-    aux = 16'd0;
-    aux[`VRX_AUX_MOD] = hdr[1:0];
-    aux[`VRX_AUX_LAST] = plan[`VRX_PLAN_LAST];
-    aux[`VRX_AUX_EQ_CAPTURE] = work[`VRX_CTX_EQ];
-    aux[`VRX_AUX_TRAIN_INDEX] = plan[`VRX_PLAN_TRAIN];
-    aux[`VRX_AUX_LLR_SHIFT] = work[`VRX_CTX_LLR_SHIFT];
+    css_aux = 16'd0;
+    if (!job_search) css_aux[`VRX_AUX_PAIR] = work[`VRX_CTX_PAIR];
+  end
+
+  reg [15:0] ofdm_aux;
+  always @(*) begin
+    ofdm_aux = 16'd0;
+    ofdm_aux[`VRX_AUX_MOD] = hdr[1:0];
+    ofdm_aux[`VRX_AUX_LAST] = plan[`VRX_PLAN_LAST];
+    ofdm_aux[`VRX_AUX_EQ_CAPTURE] = work[`VRX_CTX_EQ];
+    ofdm_aux[`VRX_AUX_TRAIN_INDEX] = plan[`VRX_PLAN_TRAIN];
+    ofdm_aux[`VRX_AUX_LLR_SHIFT] = work[`VRX_CTX_LLR_SHIFT];
   end
 
   always @(*) begin
@@ -67,7 +75,7 @@ module vrx_sync_job (
     desc[`VRX_JOB_SLOT] = work[`VRX_CTX_SLOT];
     desc[`VRX_JOB_FREQ] = job_corrected ? nu : 32'd0;
     desc[`VRX_JOB_PHASE] = job_ofdm ? work[`VRX_CTX_PHASE] : 32'd0;
-    desc[`VRX_JOB_AUX] = job_ofdm ? aux : 16'd0;
+    desc[`VRX_JOB_AUX] = job_ofdm ? ofdm_aux : css_aux;
     desc[`VRX_JOB_RESERVE] = plan[`VRX_PLAN_RESERVE];
   end
 

@@ -392,6 +392,7 @@ module vrx_sync_solve (
           work_out[`VRX_CTX_UPRIME] = cap_frac_reg;
           work_out[`VRX_CTX_REF] = {BIN_W{1'b0}};
           work_out[`VRX_CTX_HELD] = 1'b0;
+          work_out[`VRX_CTX_PAIR] = {`VRX_AUX_PAIR_W{1'b0}};
           work_out[`VRX_CTX_PRE_POWER] = rec_peak;
           work_out[`VRX_CTX_PRE_EXP] = rec_exp;
           work_out[`VRX_CTX_PRE_LIMIT] = 4'd9 - {1'b0, cfg_cap_k};

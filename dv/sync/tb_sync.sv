@@ -159,6 +159,8 @@ module tb_sync;
   );
 
   // Error bookkeeping
+  int passed;
+  int failed;
   int errors;
   string first_error;
   longint cycle;
@@ -358,6 +360,7 @@ module tb_sync;
   int ov_hdr_group[int];
   longint ov_peak[int];
   int ov_early[int];
+  int ov_other[int];
   int ov_stale_held[int];
   // DRIFT of payload symbol j, keyed by channel * 1000 + j
   int ov_drift[int];
@@ -434,11 +437,14 @@ module tb_sync;
   bit r_first[NC];
   bit r_held[NC];
   int r_held_q[NC];
+  // Path pair of the packet, and OTHER of E1 until E2 decides the fine down window
+  int r_pair[NC];
+  int r_e1_other[NC];
 
   // Cases of the sync-word, header and capture rules that the reference met,
   // over every test. Each listed case must be reached by the end of the run.
   int reached[string];
-  localparam int REACH_COUNT = 39;
+  localparam int REACH_COUNT = 51;
   localparam string REACH_NAMES[REACH_COUNT] = '{
       "Q rounded up from an exact half bin on a decisive aligned window",
       "preamble by Q while BIN passes the expected shift",
@@ -478,7 +484,19 @@ module tb_sync;
       "header GROUP unlike the rounded BIN",
       "capture run going on by Q with BIN moved",
       "capture run whose first Q differs from its BIN",
-      "capture run broken by Q with BIN kept"
+      "capture run broken by Q with BIN kept",
+      "first window with BIN near s1, Q away from s1 + r, held",
+      "held window followed by Q near s2 + Q_kept - s1 alone",
+      "detection clears PAIR",
+      "capture clears PAIR",
+      "PAIR decided on the first preamble window by Q",
+      "PAIR decided on the second of two held windows",
+      "PAIR kept on a later preamble window by Q",
+      "PAIR left undecided by a preamble window by BIN",
+      "PAIR refined at the fine down window",
+      "PAIR refined from E1",
+      "PAIR kept against a far OTHER",
+      "PAIR below 2 kept at the fine down window"
   };
 
   function automatic void reach(input string name);
@@ -531,6 +549,7 @@ module tb_sync;
   // Window starts as written, by job number and counted from INDEX_START
   longint got_start[NC][int];
   int got_kind[NC][int];
+  bit [15:0] got_aux[NC][int];
   longint got_freq[NC];
   longint got_time[NC];
 
@@ -678,6 +697,7 @@ module tb_sync;
     r_hdr[ch] = '0;
     r_first[ch] = 0;
     r_held[ch] = 0;
+    r_pair[ch] = 0;
     search_from(ch, INDEX_START);
   endfunction
 
@@ -731,10 +751,33 @@ module tb_sync;
     r_offset[ch] = round_half_up((real'(grid_offset) - r_t_prime[ch]) * 256.0);
   endfunction
 
+  // AUX of an aligned, down or header job: the PAIR in force when it is written
+  function automatic bit [15:0] css_aux(input int ch);
+    return 16'(r_pair[ch]);
+  endfunction
+
+  // PAIR decided by a window, max(|OTHER|, 1). PAIR 29 to 31 is never written
+  // and acts as 1 in the peak unit, so a larger |OTHER| decides 1.
+  function automatic int pair_decided(input int other);
+    int size;
+    size = (other < 0) ? -other : other;
+    if (size < 1 || size > 28) size = 1;
+    return size;
+  endfunction
+
+  // PAIR after the fine down window: D of 2 or more becomes |OTHER| when OTHER
+  // is not 0 and |OTHER| lies within one of D, and never becomes 29 or more
+  function automatic int pair_refined(input int pair, input int other);
+    int size;
+    size = (other < 0) ? -other : other;
+    if (pair >= 2 && other != 0 && size - pair <= 1 && pair - size <= 1 && size <= 28) return size;
+    return pair;
+  endfunction
+
   // One record of the outstanding job, with its fractional peak bin + frac 2^-10
   function automatic void ref_peak(input int ch, input int bin, input int frac, input bit par,
                                    input int e, input longint peak, input longint total,
-                                   input bit [30:0] early, input int group);
+                                   input bit [30:0] early, input int group, input int other);
     int n, k;
     longint s, power;
     real scale, p;
@@ -769,8 +812,10 @@ module tb_sync;
           r_u_prime[ch] = r_u[ch] - real'(r_grid_r[ch]);
           r_ref[ch] = 0;
           if (r_held[ch]) reach("detection clears a HELD left by an abort");
+          if (r_pair[ch] != 0) reach("detection clears PAIR");
           r_first[ch] = 1;
           r_held[ch] = 0;
+          r_pair[ch] = 0;
           r_rssi[ch] = 10.0 * $log10(r_sum_t[ch] / (real'(k) * real'(n) * real'(n)));
           r_snr[ch] = 10.0 * $log10(r_sum_p[ch] / (r_sum_t[ch] - r_sum_p[ch]));
           r_detect_start[ch] = s;
@@ -781,7 +826,7 @@ module tb_sync;
           r_state[ch] = ST_ALIGN;
           r_count[ch] = 0;
           expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP,
-                     s + n + pmod(n - pmod(round_half_up(r_u[ch]), n), n), 0, 0, 0, 0);
+                     s + n + pmod(n - pmod(round_half_up(r_u[ch]), n), n), 0, 0, css_aux(ch), 0);
         end else begin
           expect_job(ch, `VRX_TYPE_SEARCH, `VRX_MODE_UP, s + n, 0, 0, 0, 0);
         end
@@ -790,10 +835,12 @@ module tb_sync;
       // in the order preamble by Q, s by Q, preamble by BIN, s by BIN. Only a
       // window taken as preamble by its Q moves r and U'. The first aligned
       // window after a detection or a capture is preamble by Q from r - 3 to
-      // r + 31, but one with Q near s1 + r and BIN away from 0 is held as the
-      // first sync-word window with its Q kept. The next window then passes as
-      // s2, or counts with it as two preamble windows when its Q lies near the
-      // kept Q, or fails.
+      // r + 31, but one with Q near s1 + r or BIN near s1, and BIN away from 0,
+      // is held as the first sync-word window with its Q kept. The next window
+      // then passes as s2, also with its Q near s2 + Q_kept - s1, or counts with
+      // it as two preamble windows when its Q lies near the kept Q, or fails.
+      // PAIR comes from the first window taken as preamble by Q, or from the
+      // second of two such held windows.
       ST_ALIGN, ST_SYNC: begin
         localparam int FAILED = 0;
         localparam int PRE_BY_Q = 1;
@@ -805,6 +852,7 @@ module tb_sync;
         int q, shift, outcome;
         longint above;
         bit aligning, open, first, wide, q_pre, q_shift, bin_pre, bin_shift, held_first, moved;
+        bit q_s1, bin_s1, kept_shift;
         q = leading_bin(bin, frac, n);
         aligning = r_state[ch] == ST_ALIGN;
         shift = aligning ? sc[ch].s1 : sc[ch].s2;
@@ -815,13 +863,17 @@ module tb_sync;
         q_shift = within_three(q - shift - r_ref[ch], n);
         bin_pre = open && within_three(bin, n);
         bin_shift = within_three(bin - shift, n);
-        held_first = first && within_three(q - sc[ch].s1 - r_ref[ch], n) && !within_three(bin, n);
+        q_s1 = within_three(q - sc[ch].s1 - r_ref[ch], n);
+        bin_s1 = within_three(bin - sc[ch].s1, n);
+        held_first = first && (q_s1 || bin_s1) && !within_three(bin, n);
+        kept_shift = !aligning && r_held[ch] &&
+            within_three(q - (sc[ch].s2 + r_held_q[ch] - sc[ch].s1), n);
         wide = first && !held_first && (above <= 31 || above >= n - 3);
         moved = !within_three(r_ref[ch], n);
         r_first[ch] = 0;
 
         if (!aligning && r_held[ch]) begin
-          if (q_shift || bin_shift) outcome = SHIFT_BY_Q;
+          if (q_shift || bin_shift || kept_shift) outcome = SHIFT_BY_Q;
           else if (within_three(q - r_held_q[ch], n)) outcome = BOTH_PREAMBLE;
           else outcome = FAILED;
         end else if (held_first) outcome = HELD;
@@ -839,7 +891,8 @@ module tb_sync;
           if (above == n - 4) reach("first window at Q = r - 4");
           if (above == 31) reach({"first window at Q = r + 31, ", near_zero});
           if (above == 32) reach({"first window at Q = r + 32, ", near_zero});
-          if (held_first) reach("first window with Q near s1 + r, BIN away from 0, held");
+          if (held_first && q_s1) reach("first window with Q near s1 + r, BIN away from 0, held");
+          if (held_first && !q_s1) reach("first window with BIN near s1, Q away from s1 + r, held");
           else if (within_three(q - sc[ch].s1 - r_ref[ch], n) && outcome == PRE_BY_Q)
             reach("first window with Q near s1 + r, BIN near 0, taken as preamble");
           if (held_first && above > 31 && above < n - 3) reach("held first window with Q beyond r + 31");
@@ -850,7 +903,9 @@ module tb_sync;
           reach("later window that the wide range would take");
         end
         if (!aligning && r_held[ch]) begin
-          if (outcome == SHIFT_BY_Q) reach("held window followed by s2");
+          if (outcome == SHIFT_BY_Q && !q_shift && !bin_shift)
+            reach("held window followed by Q near s2 + Q_kept - s1 alone");
+          else if (outcome == SHIFT_BY_Q) reach("held window followed by s2");
           else if (outcome == BOTH_PREAMBLE) reach("held window followed by Q near the kept Q");
           else reach("held window followed by a sync failure");
         end
@@ -872,33 +927,43 @@ module tb_sync;
 
         case (outcome)
           PRE_BY_Q, BOTH_PREAMBLE: begin
+            if (outcome == BOTH_PREAMBLE) begin
+              r_pair[ch] = pair_decided(other);
+              reach("PAIR decided on the second of two held windows");
+            end else if (r_pair[ch] == 0) begin
+              r_pair[ch] = pair_decided(other);
+              reach("PAIR decided on the first preamble window by Q");
+            end else if (pair_decided(other) != r_pair[ch]) begin
+              reach("PAIR kept on a later preamble window by Q");
+            end
             r_count[ch] += (outcome == BOTH_PREAMBLE) ? 2 : 1;
             r_ref[ch] = q;
             r_u_prime[ch] = rsmod(p, real'(n));
             r_held[ch] = 0;
             r_state[ch] = ST_ALIGN;
-            expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s + n, 0, 0, 0, 0);
+            expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s + n, 0, 0, css_aux(ch), 0);
           end
           PRE_BY_BIN: begin
+            if (r_pair[ch] == 0 && other != 0) reach("PAIR left undecided by a preamble window by BIN");
             r_count[ch]++;
-            expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s + n, 0, 0, 0, 0);
+            expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s + n, 0, 0, css_aux(ch), 0);
           end
           HELD: begin
             r_held[ch] = 1;
             r_held_q[ch] = q;
             r_state[ch] = ST_SYNC;
-            expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s + n, 0, 0, 0, 0);
+            expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s + n, 0, 0, css_aux(ch), 0);
           end
           SHIFT_BY_Q, SHIFT_BY_BIN: begin
             if (aligning) begin
               r_state[ch] = ST_SYNC;
-              expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s + n, 0, 0, 0, 0);
+              expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s + n, 0, 0, css_aux(ch), 0);
             end else begin
               // E1 at A_j - N/4
               r_held[ch] = 0;
               r_state[ch] = ST_DOWN;
               r_count[ch] = 0;
-              expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_DOWN, s + n - n / 4, 0, 0, 0, 0);
+              expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_DOWN, s + n - n / 4, 0, 0, css_aux(ch), 0);
             end
           end
           default: begin
@@ -914,20 +979,22 @@ module tb_sync;
           r_e1_pow[ch] = power;
           r_e1_peak[ch] = p;
           r_early[ch] = early;
+          r_e1_other[ch] = other;
           r_count[ch] = 1;
-          expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_DOWN, s + n / 4, 0, 0, 0, 0);
+          expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_DOWN, s + n / 4, 0, 0, css_aux(ch), 0);
         end else if (r_count[ch] == 1) begin
           r_a_j[ch] = s;
           r_s[ch] = rmod(r_u_prime[ch] + p, real'(n));
           r_edge[ch] = rabs(r_s[ch] - real'(n) / 2.0) <= 1.0;
           r_count[ch] = 2;
           if (r_edge[ch]) begin
-            expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_DOWN, s + n + n / 4, 0, 0, 0, 0);
+            expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_DOWN, s + n + n / 4, 0, 0, css_aux(ch), 0);
           end else begin
             r_fc[ch] = (r_s[ch] / 2.0 <= real'(n) / 4.0) ? r_s[ch] / 2.0 : r_s[ch] / 2.0 - real'(n) / 2.0;
             r_tc[ch] = r_u_prime[ch] - r_fc[ch];
             r_tc_integer[ch] = coarse_time(ch, r_tc[ch]);
-            expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_DOWN, s + n - r_tc_integer[ch], 0, 0, 0, 0);
+            expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_DOWN, s + n - r_tc_integer[ch], 0, 0, css_aux(ch),
+                       0);
           end
         end else begin
           real fine_peak, target;
@@ -942,8 +1009,22 @@ module tb_sync;
             r_c[ch] = real'(r_tc_integer[ch]) + (r_positive[ch] ? real'(n) / 4.0 : -real'(n) / 4.0);
             if (!r_positive[ch]) fine_peak = r_e1_peak[ch];
           end
-          // The map comes from the window that gives F_D
+          // The map comes from the window that gives F_D, and so does the OTHER
+          // that may refine PAIR for the header windows
           if (!r_edge[ch] || r_positive[ch]) r_early[ch] = early;
+          begin
+            int fine_other, refined;
+            fine_other = (r_edge[ch] && !r_positive[ch]) ? r_e1_other[ch] : other;
+            refined = pair_refined(r_pair[ch], fine_other);
+            if (refined != r_pair[ch]) begin
+              reach("PAIR refined at the fine down window");
+              if (r_edge[ch] && !r_positive[ch]) reach("PAIR refined from E1");
+            end else if (r_pair[ch] >= 2 && fine_other != 0 && pair_decided(fine_other) != r_pair[ch]) begin
+              reach("PAIR kept against a far OTHER");
+            end
+            if (r_pair[ch] < 2 && fine_other != 0) reach("PAIR below 2 kept at the fine down window");
+            r_pair[ch] = refined;
+          end
           target = r_fc[ch] - (r_tc[ch] - real'(r_tc_integer[ch])) - r_c[ch];
           r_fd[ch] = target + rsmod(fine_peak - target, real'(n));
           // Header windows remove g = U' - T_c rounded half up to 2^-8 bin
@@ -962,7 +1043,7 @@ module tb_sync;
           r_cap_run[ch] = 0;
           r_hdr[ch] = '0;
           expect_job(ch, `VRX_TYPE_HEADER, `VRX_MODE_UP, r_a_j[ch] + 2 * n - r_tc_integer[ch],
-                     freq_word(longint'(r_g[ch] * 256.0), r_sf(ch)), 0, 0, 5);
+                     freq_word(longint'(r_g[ch] * 256.0), r_sf(ch)), 0, css_aux(ch), 5);
         end
       end
       ST_HEADER: begin
@@ -999,8 +1080,10 @@ module tb_sync;
             r_u_prime[ch] = u_c - real'(r_grid_r[ch]);
             r_ref[ch] = 0;
             if (r_held[ch]) reach("capture clears a HELD left in the context");
+            if (r_pair[ch] != 0) reach("capture clears PAIR");
             r_first[ch] = 1;
             r_held[ch] = 0;
+            r_pair[ch] = 0;
             r_sum_t[ch] = real'(total) * scale;
             r_sum_p[ch] = real'(peak) * scale;
             r_rssi[ch] = 10.0 * $log10(r_sum_t[ch] / (real'(n) * real'(n)));
@@ -1014,7 +1097,7 @@ module tb_sync;
             r_state[ch] = ST_ALIGN;
             r_count[ch] = 0;
             expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP,
-                       a_h + n + pmod(n - pmod(round_half_up(u_c), n), n), 0, 0, 0, 0);
+                       a_h + n + pmod(n - pmod(round_half_up(u_c), n), n), 0, 0, css_aux(ch), 0);
             return;
           end
         end
@@ -1028,7 +1111,7 @@ module tb_sync;
         r_count[ch]++;
         if (r_count[ch] < 8) begin
           expect_job(ch, `VRX_TYPE_HEADER, `VRX_MODE_UP, s + n,
-                     freq_word(longint'(r_g[ch] * 256.0), r_sf(ch)), 0, 0, 0);
+                     freq_word(longint'(r_g[ch] * 256.0), r_sf(ch)), 0, css_aux(ch), 0);
         end else if (header_passes(r_hdr[ch], r_sf(ch))) begin
           burst_t b;
           // Earliest-path advance, the largest i up to M/8 - M/64 - 1 whose bit i - 2 is set
@@ -1176,6 +1259,7 @@ module tb_sync;
     int bin;
     int frac;
     int group;
+    int other;
     bit [30:0] early;
     bit par;
     int e;
@@ -1291,6 +1375,21 @@ module tb_sync;
     return (r_base[ch] + lead) * 1024 + lead_frac;
   endfunction
 
+  // OTHER of an aligned, down or header window when no test sets it: a third
+  // are clear, the rest +-2 to +-28. It is drawn from a hash of the channel, job
+  // and test, so that the other draws of the environment stay as they were.
+  function automatic int background_other(input int ch, input int job);
+    int unsigned x;
+    int size;
+    x = 32'(ch) * 32'd7919 + 32'(job) * 32'd104729 + 32'(passed + failed) * 32'd15485863;
+    x ^= x >> 13;
+    x *= 32'h5bd1_e995;
+    x ^= x >> 15;
+    if (x % 3 == 0) return 0;
+    size = 2 + int'((x >> 4) % 27);
+    return x[9] ? -size : size;
+  endfunction
+
   // A second, capturing packet adds its own view, and the stronger peak wins
   function automatic peak_t env_peak(input int ch, input bit [`VRX_JOB_W-1:0] d, input longint start);
     peak_t r;
@@ -1335,8 +1434,9 @@ module tb_sync;
       truth_peak = real'(sc[ch].amp) * 0.0005;
       truth_total = truth_peak * 40.0;
     end
-    // Only header windows carry GROUP
+    // Only header windows carry GROUP. OTHER is set by the caller.
     if (d[`VRX_JOB_TYPE] != `VRX_TYPE_HEADER) r.group = 0;
+    r.other = 0;
     // A mantissa square stays below 2^31, as it would in the peak unit
     while (truth_peak / (4.0 ** r.e) >= 2.0 ** 31) r.e++;
     r.peak = longint'(truth_peak / (4.0 ** r.e));
@@ -1397,6 +1497,7 @@ module tb_sync;
     got_start[ch][jobs_seen[ch]] = smod(longint'(second_desc[ch][`VRX_JOB_START]) - INDEX_START,
                                         INDEX_MOD);
     got_kind[ch][jobs_seen[ch]] = int'(second_desc[ch][`VRX_JOB_TYPE]);
+    got_aux[ch][jobs_seen[ch]] = second_desc[ch][`VRX_JOB_AUX];
     held_second[ch] = 0;
     held_is_second[ch] = 1;
     held[ch] = 1;
@@ -1445,6 +1546,7 @@ module tb_sync;
         got_start[ch][jobs_seen[ch]] =
             smod(longint'(job_desc[`VRX_JOB_START]) - INDEX_START, INDEX_MOD);
         got_kind[ch][jobs_seen[ch]] = int'(job_desc[`VRX_JOB_TYPE]);
+        got_aux[ch][jobs_seen[ch]] = job_desc[`VRX_JOB_AUX];
       end
       if (job_pair !== pair_expected(ch))
         fail($sformatf("ch%0d job %0d written with job_pair %0b", ch, jobs_seen[ch], job_pair));
@@ -1486,6 +1588,7 @@ module tb_sync;
     rec[`VRX_PK_PAR] = p.par;
     rec[`VRX_PK_EARLY] = p.early;
     rec[`VRX_PK_GROUP] = 10'(p.group);
+    rec[`VRX_PK_OTHER] = 6'(p.other);
     rec[`VRX_PK_P_PEAK] = 32'(p.peak);
     rec[`VRX_PK_P_LEFT] = 32'(p.peak / 3);
     rec[`VRX_PK_P_RIGHT] = 32'(p.peak / 5);
@@ -1593,6 +1696,7 @@ module tb_sync;
       junk.peak = 1000;
       junk.total = 2000;
       junk.early = '1;
+      junk.other = 5;
       if (kind >= `VRX_TYPE_TRAINING) send_symbol(ch, ~gen, d, 9000, 1000);
       else send_peak(ch, ~gen, junk, d);
       repeat (40) @(posedge clk);
@@ -1673,6 +1777,8 @@ module tb_sync;
         p.group = ov_hdr_group[ch * 1000 + r_count[ch]];
       if (ov_peak.exists(key)) p.peak = ov_peak[key];
       if (ov_early.exists(key)) p.early = 31'(ov_early[key]);
+      if (d[`VRX_JOB_TYPE] != `VRX_TYPE_SEARCH) p.other = background_other(ch, held_number[ch]);
+      if (ov_other.exists(key)) p.other = ov_other[key];
       // An override meant for another window, once the jobs have gone their own
       // way, is not sent. The bound checker would stop the whole run on it.
       if (!frac_legal(p.frac, d)) begin
@@ -1688,7 +1794,7 @@ module tb_sync;
         if (r_state[ch] == ST_HEADER) r_reserved[ch] = 1;
         ref_close(ch);
       end else begin
-        ref_peak(ch, p.bin, p.frac, p.par, p.e, p.peak, p.total, p.early, p.group);
+        ref_peak(ch, p.bin, p.frac, p.par, p.e, p.peak, p.total, p.early, p.group, p.other);
         if (held_second[ch]) take_second(ch);
       end
     end
@@ -2031,8 +2137,6 @@ module tb_sync;
 
   // ---------------------------------------------------------------------------
   // Test control
-  int passed;
-  int failed;
 
   function automatic scen_t default_scen();
     scen_t s;
@@ -2116,6 +2220,7 @@ module tb_sync;
     ov_hdr_group.delete();
     ov_peak.delete();
     ov_early.delete();
+    ov_other.delete();
     ov_stale_held.delete();
     ov_drift.delete();
     r_credits = 0;
@@ -2140,6 +2245,8 @@ module tb_sync;
       r_first[c] = 0;
       r_held[c] = 0;
       r_held_q[c] = 0;
+      r_pair[c] = 0;
+      r_e1_other[c] = 0;
       r_sigma[c] = 0;
       r_level[c] = 0;
       r_slips[c] = 0;
@@ -2172,6 +2279,7 @@ module tb_sync;
       got_bursts[c] = 0;
       got_start[c].delete();
       got_kind[c].delete();
+      got_aux[c].delete();
       got_freq[c] = 0;
       got_time[c] = 0;
     end
