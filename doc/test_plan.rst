@@ -72,10 +72,22 @@ Unit tests
        window held as the first sync-word window and decided by the next (s2, a
        window within three bins of the kept Q that makes both preamble with
        count 2 and r and U' from the second, or a failure), also with s1 beyond
-       r + 31. HELD is cleared by a detection after an abort and by a capture.
+       r + 31. A first window is also held by BIN within three bins of s1 and
+       not at four, and the window after it passes at s2 + Q_kept - s1 up to
+       three bins off and fails at four. HELD is cleared by a detection after an
+       abort and by a capture. The PAIR cases check AUX of every CSS job
+       against hand-worked values: PAIR from the first preamble window by Q
+       (also 1 for OTHER 0, 30 and -32), none from a preamble window by BIN or
+       a held window, PAIR from the second window of a held pair, PAIR cleared
+       by a detection and by a capture, and the refinement at DF within one of
+       PAIR (OTHER -5, 3, 4), not at two (6, -2) or 0, not from D1, not for
+       PAIR 0 or 1, at the ends of the range (2 to 1, 28 to 27, 28 kept for
+       29), and from E1 and E2 near the edges. Every other aligned, down and
+       header window carries an OTHER hashed from the channel, job and test, so
+       the reference checks PAIR in every job of every test.
        The capture run is tested by Q, and CAP_THR 95 and 96 both act as the
        floor of 96 (6.0). The reference counts every case of these sync-word,
-       HELD and capture rules, and the run fails when one is never reached
+       HELD, PAIR and capture rules, and the run fails when one is never reached
        (``rule_cases_reached``). The paired-job cases cover E1 with D1 and both
        training pairs in one transfer with the second window checked against
        the reference, cancels between the windows, aborts of either window, and

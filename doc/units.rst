@@ -591,6 +591,54 @@ become event pulses. The unit is split as follows.
    * - vrx_sync_status
      - event pulses, packet status and credit release
 
+The sync-word tests of vrx_sync_detect run in the order of the
+specification: preamble by Q, the expected shift by Q, preamble by BIN and the
+expected shift by BIN, where the shift is s1 in ALIGN and s2 in SYNC. The first
+aligned window after a detection or a capture is tested for a hold before
+anything else. It is held as the first sync-word window when its Q lies within
+three bins of s1 + r or its BIN within three bins of s1, and its BIN lies more
+than three bins from 0. A held window is therefore never preamble, even with Q
+near r. Otherwise the first window is preamble by Q anywhere from r - 3 to
+r + 31. HELD and HELD_Q (the kept Q) are the context fields of a held window.
+The window after it goes on to E1 when its Q lies within three bins of s2 + r
+or of s2 + HELD_Q - s1, or its BIN within three bins of s2. Otherwise it makes
+both windows preamble when its Q lies within three bins of HELD_Q, and anything
+else is a sync failure.
+
+The context also keeps the packet's path pair PAIR. vrx_sync_job copies it into
+AUX[4:0] of every aligned, down and header job, and search jobs carry 0. The
+value is the one in the context when the job is written, so a job carries what
+the record before it left. PAIR changes on these records:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - PAIR afterwards
+   * - detecting search window, capturing header window
+     - 0
+   * - first aligned window taken as preamble by Q while PAIR is 0, or the
+       second window of a held pair that makes both preamble
+     - ``max(|OTHER|, 1)``, or 1 when ``|OTHER|`` lies above 28
+   * - fine down window (DF, or the stronger E window near the edges) with
+       PAIR of 2 or more, OTHER not 0 and ``|OTHER|`` from PAIR - 1 to
+       PAIR + 1 and at most 28
+     - ``|OTHER|``
+   * - any other
+     - unchanged
+
+PAIR 29 to 31 is never written, because the peak unit reads it as 1. For
+example, when the first aligned window reports OTHER = -4, every aligned and
+down job written from its record on carries PAIR 4. When DF then reports
+OTHER = +5, the header jobs carry 5, and the first of them is written on the
+record of DF. Near the edges E2 decides whether E1 gives F_D, so the record of
+E1 leaves its OTHER in E1_OTHER until then. E1_OTHER lies in bits of SUM_TOTAL,
+which are dead from a detection or a capture to the next search run, and the
+D1 record's OTHER is not used.
+
+The context word is 727 bits per channel. PAIR adds 5 of them (40 flops in the
+eight-channel build), and E1_OTHER adds none.
+
 OFDM unit
 ---------
 

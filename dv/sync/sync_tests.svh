@@ -119,6 +119,20 @@ task automatic check_moves(input int slips, input int repeats);
                    repeats));
 endtask
 
+// AUX of jobs first to last of channel 0, as the design wrote them
+task automatic expect_aux(input int first, input int last, input int value);
+  for (int j = first; j <= last; j++) begin
+    if (!got_aux[0].exists(j)) fail($sformatf("job %0d was not written", j));
+    else if (got_aux[0][j] != 16'(value))
+      fail($sformatf("job %0d carries AUX %0d, expected PAIR %0d", j, got_aux[0][j], value));
+  end
+endtask
+
+// OTHER 0 on jobs first to last of channel 0
+task automatic clear_other(input int first, input int last);
+  for (int j = first; j <= last; j++) ov_other[j] = 0;
+endtask
+
 task automatic run_tests();
 
   // Detection with K = 2, 4, 8
@@ -2384,6 +2398,265 @@ task automatic run_tests();
     expect_kind((thr == 95) ? 22 : 20, `VRX_TYPE_HEADER);
     expect_kind((thr == 95) ? 23 : 21, `VRX_TYPE_SYNC);
     done($sformatf("cap_thr_floor_%0d", thr));
+  end
+
+  // PAIR. Jobs 0 to 4 search (detection on job 4), job 5 is the first
+  // aligned window, 6 to 10 preamble, 11 and 12 the sync word, 13 and 14 E1
+  // and D1, 15 DF and 16 to 23 the header. A job carries the PAIR in force
+  // when it is written, so job 5, written on the detecting record, carries 0
+  // and job 6, written on the record of job 5, the PAIR that job 5 decided.
+  // OTHER -4 in job 5 gives PAIR 4, which the later windows keep whatever
+  // their OTHER, up to the header with DF at OTHER 0.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  clear_other(5, 23);
+  ov_other[5] = -4;
+  ov_other[6] = 9;
+  ov_other[9] = 3;
+  ov_other[11] = 7;
+  ov_other[12] = -6;
+  ov_other[14] = 2;
+  go();
+  expect_aux(0, 5, 0);
+  expect_aux(6, 23, 4);
+  expect_kind(24, `VRX_TYPE_TRAINING);
+  done("pair_first_preamble_decides");
+
+  // A first preamble window without another path decides PAIR 1, and so does
+  // an |OTHER| past 28, because PAIR 29 to 31 would read as 1 anyway. PAIR 1
+  // stays through a DF whose OTHER lies within one of it.
+  for (int i = 0; i < 3; i++) begin
+    begin_test();
+    packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+    clear_other(5, 23);
+    ov_other[5] = (i == 0) ? 0 : (i == 1) ? 30 : -32;
+    ov_other[7] = 5;
+    ov_other[15] = 2;
+    go();
+    expect_aux(5, 5, 0);
+    expect_aux(6, 23, 1);
+    done((i == 0) ? "pair_none_is_one" : (i == 1) ? "pair_other_30_is_one" : "pair_other_minus32_is_one");
+  end
+
+  // A window taken as preamble by BIN alone does not decide. Job 5 at Q = 32
+  // with BIN 3 (first_window_r_plus32_bin_near) carries OTHER 6 and leaves
+  // PAIR 0, and job 6, preamble by Q, decides PAIR 3 from OTHER -3.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  clear_other(5, 23);
+  ov_bin[5] = 3;
+  ov_frac[5] = 29184;
+  ov_other[5] = 6;
+  ov_other[6] = -3;
+  go();
+  expect_aux(5, 6, 0);
+  expect_aux(7, 23, 3);
+  done("pair_not_from_preamble_by_bin");
+
+  // The held first window does not decide, the second window of the held pair
+  // does. Jobs as in held_first_window_then_kept_q: job 5 at BIN 16 with OTHER
+  // 5 is held, job 6 at 19 with OTHER -8 makes both preamble and PAIR 8, and
+  // job 7 with OTHER 3 leaves it.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  clear_other(5, 23);
+  ov_bin[5] = 16;
+  ov_bin[6] = 19;
+  for (int j = 7; j <= 10; j++) ov_bin[j] = 22;
+  ov_bin[11] = 16 + 22 + 3;
+  ov_bin[12] = 32 + 22 + 3;
+  ov_other[5] = 5;
+  ov_other[6] = -8;
+  ov_other[7] = 3;
+  header_groups_as_sent(0);
+  go();
+  if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
+  expect_aux(5, 6, 0);
+  expect_aux(7, 23, 8);
+  done("pair_from_held_pair");
+
+  // A detection clears PAIR. Job 5 decides PAIR 5 and job 6 at BIN 60 fails,
+  // so the search restarts on the aligned grid at job 7, detects again on job 8
+  // and job 9 is the new first aligned window. It carries 0, and its OTHER -9
+  // decides PAIR 9 for job 10 on, which a PAIR left at 5 would not.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  clear_other(5, 23);
+  ov_other[5] = 5;
+  ov_bin[6] = 60;
+  ov_other[9] = -9;
+  want_packets[0] = -1;
+  want_ends[0] = -1;
+  go();
+  if (got_ev_sync_fail[0] != 1) fail($sformatf("%0d sync failures, expected 1", got_ev_sync_fail[0]));
+  expect_kind(7, `VRX_TYPE_SEARCH);
+  expect_kind(8, `VRX_TYPE_SEARCH);
+  expect_kind(9, `VRX_TYPE_SYNC);
+  expect_aux(6, 6, 5);
+  expect_aux(7, 9, 0);
+  expect_aux(10, 12, 9);
+  done("pair_cleared_by_detection");
+
+  // A capture clears PAIR. The first packet has PAIR 6 from job 5, the
+  // capture comes on header job 19, and job 20, the first aligned window of
+  // the new packet, carries 0 and decides PAIR 3 from OTHER -3.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  sc[0].cap_lead = sc[0].lead + 14 * N7 + 50;
+  sc[0].cap_f = -9;
+  sc[0].cap_amp = sc[0].amp * 20;
+  sc[0].budget = 40;
+  clear_other(5, 40);
+  ov_other[5] = 6;
+  ov_other[20] = -3;
+  sc[0].truth_geometry = 0;
+  want_packets[0] = -1;
+  want_ends[0] = -1;
+  go();
+  if (got_ev_capture[0] != 1) fail($sformatf("%0d captures, expected 1", got_ev_capture[0]));
+  expect_kind(20, `VRX_TYPE_SYNC);
+  expect_aux(6, 19, 6);
+  expect_aux(20, 20, 0);
+  expect_aux(21, 27, 3);
+  done("pair_cleared_by_capture");
+
+  // Refinement at DF (job 15) with PAIR 4 from job 5. OTHER -5 and 3 lie
+  // within one of 4 and move PAIR for the header jobs, which are written from
+  // the record of DF on. OTHER 6 and -2 lie two away and 0 has no path, so
+  // PAIR stays. D1 (job 14) is not the fine down window, so its OTHER 5
+  // changes nothing. E1, D1 and DF themselves carry 4.
+  begin
+    localparam int CASES = 6;
+    int df_other[CASES] = '{-5, 3, 4, 6, -2, 0};
+    int d1_other[CASES] = '{0, 0, 0, 0, 0, 5};
+    int header_pair[CASES] = '{5, 3, 4, 4, 4, 4};
+    for (int i = 0; i < CASES; i++) begin
+      begin_test();
+      packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+      clear_other(5, 23);
+      ov_other[5] = 4;
+      ov_other[14] = d1_other[i];
+      ov_other[15] = df_other[i];
+      go();
+      expect_aux(6, 15, 4);
+      expect_aux(16, 23, header_pair[i]);
+      done($sformatf("pair_df_other_%0d_d1_%0d", df_other[i], d1_other[i]));
+    end
+  end
+
+  // Refinement at the ends of the range: PAIR 2 and DF OTHER -1 give PAIR 1,
+  // PAIR 28 and OTHER 27 give 27, and PAIR 28 and OTHER 29 leave 28, because
+  // PAIR is never written past 28
+  begin
+    int first_other[3] = '{2, -28, 28};
+    int df_other[3] = '{-1, 27, 29};
+    int header_pair[3] = '{1, 27, 28};
+    for (int i = 0; i < 3; i++) begin
+      begin_test();
+      packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+      clear_other(5, 23);
+      ov_other[5] = first_other[i];
+      ov_other[15] = df_other[i];
+      go();
+      expect_aux(6, 15, (first_other[i] < 0) ? -first_other[i] : first_other[i]);
+      expect_aux(16, 23, header_pair[i]);
+      done($sformatf("pair_%0d_df_other_%0d", (first_other[i] < 0) ? -first_other[i] : first_other[i],
+                     df_other[i]));
+    end
+  end
+
+  // PAIR 0 is not refined. After a late detection (held_first_window_then_s2)
+  // no window is taken as preamble by Q, so PAIR stays 0 into the down
+  // windows, and DF OTHER 2 leaves it 0 for the header.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  for (int j = 3; j <= 8; j++) ov_par[j] = 0;
+  clear_other(9, 23);
+  ov_other[11] = 4;
+  ov_other[12] = 4;
+  ov_other[15] = 2;
+  go();
+  if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
+  expect_aux(11, 23, 0);
+  done("pair_zero_not_refined");
+
+  // Near the edges the fine down window is the stronger E window. With PAIR 4,
+  // E1 (job 13) at OTHER 5 and E2 (job 15) at OTHER -3, the header gets 5 when
+  // E1 wins (edge_sign_e1_stronger) and 3 when E2 wins (edge_sign_e2_stronger).
+  for (int e2 = 0; e2 <= 1; e2++) begin
+    begin_test();
+    packet(0, 7, 1, 3 * N7 + 37, e2 ? 32 : -32, 1, 0, 2);
+    if (!e2) sc[0].f_frac = 512;
+    ov_exp[13] = e2 ? 3 : 2;
+    ov_peak[13] = e2 ? 1000 : 50000;
+    ov_exp[15] = e2 ? 1 : 2;
+    ov_peak[15] = e2 ? 16001 : 20000;
+    clear_other(5, 23);
+    ov_other[5] = 4;
+    ov_other[13] = 5;
+    ov_other[15] = -3;
+    go();
+    if (!r_edge[0] || r_positive[0] != e2) fail("the expected E window did not win the sign");
+    expect_aux(6, 15, 4);
+    expect_aux(16, 23, e2 ? 3 : 5);
+    done(e2 ? "pair_refined_from_e2" : "pair_refined_from_e1");
+  end
+
+  // First window held by BIN. After a late detection the s1 window (job 11) is
+  // the first aligned window, at BIN 16. With FRAC +5 bins its Q is 21, five
+  // bins from s1 + r, but BIN lies near s1, so it is held with Q_kept = 21.
+  // Job 12 at BIN 20 is twelve bins from s2, and with FRAC +17 bins its Q of
+  // 37 lies five bins from s2 + r and sixteen from Q_kept, but exactly at
+  // s2 + Q_kept - s1, so the channel goes on to E1 3N/4 later. At Q = 40 it
+  // still passes, and at Q = 41 it fails and job 13 is a search window.
+  for (int i = 0; i < 3; i++) begin
+    begin_test();
+    packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+    for (int j = 3; j <= 8; j++) ov_par[j] = 0;
+    ov_frac[11] = 5 * 1024;
+    ov_bin[12] = 20;
+    ov_frac[12] = (17 + ((i == 0) ? 0 : (i == 1) ? 3 : 4)) * 1024;
+    if (i == 2) begin
+      want_packets[0] = -1;
+      want_ends[0] = -1;
+    end
+    go();
+    if (i < 2) begin
+      if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
+      expect_step(13, 3 * N7 / 4);
+    end else begin
+      expect_at_least("sync failures", got_ev_sync_fail[0], 1);
+      expect_kind(13, `VRX_TYPE_SEARCH);
+    end
+    done((i == 0) ? "held_by_bin_then_kept_shift" : (i == 1) ? "held_by_bin_then_kept_shift_plus3" :
+         "held_by_bin_then_kept_shift_plus4_fails");
+  end
+
+  // BIN within three bins of s1 holds the first window, four bins does not.
+  // In the default packet job 5 at BIN 19 with FRAC +10 bins (Q = 29) is held,
+  // and job 6 at BIN 0 and Q = 0 is neither s2 nor near Q_kept, so it fails
+  // and job 7 is a search window. At BIN 20 (Q = 30) job 5 is preamble by Q
+  // from the wide range and moves r to 30, and job 6 is then preamble by BIN,
+  // so job 7 is still an aligned window.
+  for (int i = 0; i < 2; i++) begin
+    begin_test();
+    packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+    ov_bin[5] = 19 + i;
+    ov_frac[5] = 10 * 1024;
+    sc[0].truth_geometry = 0;
+    want_packets[0] = -1;
+    want_ends[0] = -1;
+    go();
+    expect_kind(6, `VRX_TYPE_SYNC);
+    if (i == 0) begin
+      expect_at_least("sync failures", got_ev_sync_fail[0], 1);
+      expect_kind(7, `VRX_TYPE_SEARCH);
+      done("first_window_bin_s1_plus3_held");
+    end else begin
+      expect_kind(7, `VRX_TYPE_SYNC);
+      expect_step(7, N7);
+      done("first_window_bin_s1_plus4_not_held");
+    end
   end
 
   // Every case of the rules above must have been reached, in this build's run
