@@ -4,35 +4,35 @@
 // aligned grid at R = round(U). Aligned records are tested by their leading
 // bin Q against the reference bin r first and by BIN against bin 0 after it,
 // and only a window taken as preamble by Q moves r to Q and replaces U' with
-// its peak. The first such window of a packet also decides the path pair
-// PAIR from its OTHER.
+// its peak. The first such window of a packet, or the second window of a held
+// pair, also decides the path pair PAIR from its OTHER.
 `include "vrx_defs.vh"
 `include "vrx_sync_ctx.vh"
 
 module vrx_sync_detect (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire                      start,
-    input  wire [    `VRX_CTX_W-1:0] work_in,
-    input  wire [   `VRX_FFT_AW-1:0] rec_bin,
-    input  wire [`VRX_PK_FRAC_W-1:0] rec_frac,
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       start,
+    input  wire [     `VRX_CTX_W-1:0] work_in,
+    input  wire [    `VRX_FFT_AW-1:0] rec_bin,
+    input  wire [ `VRX_PK_FRAC_W-1:0] rec_frac,
     input  wire [`VRX_PK_OTHER_W-1:0] rec_other,
-    input  wire                      rec_par,
-    input  wire [`VRX_FFT_EXP_W-1:0] rec_exp,
-    input  wire [  `VRX_POWER_W-1:0] rec_peak,
-    output wire                      db_acc_start,
-    output wire                      db_acc_first,
-    output wire                      db_conv_start,
-    input  wire                      db_done,
-    input  wire [              47:0] db_sum_total,
-    input  wire [              35:0] db_sum_peak,
-    input  wire [`VRX_FFT_EXP_W-1:0] db_sum_exp,
-    input  wire [              15:0] db_rssi,
-    input  wire [              15:0] db_snr,
-    output wire                      work_write,
-    output reg  [    `VRX_CTX_W-1:0] work_out,
-    output wire                      done,
-    output reg  [   `VRX_PLAN_W-1:0] plan_out
+    input  wire                       rec_par,
+    input  wire [ `VRX_FFT_EXP_W-1:0] rec_exp,
+    input  wire [   `VRX_POWER_W-1:0] rec_peak,
+    output wire                       db_acc_start,
+    output wire                       db_acc_first,
+    output wire                       db_conv_start,
+    input  wire                       db_done,
+    input  wire [               47:0] db_sum_total,
+    input  wire [               35:0] db_sum_peak,
+    input  wire [ `VRX_FFT_EXP_W-1:0] db_sum_exp,
+    input  wire [               15:0] db_rssi,
+    input  wire [               15:0] db_snr,
+    output wire                       work_write,
+    output reg  [     `VRX_CTX_W-1:0] work_out,
+    output wire                       done,
+    output reg  [    `VRX_PLAN_W-1:0] plan_out
 );
 
   localparam BIN_W = `VRX_FFT_AW;
