@@ -77,12 +77,15 @@ Unit tests
        three bins off and fails at four. HELD is cleared by a detection after an
        abort and by a capture. The PAIR cases check AUX of every CSS job
        against hand-worked values: PAIR from the first preamble window by Q
-       (also 1 for OTHER 0, 30 and -32), none from a preamble window by BIN or
-       a held window, PAIR from the second window of a held pair, PAIR cleared
-       by a detection and by a capture, and the refinement at DF within one of
-       PAIR (OTHER -5, 3, 4), not at two (6, -2) or 0, not from D1, not for
-       PAIR 0 or 1, at the ends of the range (2 to 1, 28 to 27, 28 kept for
-       29), and from E1 and E2 near the edges. Every other aligned, down and
+       (also 1 for OTHER 0, 30 and -32), none from a preamble window by BIN,
+       PAIR from a held first window (4 for OTHER +4, 1 for OTHER 0) and again
+       from the second window of a held pair, PAIR cleared by a detection and
+       by a capture, and PAIR kept by DF at OTHER -5 and 3 and by E1 or E2 near
+       the edges. A held window followed by s2 moves U' by Q_kept - BIN_kept
+       (+5, and +20 from Q 16 and BIN 124 across the wrap of N), checked in
+       the context, in the DF start and in the g of the header jobs, and a held
+       window followed by a "both" outcome takes U' from the second window
+       alone. Every other aligned, down and
        header window carries an OTHER hashed from the channel, job and test, so
        the reference checks PAIR in every job of every test.
        The capture run is tested by Q, and CAP_THR 95 and 96 both act as the

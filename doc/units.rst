@@ -605,6 +605,17 @@ or of s2 + HELD_Q - s1, or its BIN within three bins of s2. Otherwise it makes
 both windows preamble when its Q lies within three bins of HELD_Q, and anything
 else is a sync failure.
 
+A held window also moves U' from U - R by its Q - BIN, taken signed modulo N,
+and the result is kept in the usual U' format (2^-10 bin, reduced into
+[-N/2, N/2)). vrx_sync_detect writes the moved U' when the window is held
+rather than when s2 passes. This is safe because a "both" outcome replaces U'
+with the fractional peak of its second window and a sync failure ends the
+packet. The move is a whole number of bins, so only the 12 integer bits of U'
+take part. Their sum with Q - BIN is formed in the cycle that forms the other
+sync-word differences and is registered, and the check cycle only reduces and
+selects it. For example, a held window at BIN 124 with Q = 16 at N = 128 and
+U - R = 0 gives Q - BIN = -108, which is +20 modulo N, so U' = 20.
+
 The context also keeps the packet's path pair PAIR. vrx_sync_job copies it into
 AUX[4:0] of every aligned, down and header job, and search jobs carry 0. The
 value is the one in the context when the job is written, so a job carries what
@@ -617,27 +628,25 @@ the record before it left. PAIR changes on these records:
      - PAIR afterwards
    * - detecting search window, capturing header window
      - 0
-   * - first aligned window taken as preamble by Q while PAIR is 0, or the
-       second window of a held pair that makes both preamble
+   * - first aligned window taken as preamble by Q, or held as the first
+       sync-word window, while PAIR is 0
      - ``max(|OTHER|, 1)``, or 1 when ``|OTHER|`` lies above 28
-   * - fine down window (DF, or the stronger E window near the edges) with
-       PAIR of 2 or more, OTHER not 0 and ``|OTHER|`` from PAIR - 1 to
-       PAIR + 1 and at most 28
-     - ``|OTHER|``
+   * - second window of a held pair that makes both preamble
+     - ``max(|OTHER|, 1)``, or 1 when ``|OTHER|`` lies above 28
    * - any other
      - unchanged
 
 PAIR 29 to 31 is never written, because the peak unit reads it as 1. For
-example, when the first aligned window reports OTHER = -4, every aligned and
-down job written from its record on carries PAIR 4. When DF then reports
-OTHER = +5, the header jobs carry 5, and the first of them is written on the
-record of DF. Near the edges E2 decides whether E1 gives F_D, so the record of
-E1 leaves its OTHER in E1_OTHER until then. E1_OTHER lies in bits of SUM_TOTAL,
-which are dead from a detection or a capture to the next search run, and the
-D1 record's OTHER is not used.
+example, when the first aligned window reports OTHER = -4, every aligned, down
+and header job written from its record on carries PAIR 4, whatever the OTHER
+of the later windows, DF included. After a late detection whose first aligned
+window is held with OTHER = +4, the s2 window and every job after it carry 4.
+When that held window is followed by a "both" outcome instead, the second
+window decides again from its own OTHER, in the same way as it sets r and U'.
 
-The context word is 727 bits per channel. PAIR adds 5 of them (40 flops in the
-eight-channel build), and E1_OTHER adds none.
+The context word is 727 bits per channel, and PAIR takes 5 of them (40 flops
+in the eight-channel build). vrx_sync_detect adds one 12-bit register for the
+moved U'.
 
 OFDM unit
 ---------

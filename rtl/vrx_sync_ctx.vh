@@ -6,10 +6,10 @@
 // FC and the down sum F_D + g + c in 2^-11, F and T in 2^-8. After a
 // detection B0 holds R, and REF the sync-word reference bin r. HELD marks a
 // first aligned window held as the first sync-word window, and HELD_Q keeps
-// its Q for the next window. PAIR is the packet's path pair that every CSS job
-// of the channel carries in AUX. FC holds s and then f_c while the down windows
-// run, and g = U' - T_c, rounded to 2^-8 bin, from the end of the down
-// windows on.
+// its Q for the next window. A held window has already moved U' by its
+// Q - BIN. PAIR is the packet's path pair that every CSS job of the channel
+// carries in AUX. FC holds s and then f_c while the down windows run, and
+// g = U' - T_c, rounded to 2^-8 bin, from the end of the down windows on.
 `define VRX_CTX_OPEN 0
 `define VRX_CTX_RESERVED 1
 `define VRX_CTX_SEQUENCE 33:2
@@ -46,10 +46,8 @@
 // EARLY reuses SUM_TOTAL, which is dead from the end of a detection or capture
 // until the next search run starts afresh. E1 writes it and DF or E2 replaces
 // it unless E1 gives F_D. A capture rewrites it, but then a new E1 comes before
-// the next header check. E1_OTHER keeps OTHER of E1 in the same dead bits
-// until E2 decides which E window gives F_D.
+// the next header check.
 `define VRX_CTX_EARLY 484:454
-`define VRX_CTX_E1_OTHER 490:485
 `define VRX_CTX_RUN_SUM 517:502
 `define VRX_CTX_B0 529:518
 `define VRX_CTX_UPRIME 551:530

@@ -4,8 +4,9 @@
 // aligned grid at R = round(U). Aligned records are tested by their leading
 // bin Q against the reference bin r first and by BIN against bin 0 after it,
 // and only a window taken as preamble by Q moves r to Q and replaces U' with
-// its peak. The first such window of a packet, or the second window of a held
-// pair, also decides the path pair PAIR from its OTHER.
+// its peak. The first such window of a packet, a held first sync-word window
+// or the second window of a held pair also decides the path pair PAIR from its
+// OTHER, and a held window moves U' by its Q - BIN.
 `include "vrx_defs.vh"
 `include "vrx_sync_ctx.vh"
 
@@ -79,6 +80,8 @@ module vrx_sync_detect (
   reg [BIN_W-1:0] bin_pre_next;
   reg [BIN_W-1:0] bin_shift_reg;
   reg [BIN_W-1:0] bin_shift_next;
+  reg [BIN_W-1:0] up_moved_reg;
+  reg [BIN_W-1:0] up_moved_next;
   reg [PEAK_W-1:0] up_reg;
   reg [PEAK_W-1:0] up_next;
   reg done_flag;
@@ -100,6 +103,7 @@ module vrx_sync_detect (
   wire [3:0] pre_limit = work_in[`VRX_CTX_PRE_LIMIT];
   wire [2:0] state = work_in[`VRX_CTX_STATE];
   wire [PAIR_W-1:0] pair = work_in[`VRX_CTX_PAIR];
+  wire [PEAK_W-1:0] up_saved = work_in[`VRX_CTX_UPRIME];
 
   wire [12:0] n_value = 13'd1 << sf;
   wire [BIN_W-1:0] n_mask = n_value[BIN_W-1:0] - 12'd1;
@@ -191,7 +195,14 @@ module vrx_sync_detect (
   wire held_preamble = held & near_slack(lead_held_reg, n_mask);
   wire sync_passed = lead_expected | bin_expected | kept_expected;
 
-  // PAIR from the first window taken as preamble by Q, max(|OTHER|, 1). A
+  // U' of a held window, U - R moved by the whole bins Q - BIN into [-N/2, N/2).
+  // We write it when the window is held, because a "both" outcome replaces it
+  // and a sync failure ends the packet.
+  wire up_moved_negative = |(up_moved_reg & ~{1'b0, n_mask[BIN_W-1:1]});
+  wire [BIN_W-1:0] up_moved_bins = up_moved_negative ? (up_moved_reg | ~n_mask) : up_moved_reg;
+  wire [PEAK_W-1:0] up_held = {up_moved_bins, up_saved[FRAC_BITS-1:0]};
+
+  // PAIR from the first window taken as preamble by Q or held, max(|OTHER|, 1). A
   // distance past 28 is written as 1, because the peak unit reads 29 to 31 as 1.
   wire [OTHER_W-1:0] other_size = rec_other[OTHER_W-1] ? -rec_other : rec_other;
   wire other_paired = (other_size >= 6'd2) & (other_size <= PAIR_MAX);
@@ -209,6 +220,7 @@ module vrx_sync_detect (
     lead_shift_next = lead_shift_reg;
     bin_pre_next = bin_pre_reg;
     bin_shift_next = bin_shift_reg;
+    up_moved_next = up_moved_reg;
     up_next = up_reg;
     work_out = work_in;
     plan_out = {`VRX_PLAN_W{1'b0}};
@@ -315,6 +327,7 @@ module vrx_sync_detect (
         lead_kept_next = (lead_reg - kept_base_reg) & n_mask;
         bin_pre_next = rec_bin & n_mask;
         bin_shift_next = (rec_bin - shift) & n_mask;
+        up_moved_next = (up_saved[PEAK_W-1:FRAC_BITS] + lead_reg - rec_bin) & n_mask;
         step_next = D_SYNC_CHECK;
       end
 
@@ -334,6 +347,8 @@ module vrx_sync_detect (
           work_out[`VRX_CTX_STATE]  = `VRX_STATE_SYNC;
           work_out[`VRX_CTX_HELD]   = 1'b1;
           work_out[`VRX_CTX_HELD_Q] = lead_reg;
+          work_out[`VRX_CTX_UPRIME] = up_held;
+          if (pair_open) work_out[`VRX_CTX_PAIR] = pair_decided;
         end else if (aligning && (lead_expected || bin_expected)) begin
           work_out[`VRX_CTX_STATE] = `VRX_STATE_SYNC;
         end else if (state == `VRX_STATE_SYNC && sync_passed) begin
@@ -378,6 +393,7 @@ module vrx_sync_detect (
       lead_kept_reg <= {BIN_W{1'b0}};
       bin_pre_reg <= {BIN_W{1'b0}};
       bin_shift_reg <= {BIN_W{1'b0}};
+      up_moved_reg <= {BIN_W{1'b0}};
       up_reg <= {PEAK_W{1'b0}};
     end else begin
       step_reg <= step_next;
@@ -390,6 +406,7 @@ module vrx_sync_detect (
       lead_kept_reg <= lead_kept_next;
       bin_pre_reg <= bin_pre_next;
       bin_shift_reg <= bin_shift_next;
+      up_moved_reg <= up_moved_next;
       up_reg <= up_next;
     end
   end

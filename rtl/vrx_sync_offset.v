@@ -5,8 +5,7 @@
 // taken nearest its expected value, is kept as F_D + g + c for the header
 // step that ends the solution, with g = U' - T_c, which the header windows
 // remove. The first header window is placed at A_{j+2} - T_c. The
-// earliest-path map of the window that gives F_D is kept for the OFDM windows,
-// and its OTHER may refine the packet's PAIR for the header windows.
+// earliest-path map of the window that gives F_D is kept for the OFDM windows.
 `include "vrx_defs.vh"
 `include "vrx_sync_ctx.vh"
 
@@ -18,7 +17,6 @@ module vrx_sync_offset (
     input  wire [    `VRX_FFT_AW-1:0] rec_bin,
     input  wire [ `VRX_PK_FRAC_W-1:0] rec_frac,
     input  wire [`VRX_PK_EARLY_W-1:0] rec_early,
-    input  wire [`VRX_PK_OTHER_W-1:0] rec_other,
     input  wire [ `VRX_FFT_EXP_W-1:0] rec_exp,
     input  wire [   `VRX_POWER_W-1:0] rec_peak,
     output wire                       work_write,
@@ -38,9 +36,6 @@ module vrx_sync_offset (
   localparam SUM_W = `VRX_CTX_DOWN_SUM_W;
   localparam DIST_W = 15;
   localparam VAL_W = 27;
-  localparam OTHER_W = `VRX_PK_OTHER_W;
-  localparam PAIR_W = `VRX_AUX_PAIR_W;
-  localparam [OTHER_W-1:0] PAIR_MAX = 28;
 
   localparam [3:0] O_IDLE = 4'd0;
   localparam [3:0] O_STORE = 4'd1;
@@ -94,8 +89,6 @@ module vrx_sync_offset (
   wire [PEAK_W-1:0] e1_peak = work_in[`VRX_CTX_E1_PEAK];
   wire [FC_W-1:0] fc_saved = work_in[`VRX_CTX_FC];
   wire edge_saved = work_in[`VRX_CTX_EDGE];
-  wire [OTHER_W-1:0] e1_other = work_in[`VRX_CTX_E1_OTHER];
-  wire [PAIR_W-1:0] pair = work_in[`VRX_CTX_PAIR];
 
   wire [12:0] n_value = 13'd1 << sf;
   wire [BIN_W-1:0] n_mask = n_value[BIN_W-1:0] - 12'd1;
@@ -159,15 +152,6 @@ module vrx_sync_offset (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [VAL_W-1:0] g_rounded = {g_biased[VAL_W-1:3], 3'd0};
 
-  // PAIR D of 2 or more becomes |OTHER| of the fine down window when that lies
-  // within one of D. O_SIGN has left positive_reg low only for E1 near the edges.
-  wire e1_fine = edge_saved & ~positive_reg;
-  wire [OTHER_W-1:0] fine_other = e1_fine ? e1_other : rec_other;
-  wire [OTHER_W-1:0] fine_size = fine_other[OTHER_W-1] ? -fine_other : fine_other;
-  wire [OTHER_W-1:0] pair_wide = {{(OTHER_W - PAIR_W) {1'b0}}, pair};
-  wire pair_refined = (pair >= 5'd2) & (fine_size != {OTHER_W{1'b0}}) & (fine_size <= PAIR_MAX) &
-      (fine_size + 6'd1 >= pair_wide) & (fine_size <= pair_wide + 6'd1);
-
   // The first header window starts at A_{j+2} - T_c, 3N/4 - T_c after E2 or N after DF
   wire [DIST_W-1:0] tc_dist = {{(DIST_W - ROUND_W) {tc_reg[ROUND_W-1]}}, tc_reg};
 
@@ -215,7 +199,6 @@ module vrx_sync_offset (
           work_out[`VRX_CTX_E1_POWER] = rec_peak;
           work_out[`VRX_CTX_E1_EXP] = rec_exp;
           work_out[`VRX_CTX_EARLY] = rec_early;
-          work_out[`VRX_CTX_E1_OTHER] = rec_other;
           work_out[`VRX_CTX_COUNT] = 4'd1;
           done_flag = 1'b1;
           step_next = O_IDLE;
@@ -316,7 +299,6 @@ module vrx_sync_offset (
         work_out[`VRX_CTX_POS] = 7'd0;
         work_out[`VRX_CTX_RESERVED] = 1'b0;
         work_out[`VRX_CTX_CAP_RUN] = 3'd0;
-        if (pair_refined) work_out[`VRX_CTX_PAIR] = fine_size[PAIR_W-1:0];
         plan_out[`VRX_PLAN_TYPE] = `VRX_TYPE_HEADER;
         plan_out[`VRX_PLAN_MODE] = `VRX_MODE_UP;
         plan_out[`VRX_PLAN_DIST] = edge_saved ? three_quarter_dist - tc_dist : n_dist;

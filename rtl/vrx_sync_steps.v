@@ -162,7 +162,6 @@ module vrx_sync_steps (
       .rec_bin   (rec_bin),
       .rec_frac  (rec_frac),
       .rec_early (rec_early),
-      .rec_other (rec_other),
       .rec_exp   (rec_exp),
       .rec_peak  (rec_peak),
       .work_write(offset_write),

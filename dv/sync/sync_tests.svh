@@ -128,6 +128,22 @@ task automatic expect_aux(input int first, input int last, input int value);
   end
 endtask
 
+// U' in the context of channel 0 when job j was answered, in 2^-10 bin
+task automatic expect_uprime(input int job, input longint value);
+  if (!got_uprime.exists(job)) fail($sformatf("job %0d was not answered", job));
+  else if (longint'($signed(got_uprime[job])) != value)
+    fail($sformatf("U' is %0d/1024 when job %0d is answered, expected %0d/1024", $signed(got_uprime[job]),
+                   job, value));
+endtask
+
+// FREQ of job j of channel 0 for a header window that removes g (2^-8 bin)
+task automatic expect_header_g(input int job, input longint g_q8);
+  if (!got_job_freq[0].exists(job)) fail($sformatf("job %0d was not written", job));
+  else if (got_job_freq[0][job] != freq_word(g_q8, sc[0].sf))
+    fail($sformatf("job %0d FREQ %h, expected %h for g = %0d/256", job, got_job_freq[0][job],
+                   freq_word(g_q8, sc[0].sf), g_q8));
+endtask
+
 // OTHER 0 on jobs first to last of channel 0
 task automatic clear_other(input int first, input int last);
   for (int j = first; j <= last; j++) ov_other[j] = 0;
@@ -2453,10 +2469,10 @@ task automatic run_tests();
   expect_aux(7, 23, 3);
   done("pair_not_from_preamble_by_bin");
 
-  // The held first window does not decide, the second window of the held pair
-  // does. Jobs as in held_first_window_then_kept_q: job 5 at BIN 16 with OTHER
-  // 5 is held, job 6 at 19 with OTHER -8 makes both preamble and PAIR 8, and
-  // job 7 with OTHER 3 leaves it.
+  // The held first window decides, and the second window of the held pair
+  // decides again. Jobs as in held_first_window_then_kept_q: job 5 at BIN 16
+  // with OTHER 5 is held and gives PAIR 5 to job 6, job 6 at 19 with OTHER -8
+  // makes both preamble and PAIR 8, and job 7 with OTHER 3 leaves it.
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
   clear_other(5, 23);
@@ -2471,7 +2487,8 @@ task automatic run_tests();
   header_groups_as_sent(0);
   go();
   if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
-  expect_aux(5, 6, 0);
+  expect_aux(5, 5, 0);
+  expect_aux(6, 6, 5);
   expect_aux(7, 23, 8);
   done("pair_from_held_pair");
 
@@ -2520,69 +2537,24 @@ task automatic run_tests();
   expect_aux(21, 27, 3);
   done("pair_cleared_by_capture");
 
-  // Refinement at DF (job 15) with PAIR 4 from job 5. OTHER -5 and 3 lie
-  // within one of 4 and move PAIR for the header jobs, which are written from
-  // the record of DF on. OTHER 6 and -2 lie two away and 0 has no path, so
-  // PAIR stays. D1 (job 14) is not the fine down window, so its OTHER 5
-  // changes nothing. E1, D1 and DF themselves carry 4.
-  begin
-    localparam int CASES = 6;
-    int df_other[CASES] = '{-5, 3, 4, 6, -2, 0};
-    int d1_other[CASES] = '{0, 0, 0, 0, 0, 5};
-    int header_pair[CASES] = '{5, 3, 4, 4, 4, 4};
-    for (int i = 0; i < CASES; i++) begin
-      begin_test();
-      packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
-      clear_other(5, 23);
-      ov_other[5] = 4;
-      ov_other[14] = d1_other[i];
-      ov_other[15] = df_other[i];
-      go();
-      expect_aux(6, 15, 4);
-      expect_aux(16, 23, header_pair[i]);
-      done($sformatf("pair_df_other_%0d_d1_%0d", df_other[i], d1_other[i]));
-    end
+  // PAIR stays from the first preamble window to the end of the packet. With
+  // PAIR 4 from job 5, a DF (job 15) at OTHER -5 or 3, one from 4, leaves the
+  // header jobs at 4.
+  for (int i = 0; i < 2; i++) begin
+    begin_test();
+    packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+    clear_other(5, 23);
+    ov_other[5] = 4;
+    ov_other[15] = (i == 0) ? -5 : 3;
+    go();
+    expect_aux(6, 23, 4);
+    done((i == 0) ? "pair_kept_at_df_other_minus5" : "pair_kept_at_df_other_3");
   end
 
-  // Refinement at the ends of the range: PAIR 2 and DF OTHER -1 give PAIR 1,
-  // PAIR 28 and OTHER 27 give 27, and PAIR 28 and OTHER 29 leave 28, because
-  // PAIR is never written past 28
-  begin
-    int first_other[3] = '{2, -28, 28};
-    int df_other[3] = '{-1, 27, 29};
-    int header_pair[3] = '{1, 27, 28};
-    for (int i = 0; i < 3; i++) begin
-      begin_test();
-      packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
-      clear_other(5, 23);
-      ov_other[5] = first_other[i];
-      ov_other[15] = df_other[i];
-      go();
-      expect_aux(6, 15, (first_other[i] < 0) ? -first_other[i] : first_other[i]);
-      expect_aux(16, 23, header_pair[i]);
-      done($sformatf("pair_%0d_df_other_%0d", (first_other[i] < 0) ? -first_other[i] : first_other[i],
-                     df_other[i]));
-    end
-  end
-
-  // PAIR 0 is not refined. After a late detection (held_first_window_then_s2)
-  // no window is taken as preamble by Q, so PAIR stays 0 into the down
-  // windows, and DF OTHER 2 leaves it 0 for the header.
-  begin_test();
-  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
-  for (int j = 3; j <= 8; j++) ov_par[j] = 0;
-  clear_other(9, 23);
-  ov_other[11] = 4;
-  ov_other[12] = 4;
-  ov_other[15] = 2;
-  go();
-  if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
-  expect_aux(11, 23, 0);
-  done("pair_zero_not_refined");
-
-  // Near the edges the fine down window is the stronger E window. With PAIR 4,
-  // E1 (job 13) at OTHER 5 and E2 (job 15) at OTHER -3, the header gets 5 when
-  // E1 wins (edge_sign_e1_stronger) and 3 when E2 wins (edge_sign_e2_stronger).
+  // Near the edges the stronger E window gives F_D, and its OTHER leaves PAIR
+  // alone too. PAIR 4 from job 5, E1 (job 13) at OTHER 5 and E2 (job 15) at
+  // OTHER -3, with E1 winning (edge_sign_e1_stronger) and E2 winning
+  // (edge_sign_e2_stronger): the header jobs carry 4.
   for (int e2 = 0; e2 <= 1; e2++) begin
     begin_test();
     packet(0, 7, 1, 3 * N7 + 37, e2 ? 32 : -32, 1, 0, 2);
@@ -2597,10 +2569,112 @@ task automatic run_tests();
     ov_other[15] = -3;
     go();
     if (!r_edge[0] || r_positive[0] != e2) fail("the expected E window did not win the sign");
-    expect_aux(6, 15, 4);
-    expect_aux(16, 23, e2 ? 3 : 5);
-    done(e2 ? "pair_refined_from_e2" : "pair_refined_from_e1");
+    expect_aux(6, 23, 4);
+    done(e2 ? "pair_kept_near_edges_e2" : "pair_kept_near_edges_e1");
   end
+
+  // A held first window decides PAIR. After a late detection (as in
+  // held_first_window_then_s2) the s1 window, job 11, is the first aligned
+  // window and is held with Q = BIN = 16. Its OTHER +4 gives PAIR 4 and OTHER 0
+  // gives 1, from job 12 on. The s2 window (OTHER -9) and DF (OTHER 5) leave
+  // it, and job 11 itself was written on the detecting record with PAIR 0.
+  for (int i = 0; i < 2; i++) begin
+    begin_test();
+    packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+    for (int j = 3; j <= 8; j++) ov_par[j] = 0;
+    clear_other(9, 23);
+    ov_other[11] = (i == 0) ? 4 : 0;
+    ov_other[12] = -9;
+    ov_other[15] = 5;
+    go();
+    if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
+    expect_kind(11, `VRX_TYPE_SYNC);
+    expect_step(13, 3 * N7 / 4);
+    expect_aux(9, 11, 0);
+    expect_aux(12, 23, (i == 0) ? 4 : 1);
+    done((i == 0) ? "pair_from_held_window_other_4" : "pair_from_held_window_other_0");
+  end
+
+  // U' after a held window and an s2 pass. In the default packet every search
+  // window peaks at bin 96 exactly, so U = 96, R = 96 and U - R = 0, the
+  // aligned grid starts 5 samples before a chirp boundary and D1 peaks at
+  // f - (N - 5) = 10 modulo N. In the late detection the held s1 window (job
+  // 11) has BIN 16, and the s2 window (job 12) passes by Q and BIN.
+  //
+  // With FRAC +5 bins + 300/1024, job 11 has Q = 21 and is held by its BIN,
+  // so U' = 0 + (21 - 16) = 5. Then s = 15, f_c = 7.5, t_c = -2.5 and
+  // T_c = -3, so DF starts N + 3 after D1, and the header windows remove
+  // g = 8.
+  //
+  // With BIN 124 and FRAC +20 bins, job 11 has Q = 144 mod 128 = 16 and is
+  // held by its Q, four bins from 0 by BIN. Q - BIN = -108 is +20 signed
+  // modulo N, so U' = 20, s = 30, f_c = 15, T_c = 5, DF starts N - 5 after D1
+  // and g = 15. PAIR 20 from OTHER +20.
+  //
+  // The records do not model the second path, so F and T are not compared
+  // with the packet on air, and the header windows report the sent GROUPs.
+  for (int i = 0; i < 2; i++) begin
+    longint up_q10, df_step, g_q8;
+    begin_test();
+    packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+    for (int j = 3; j <= 8; j++) ov_par[j] = 0;
+    clear_other(9, 23);
+    if (i == 0) begin
+      ov_frac[11] = 5 * 1024 + 300;
+      up_q10 = 5 * 1024;
+      df_step = N7 + 3;
+      g_q8 = 8 * 256;
+    end else begin
+      ov_bin[11] = 124;
+      ov_frac[11] = 20 * 1024;
+      ov_other[11] = 20;
+      up_q10 = 20 * 1024;
+      df_step = N7 - 5;
+      g_q8 = 15 * 256;
+    end
+    header_groups_as_sent(0);
+    sc[0].truth_geometry = 0;
+    go();
+    if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
+    expect_kind(12, `VRX_TYPE_SYNC);
+    expect_step(13, 3 * N7 / 4);
+    expect_uprime(13, up_q10);
+    expect_step(15, df_step);
+    expect_step(16, N7);
+    for (int j = 16; j <= 23; j++) expect_header_g(j, g_q8);
+    if (i == 1) expect_aux(12, 23, 20);
+    done((i == 0) ? "held_then_s2_moves_u_prime" : "held_then_s2_moves_u_prime_across_wrap");
+  end
+
+  // A "both" outcome takes U' from the second window. Job 5 at BIN 17 with
+  // FRAC +2 bins has Q = 19 and is held, which would move U' by 2, and its
+  // OTHER 6 gives PAIR 6 to job 6. Job 6 at BIN 20 with FRAC +200/1024 has
+  // Q = 20, one from the kept Q, so both are preamble, r = 20, U' = 20 +
+  // 200/1024 and PAIR 3 from OTHER -3. Jobs 7 to 10 are preamble by BIN and
+  // the sync word passes by BIN, so U' stays. With D1 at 10, s = 30 + 200/1024,
+  // f_c = 15 + 100/1024, t_c = 5 + 100/1024, T_c = 5, DF starts N - 5 after D1
+  // and g = 15 + 200/1024 = 15 + 50/256.
+  begin_test();
+  packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
+  clear_other(5, 23);
+  ov_bin[5] = 17;
+  ov_frac[5] = 2 * 1024;
+  ov_other[5] = 6;
+  ov_bin[6] = 20;
+  ov_frac[6] = 200;
+  ov_other[6] = -3;
+  header_groups_as_sent(0);
+  sc[0].truth_geometry = 0;
+  go();
+  if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
+  expect_step(13, 3 * N7 / 4);
+  expect_uprime(13, 20 * 1024 + 200);
+  expect_step(15, N7 - 5);
+  for (int j = 16; j <= 23; j++) expect_header_g(j, 15 * 256 + 50);
+  expect_aux(5, 5, 0);
+  expect_aux(6, 6, 6);
+  expect_aux(7, 23, 3);
+  done("held_then_both_takes_u_prime");
 
   // First window held by BIN. After a late detection the s1 window (job 11) is
   // the first aligned window, at BIN 16. With FRAC +5 bins its Q is 21, five
@@ -2608,12 +2682,17 @@ task automatic run_tests();
   // Job 12 at BIN 20 is twelve bins from s2, and with FRAC +17 bins its Q of
   // 37 lies five bins from s2 + r and sixteen from Q_kept, but exactly at
   // s2 + Q_kept - s1, so the channel goes on to E1 3N/4 later. At Q = 40 it
-  // still passes, and at Q = 41 it fails and job 13 is a search window.
+  // still passes, and at Q = 41 it fails and job 13 is a search window. The
+  // hold moves U' by Q_kept - 16 = 5, which the records do not model, so the
+  // header windows report the sent GROUPs and F and T are not compared with
+  // the packet on air.
   for (int i = 0; i < 3; i++) begin
     begin_test();
     packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
     for (int j = 3; j <= 8; j++) ov_par[j] = 0;
     ov_frac[11] = 5 * 1024;
+    header_groups_as_sent(0);
+    sc[0].truth_geometry = 0;
     ov_bin[12] = 20;
     ov_frac[12] = (17 + ((i == 0) ? 0 : (i == 1) ? 3 : 4)) * 1024;
     if (i == 2) begin

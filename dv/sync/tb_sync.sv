@@ -433,13 +433,14 @@ module tb_sync;
   int r_cap_run[NC];
   int r_cap_bin[NC];
   int r_cap_first_bin[NC];
-  // First aligned window still to come, and a held first sync-word window with its Q
+  // First aligned window still to come, and a held first sync-word window with
+  // its Q and BIN
   bit r_first[NC];
   bit r_held[NC];
   int r_held_q[NC];
-  // Path pair of the packet, and OTHER of E1 until E2 decides the fine down window
+  int r_held_bin[NC];
+  // Path pair of the packet
   int r_pair[NC];
-  int r_e1_other[NC];
 
   // Cases of the sync-word, header and capture rules that the reference met,
   // over every test. Each listed case must be reached by the end of the run.
@@ -493,10 +494,10 @@ module tb_sync;
       "PAIR decided on the second of two held windows",
       "PAIR kept on a later preamble window by Q",
       "PAIR left undecided by a preamble window by BIN",
-      "PAIR refined at the fine down window",
-      "PAIR refined from E1",
-      "PAIR kept against a far OTHER",
-      "PAIR below 2 kept at the fine down window"
+      "PAIR decided on a held first window",
+      "U' moved by Q_kept - BIN_kept at the s2 pass",
+      "U' moved by a Q_kept - BIN_kept across the wrap of N",
+      "PAIR kept at a fine down window whose OTHER lies within one of it"
   };
 
   function automatic void reach(input string name);
@@ -550,6 +551,9 @@ module tb_sync;
   longint got_start[NC][int];
   int got_kind[NC][int];
   bit [15:0] got_aux[NC][int];
+  bit [31:0] got_job_freq[NC][int];
+  // U' in the context of channel 0 when each of its jobs is answered
+  bit [`VRX_CTX_PEAK_W-1:0] got_uprime[int];
   longint got_freq[NC];
   longint got_time[NC];
 
@@ -765,15 +769,6 @@ module tb_sync;
     return size;
   endfunction
 
-  // PAIR after the fine down window: D of 2 or more becomes |OTHER| when OTHER
-  // is not 0 and |OTHER| lies within one of D, and never becomes 29 or more
-  function automatic int pair_refined(input int pair, input int other);
-    int size;
-    size = (other < 0) ? -other : other;
-    if (pair >= 2 && other != 0 && size - pair <= 1 && pair - size <= 1 && size <= 28) return size;
-    return pair;
-  endfunction
-
   // One record of the outstanding job, with its fractional peak bin + frac 2^-10
   function automatic void ref_peak(input int ch, input int bin, input int frac, input bit par,
                                    input int e, input longint peak, input longint total,
@@ -839,8 +834,9 @@ module tb_sync;
       // is held as the first sync-word window with its Q kept. The next window
       // then passes as s2, also with its Q near s2 + Q_kept - s1, or counts with
       // it as two preamble windows when its Q lies near the kept Q, or fails.
-      // PAIR comes from the first window taken as preamble by Q, or from the
-      // second of two such held windows.
+      // PAIR comes from the first window taken as preamble by Q or held, and the
+      // second of two held preamble windows decides it again. U' moves by
+      // Q_kept - BIN_kept when a held window is followed by s2.
       ST_ALIGN, ST_SYNC: begin
         localparam int FAILED = 0;
         localparam int PRE_BY_Q = 1;
@@ -949,8 +945,13 @@ module tb_sync;
             expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s + n, 0, 0, css_aux(ch), 0);
           end
           HELD: begin
+            if (r_pair[ch] == 0) begin
+              r_pair[ch] = pair_decided(other);
+              reach("PAIR decided on a held first window");
+            end
             r_held[ch] = 1;
             r_held_q[ch] = q;
+            r_held_bin[ch] = bin;
             r_state[ch] = ST_SYNC;
             expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s + n, 0, 0, css_aux(ch), 0);
           end
@@ -959,7 +960,16 @@ module tb_sync;
               r_state[ch] = ST_SYNC;
               expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_UP, s + n, 0, 0, css_aux(ch), 0);
             end else begin
-              // E1 at A_j - N/4
+              // E1 at A_j - N/4. No window was taken as preamble by Q after a
+              // held one, so U' = U - R moves by Q_kept - BIN_kept.
+              if (r_held[ch]) begin
+                longint move;
+                move = smod(r_held_q[ch] - r_held_bin[ch], n);
+                if (move != 0) reach("U' moved by Q_kept - BIN_kept at the s2 pass");
+                if (move != longint'(r_held_q[ch] - r_held_bin[ch]))
+                  reach("U' moved by a Q_kept - BIN_kept across the wrap of N");
+                r_u_prime[ch] = rsmod(r_u_prime[ch] + real'(move), real'(n));
+              end
               r_held[ch] = 0;
               r_state[ch] = ST_DOWN;
               r_count[ch] = 0;
@@ -979,7 +989,6 @@ module tb_sync;
           r_e1_pow[ch] = power;
           r_e1_peak[ch] = p;
           r_early[ch] = early;
-          r_e1_other[ch] = other;
           r_count[ch] = 1;
           expect_job(ch, `VRX_TYPE_SYNC, `VRX_MODE_DOWN, s + n / 4, 0, 0, css_aux(ch), 0);
         end else if (r_count[ch] == 1) begin
@@ -1009,22 +1018,12 @@ module tb_sync;
             r_c[ch] = real'(r_tc_integer[ch]) + (r_positive[ch] ? real'(n) / 4.0 : -real'(n) / 4.0);
             if (!r_positive[ch]) fine_peak = r_e1_peak[ch];
           end
-          // The map comes from the window that gives F_D, and so does the OTHER
-          // that may refine PAIR for the header windows
+          // The map comes from the window that gives F_D. PAIR stays whatever
+          // its OTHER.
           if (!r_edge[ch] || r_positive[ch]) r_early[ch] = early;
-          begin
-            int fine_other, refined;
-            fine_other = (r_edge[ch] && !r_positive[ch]) ? r_e1_other[ch] : other;
-            refined = pair_refined(r_pair[ch], fine_other);
-            if (refined != r_pair[ch]) begin
-              reach("PAIR refined at the fine down window");
-              if (r_edge[ch] && !r_positive[ch]) reach("PAIR refined from E1");
-            end else if (r_pair[ch] >= 2 && fine_other != 0 && pair_decided(fine_other) != r_pair[ch]) begin
-              reach("PAIR kept against a far OTHER");
-            end
-            if (r_pair[ch] < 2 && fine_other != 0) reach("PAIR below 2 kept at the fine down window");
-            r_pair[ch] = refined;
-          end
+          if (!r_edge[ch] && r_pair[ch] >= 2 && other != 0 && pair_decided(other) != r_pair[ch] &&
+              pair_decided(other) - r_pair[ch] <= 1 && r_pair[ch] - pair_decided(other) <= 1)
+            reach("PAIR kept at a fine down window whose OTHER lies within one of it");
           target = r_fc[ch] - (r_tc[ch] - real'(r_tc_integer[ch])) - r_c[ch];
           r_fd[ch] = target + rsmod(fine_peak - target, real'(n));
           // Header windows remove g = U' - T_c rounded half up to 2^-8 bin
@@ -1498,6 +1497,7 @@ module tb_sync;
                                         INDEX_MOD);
     got_kind[ch][jobs_seen[ch]] = int'(second_desc[ch][`VRX_JOB_TYPE]);
     got_aux[ch][jobs_seen[ch]] = second_desc[ch][`VRX_JOB_AUX];
+    got_job_freq[ch][jobs_seen[ch]] = second_desc[ch][`VRX_JOB_FREQ];
     held_second[ch] = 0;
     held_is_second[ch] = 1;
     held[ch] = 1;
@@ -1547,6 +1547,7 @@ module tb_sync;
             smod(longint'(job_desc[`VRX_JOB_START]) - INDEX_START, INDEX_MOD);
         got_kind[ch][jobs_seen[ch]] = int'(job_desc[`VRX_JOB_TYPE]);
         got_aux[ch][jobs_seen[ch]] = job_desc[`VRX_JOB_AUX];
+        got_job_freq[ch][jobs_seen[ch]] = job_desc[`VRX_JOB_FREQ];
       end
       if (job_pair !== pair_expected(ch))
         fail($sformatf("ch%0d job %0d written with job_pair %0b", ch, jobs_seen[ch], job_pair));
@@ -1686,6 +1687,7 @@ module tb_sync;
     kind = int'(d[`VRX_JOB_TYPE]);
     start = held_start[ch];
     key = ch * 1000 + held_number[ch];
+    if (ch == 0) got_uprime[held_number[ch]] = dut.u_store.g_channel[0].data_reg[`VRX_CTX_UPRIME];
     if (ov_stale.exists(key)) begin
       peak_t junk;
       junk.bin = 3;
@@ -2245,8 +2247,8 @@ module tb_sync;
       r_first[c] = 0;
       r_held[c] = 0;
       r_held_q[c] = 0;
+      r_held_bin[c] = 0;
       r_pair[c] = 0;
-      r_e1_other[c] = 0;
       r_sigma[c] = 0;
       r_level[c] = 0;
       r_slips[c] = 0;
@@ -2280,9 +2282,11 @@ module tb_sync;
       got_start[c].delete();
       got_kind[c].delete();
       got_aux[c].delete();
+      got_job_freq[c].delete();
       got_freq[c] = 0;
       got_time[c] = 0;
     end
+    got_uprime.delete();
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
