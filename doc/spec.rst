@@ -577,8 +577,8 @@ has two bins that may pass.
 vrx_sync keeps PAIR for each channel and writes it into every CSS job of the
 channel. A detection and a capture set it to 0. The first window accepted as
 preamble by its Q while PAIR is 0 sets it to ``max(|OTHER|, 1)``, and so does
-the second window of a "both" outcome (below), or a first window held as the
-first sync-word window (below). PAIR then stays for the rest of the packet, so
+a first window held as the first sync-word window (below). PAIR then stays for
+the rest of the packet, also through a "both" outcome (below), so
 every later window tests for the same pair. In a noise-free
 packet the aligned preamble windows all see the same chirp, so the decision
 does not depend on which of them makes it.

@@ -78,8 +78,8 @@ Unit tests
        abort and by a capture. The PAIR cases check AUX of every CSS job
        against hand-worked values: PAIR from the first preamble window by Q
        (also 1 for OTHER 0, 30 and -32), none from a preamble window by BIN,
-       PAIR from a held first window (4 for OTHER +4, 1 for OTHER 0) and again
-       from the second window of a held pair, PAIR cleared by a detection and
+       PAIR from a held first window (4 for OTHER +4, 1 for OTHER 0) and kept
+       by the second window of a held pair, PAIR cleared by a detection and
        by a capture, and PAIR kept by DF at OTHER -5 and 3 and by E1 or E2 near
        the edges. A held window followed by s2 moves U' by Q_kept - BIN_kept
        (+5, and +20 from Q 16 and BIN 124 across the wrap of N), checked in

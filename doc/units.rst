@@ -631,8 +631,6 @@ the record before it left. PAIR changes on these records:
    * - first aligned window taken as preamble by Q, or held as the first
        sync-word window, while PAIR is 0
      - ``max(|OTHER|, 1)``, or 1 when ``|OTHER|`` lies above 28
-   * - second window of a held pair that makes both preamble
-     - ``max(|OTHER|, 1)``, or 1 when ``|OTHER|`` lies above 28
    * - any other
      - unchanged
 
@@ -642,7 +640,7 @@ and header job written from its record on carries PAIR 4, whatever the OTHER
 of the later windows, DF included. After a late detection whose first aligned
 window is held with OTHER = +4, the s2 window and every job after it carry 4.
 When that held window is followed by a "both" outcome instead, the second
-window decides again from its own OTHER, in the same way as it sets r and U'.
+window sets r and U', and PAIR stays at 4.
 
 The context word is 727 bits per channel, and PAIR takes 5 of them (40 flops
 in the eight-channel build). vrx_sync_detect adds one 12-bit register for the

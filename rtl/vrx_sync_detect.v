@@ -4,9 +4,9 @@
 // aligned grid at R = round(U). Aligned records are tested by their leading
 // bin Q against the reference bin r first and by BIN against bin 0 after it,
 // and only a window taken as preamble by Q moves r to Q and replaces U' with
-// its peak. The first such window of a packet, a held first sync-word window
-// or the second window of a held pair also decides the path pair PAIR from its
-// OTHER, and a held window moves U' by its Q - BIN.
+// its peak. The first such window of a packet or a held first sync-word window
+// decides the path pair PAIR from its OTHER, and a held window moves U' by its
+// Q - BIN.
 `include "vrx_defs.vh"
 `include "vrx_sync_ctx.vh"
 
@@ -365,7 +365,7 @@ module vrx_sync_detect (
           work_out[`VRX_CTX_REF]    = lead_reg;
           work_out[`VRX_CTX_UPRIME] = rec_signed;
           work_out[`VRX_CTX_HELD]   = 1'b0;
-          work_out[`VRX_CTX_PAIR]   = pair_decided;
+          if (pair_open) work_out[`VRX_CTX_PAIR] = pair_decided;
         end else begin
           work_out[`VRX_CTX_STATE] = `VRX_STATE_SEARCH;
           work_out[`VRX_CTX_COUNT] = 4'd0;

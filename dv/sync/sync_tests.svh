@@ -2469,10 +2469,10 @@ task automatic run_tests();
   expect_aux(7, 23, 3);
   done("pair_not_from_preamble_by_bin");
 
-  // The held first window decides, and the second window of the held pair
-  // decides again. Jobs as in held_first_window_then_kept_q: job 5 at BIN 16
-  // with OTHER 5 is held and gives PAIR 5 to job 6, job 6 at 19 with OTHER -8
-  // makes both preamble and PAIR 8, and job 7 with OTHER 3 leaves it.
+  // The held first window decides, and PAIR then stays. Jobs as in
+  // held_first_window_then_kept_q: job 5 at BIN 16 with OTHER 5 is held and
+  // gives PAIR 5 to job 6, job 6 at 19 with OTHER -8 makes both preamble and
+  // leaves PAIR 5, and job 7 with OTHER 3 leaves it too.
   begin_test();
   packet(0, 7, 1, 3 * N7 + 37, 5, 1, 0, 2);
   clear_other(5, 23);
@@ -2489,7 +2489,7 @@ task automatic run_tests();
   if (got_ev_sync_fail[0] != 0) fail($sformatf("%0d sync failures", got_ev_sync_fail[0]));
   expect_aux(5, 5, 0);
   expect_aux(6, 6, 5);
-  expect_aux(7, 23, 8);
+  expect_aux(7, 23, 5);
   done("pair_from_held_pair");
 
   // A detection clears PAIR. Job 5 decides PAIR 5 and job 6 at BIN 60 fails,
@@ -2650,7 +2650,7 @@ task automatic run_tests();
   // FRAC +2 bins has Q = 19 and is held, which would move U' by 2, and its
   // OTHER 6 gives PAIR 6 to job 6. Job 6 at BIN 20 with FRAC +200/1024 has
   // Q = 20, one from the kept Q, so both are preamble, r = 20, U' = 20 +
-  // 200/1024 and PAIR 3 from OTHER -3. Jobs 7 to 10 are preamble by BIN and
+  // 200/1024, and PAIR stays 6 although its OTHER is -3. Jobs 7 to 10 are preamble by BIN and
   // the sync word passes by BIN, so U' stays. With D1 at 10, s = 30 + 200/1024,
   // f_c = 15 + 100/1024, t_c = 5 + 100/1024, T_c = 5, DF starts N - 5 after D1
   // and g = 15 + 200/1024 = 15 + 50/256.
@@ -2673,7 +2673,7 @@ task automatic run_tests();
   for (int j = 16; j <= 23; j++) expect_header_g(j, 15 * 256 + 50);
   expect_aux(5, 5, 0);
   expect_aux(6, 6, 6);
-  expect_aux(7, 23, 3);
+  expect_aux(7, 23, 6);
   done("held_then_both_takes_u_prime");
 
   // First window held by BIN. After a late detection the s1 window (job 11) is

@@ -491,7 +491,7 @@ module tb_sync;
       "detection clears PAIR",
       "capture clears PAIR",
       "PAIR decided on the first preamble window by Q",
-      "PAIR decided on the second of two held windows",
+      "PAIR kept on the second of two held windows",
       "PAIR kept on a later preamble window by Q",
       "PAIR left undecided by a preamble window by BIN",
       "PAIR decided on a held first window",
@@ -924,8 +924,7 @@ module tb_sync;
         case (outcome)
           PRE_BY_Q, BOTH_PREAMBLE: begin
             if (outcome == BOTH_PREAMBLE) begin
-              r_pair[ch] = pair_decided(other);
-              reach("PAIR decided on the second of two held windows");
+              reach("PAIR kept on the second of two held windows");
             end else if (r_pair[ch] == 0) begin
               r_pair[ch] = pair_decided(other);
               reach("PAIR decided on the first preamble window by Q");
