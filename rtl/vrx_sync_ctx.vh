@@ -6,9 +6,10 @@
 // FC and the down sum F_D + g + c in 2^-11, F and T in 2^-8. After a
 // detection B0 holds R, and REF the sync-word reference bin r. HELD marks a
 // first aligned window held as the first sync-word window, and HELD_Q keeps
-// its Q for the next window. FC holds s and then f_c while the down windows
-// run, and g = U' - T_c, rounded to 2^-8 bin, from the end of the down
-// windows on.
+// its Q for the next window. A held window has already moved U' by its
+// Q - BIN. PAIR is the packet's path pair that every CSS job of the channel
+// carries in AUX. FC holds s and then f_c while the down windows run, and
+// g = U' - T_c, rounded to 2^-8 bin, from the end of the down windows on.
 `define VRX_CTX_OPEN 0
 `define VRX_CTX_RESERVED 1
 `define VRX_CTX_SEQUENCE 33:2
@@ -72,7 +73,8 @@
 `define VRX_CTX_STATE_LSB 706
 `define VRX_CTX_HELD 709
 `define VRX_CTX_HELD_Q 721:710
-`define VRX_CTX_W 722
+`define VRX_CTX_PAIR 726:722
+`define VRX_CTX_W 727
 
 // Widths of the fixed-point fields
 `define VRX_CTX_FRAC_BITS 10

@@ -4,33 +4,36 @@
 // aligned grid at R = round(U). Aligned records are tested by their leading
 // bin Q against the reference bin r first and by BIN against bin 0 after it,
 // and only a window taken as preamble by Q moves r to Q and replaces U' with
-// its peak.
+// its peak. The first such window of a packet or a held first sync-word window
+// decides the path pair PAIR from its OTHER, and a held window moves U' by its
+// Q - BIN.
 `include "vrx_defs.vh"
 `include "vrx_sync_ctx.vh"
 
 module vrx_sync_detect (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire                      start,
-    input  wire [    `VRX_CTX_W-1:0] work_in,
-    input  wire [   `VRX_FFT_AW-1:0] rec_bin,
-    input  wire [`VRX_PK_FRAC_W-1:0] rec_frac,
-    input  wire                      rec_par,
-    input  wire [`VRX_FFT_EXP_W-1:0] rec_exp,
-    input  wire [  `VRX_POWER_W-1:0] rec_peak,
-    output wire                      db_acc_start,
-    output wire                      db_acc_first,
-    output wire                      db_conv_start,
-    input  wire                      db_done,
-    input  wire [              47:0] db_sum_total,
-    input  wire [              35:0] db_sum_peak,
-    input  wire [`VRX_FFT_EXP_W-1:0] db_sum_exp,
-    input  wire [              15:0] db_rssi,
-    input  wire [              15:0] db_snr,
-    output wire                      work_write,
-    output reg  [    `VRX_CTX_W-1:0] work_out,
-    output wire                      done,
-    output reg  [   `VRX_PLAN_W-1:0] plan_out
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       start,
+    input  wire [     `VRX_CTX_W-1:0] work_in,
+    input  wire [    `VRX_FFT_AW-1:0] rec_bin,
+    input  wire [ `VRX_PK_FRAC_W-1:0] rec_frac,
+    input  wire [`VRX_PK_OTHER_W-1:0] rec_other,
+    input  wire                       rec_par,
+    input  wire [ `VRX_FFT_EXP_W-1:0] rec_exp,
+    input  wire [   `VRX_POWER_W-1:0] rec_peak,
+    output wire                       db_acc_start,
+    output wire                       db_acc_first,
+    output wire                       db_conv_start,
+    input  wire                       db_done,
+    input  wire [               47:0] db_sum_total,
+    input  wire [               35:0] db_sum_peak,
+    input  wire [ `VRX_FFT_EXP_W-1:0] db_sum_exp,
+    input  wire [               15:0] db_rssi,
+    input  wire [               15:0] db_snr,
+    output wire                       work_write,
+    output reg  [     `VRX_CTX_W-1:0] work_out,
+    output wire                       done,
+    output reg  [    `VRX_PLAN_W-1:0] plan_out
 );
 
   localparam BIN_W = `VRX_FFT_AW;
@@ -39,9 +42,12 @@ module vrx_sync_detect (
   localparam PEAK_W = `VRX_CTX_PEAK_W;
   localparam SUM_W = `VRX_CTX_RUN_SUM_W;
   localparam FRAC_W = `VRX_PK_FRAC_W;
+  localparam OTHER_W = `VRX_PK_OTHER_W;
+  localparam PAIR_W = `VRX_AUX_PAIR_W;
 
   localparam [BIN_W-1:0] ALIGNED_SLACK = 3;
   localparam [BIN_W-1:0] FIRST_REACH = 31;
+  localparam [OTHER_W-1:0] PAIR_MAX = 28;
 
   localparam [3:0] D_IDLE = 4'd0;
   localparam [3:0] D_SEARCH_DIFF = 4'd1;
@@ -66,10 +72,16 @@ module vrx_sync_detect (
   reg [BIN_W-1:0] lead_shift_next;
   reg [BIN_W-1:0] lead_held_reg;
   reg [BIN_W-1:0] lead_held_next;
+  reg [BIN_W-1:0] kept_base_reg;
+  reg [BIN_W-1:0] kept_base_next;
+  reg [BIN_W-1:0] lead_kept_reg;
+  reg [BIN_W-1:0] lead_kept_next;
   reg [BIN_W-1:0] bin_pre_reg;
   reg [BIN_W-1:0] bin_pre_next;
   reg [BIN_W-1:0] bin_shift_reg;
   reg [BIN_W-1:0] bin_shift_next;
+  reg [BIN_W-1:0] up_moved_reg;
+  reg [BIN_W-1:0] up_moved_next;
   reg [PEAK_W-1:0] up_reg;
   reg [PEAK_W-1:0] up_next;
   reg done_flag;
@@ -90,6 +102,8 @@ module vrx_sync_detect (
   wire [BIN_W-1:0] held_lead = work_in[`VRX_CTX_HELD_Q];
   wire [3:0] pre_limit = work_in[`VRX_CTX_PRE_LIMIT];
   wire [2:0] state = work_in[`VRX_CTX_STATE];
+  wire [PAIR_W-1:0] pair = work_in[`VRX_CTX_PAIR];
+  wire [PEAK_W-1:0] up_saved = work_in[`VRX_CTX_UPRIME];
 
   wire [12:0] n_value = 13'd1 << sf;
   wire [BIN_W-1:0] n_mask = n_value[BIN_W-1:0] - 12'd1;
@@ -157,9 +171,12 @@ module vrx_sync_detect (
   // path the grid was aligned on, with s = s1 in ALIGN and s2 in SYNC. The first
   // aligned window after a detection or a capture is also preamble when Q lies
   // from r - 3 to r + 31, because the search windows keep l = 0 and U can sit on
-  // an echo up to 28 bins below the leading path. Such a window with Q near
-  // s1 + r and BIN away from 0 may instead be the first sync-word chirp of a late
-  // detection, so it is held as one with its Q kept, and the next window decides.
+  // an echo up to 28 bins below the reference path. Such a window with Q near
+  // s1 + r or BIN near s1, and BIN away from 0, may instead be the first
+  // sync-word chirp of a late detection, so it is held as one with its Q kept,
+  // and the next window decides. That window also passes as s2 when its Q lies
+  // near s2 + Q_kept - s1, which covers a grid aligned on the later path of a
+  // pair.
   wire aligning = (state == `VRX_STATE_ALIGN);
   wire [11:0] shift = aligning ? s1 : s2;
   wire preamble_open = aligning && (count < pre_limit);
@@ -168,13 +185,29 @@ module vrx_sync_detect (
   wire lead_expected = near_slack(lead_shift_reg, n_mask);
   wire bin_near = near_slack(bin_pre_reg, n_mask);
   wire bin_expected = near_slack(bin_shift_reg, n_mask);
+  wire kept_expected = held & near_slack(lead_kept_reg, n_mask);
   wire lead_reach = (lead_pre_reg <= FIRST_REACH) |
       (lead_pre_reg >= n_mask - (ALIGNED_SLACK - 1'b1));
-  wire first_held = first_window & lead_expected & ~bin_near;
-  wire lead_wide = first_window & lead_reach & ~first_held;
-  wire lead_preamble = preamble_open & (lead_near | lead_wide);
+  wire first_held = first_window & (lead_expected | bin_expected) & ~bin_near;
+  wire lead_open = first_window ? lead_reach : lead_near;
+  wire lead_preamble = preamble_open & lead_open & ~first_held;
   wire bin_preamble = preamble_open & bin_near;
   wire held_preamble = held & near_slack(lead_held_reg, n_mask);
+  wire sync_passed = lead_expected | bin_expected | kept_expected;
+
+  // U' of a held window, U - R moved by the whole bins Q - BIN into [-N/2, N/2).
+  // We write it when the window is held, because a "both" outcome replaces it
+  // and a sync failure ends the packet.
+  wire up_moved_negative = |(up_moved_reg & ~{1'b0, n_mask[BIN_W-1:1]});
+  wire [BIN_W-1:0] up_moved_bins = up_moved_negative ? (up_moved_reg | ~n_mask) : up_moved_reg;
+  wire [PEAK_W-1:0] up_held = {up_moved_bins, up_saved[FRAC_BITS-1:0]};
+
+  // PAIR from the first window taken as preamble by Q or held, max(|OTHER|, 1). A
+  // distance past 28 is written as 1, because the peak unit reads 29 to 31 as 1.
+  wire [OTHER_W-1:0] other_size = rec_other[OTHER_W-1] ? -rec_other : rec_other;
+  wire other_paired = (other_size >= 6'd2) & (other_size <= PAIR_MAX);
+  wire [PAIR_W-1:0] pair_decided = other_paired ? other_size[PAIR_W-1:0] : 5'd1;
+  wire pair_open = (pair == {PAIR_W{1'b0}});
 
   always @(*) begin
     step_next = step_reg;
@@ -182,9 +215,12 @@ module vrx_sync_detect (
     lead_next = lead_reg;
     lead_pre_next = lead_pre_reg;
     lead_held_next = lead_held_reg;
+    kept_base_next = kept_base_reg;
+    lead_kept_next = lead_kept_reg;
     lead_shift_next = lead_shift_reg;
     bin_pre_next = bin_pre_reg;
     bin_shift_next = bin_shift_reg;
+    up_moved_next = up_moved_reg;
     up_next = up_reg;
     work_out = work_in;
     plan_out = {`VRX_PLAN_W{1'b0}};
@@ -256,6 +292,7 @@ module vrx_sync_detect (
         work_out[`VRX_CTX_UPRIME] = up_prime;
         work_out[`VRX_CTX_REF] = {BIN_W{1'b0}};
         work_out[`VRX_CTX_HELD] = 1'b0;
+        work_out[`VRX_CTX_PAIR] = {PAIR_W{1'b0}};
         conv_start = 1'b1;
         step_next = D_DETECT_CONV;
       end
@@ -279,6 +316,7 @@ module vrx_sync_detect (
       // Remaining preamble and the sync word, Q against r and BIN against 0
       D_SYNC_LEAD: begin
         lead_next = rec_lead;
+        kept_base_next = s2 + held_lead - s1;
         step_next = D_SYNC_DIFF;
       end
 
@@ -286,8 +324,10 @@ module vrx_sync_detect (
         lead_pre_next = (lead_reg - ref_bin) & n_mask;
         lead_shift_next = (lead_reg - shift - ref_bin) & n_mask;
         lead_held_next = (lead_reg - held_lead) & n_mask;
+        lead_kept_next = (lead_reg - kept_base_reg) & n_mask;
         bin_pre_next = rec_bin & n_mask;
         bin_shift_next = (rec_bin - shift) & n_mask;
+        up_moved_next = (up_saved[PEAK_W-1:FRAC_BITS] + lead_reg - rec_bin) & n_mask;
         step_next = D_SYNC_CHECK;
       end
 
@@ -300,15 +340,18 @@ module vrx_sync_detect (
           work_out[`VRX_CTX_COUNT]  = count + 4'd1;
           work_out[`VRX_CTX_REF]    = lead_reg;
           work_out[`VRX_CTX_UPRIME] = rec_signed;
+          if (pair_open) work_out[`VRX_CTX_PAIR] = pair_decided;
         end else if (bin_preamble && !lead_expected) begin
           work_out[`VRX_CTX_COUNT] = count + 4'd1;
         end else if (first_held) begin
           work_out[`VRX_CTX_STATE]  = `VRX_STATE_SYNC;
           work_out[`VRX_CTX_HELD]   = 1'b1;
           work_out[`VRX_CTX_HELD_Q] = lead_reg;
+          work_out[`VRX_CTX_UPRIME] = up_held;
+          if (pair_open) work_out[`VRX_CTX_PAIR] = pair_decided;
         end else if (aligning && (lead_expected || bin_expected)) begin
           work_out[`VRX_CTX_STATE] = `VRX_STATE_SYNC;
-        end else if (state == `VRX_STATE_SYNC && (lead_expected || bin_expected)) begin
+        end else if (state == `VRX_STATE_SYNC && sync_passed) begin
           work_out[`VRX_CTX_STATE] = `VRX_STATE_DOWN;
           work_out[`VRX_CTX_COUNT] = 4'd0;
           work_out[`VRX_CTX_HELD]  = 1'b0;
@@ -322,6 +365,7 @@ module vrx_sync_detect (
           work_out[`VRX_CTX_REF]    = lead_reg;
           work_out[`VRX_CTX_UPRIME] = rec_signed;
           work_out[`VRX_CTX_HELD]   = 1'b0;
+          if (pair_open) work_out[`VRX_CTX_PAIR] = pair_decided;
         end else begin
           work_out[`VRX_CTX_STATE] = `VRX_STATE_SEARCH;
           work_out[`VRX_CTX_COUNT] = 4'd0;
@@ -345,8 +389,11 @@ module vrx_sync_detect (
       lead_pre_reg <= {BIN_W{1'b0}};
       lead_shift_reg <= {BIN_W{1'b0}};
       lead_held_reg <= {BIN_W{1'b0}};
+      kept_base_reg <= {BIN_W{1'b0}};
+      lead_kept_reg <= {BIN_W{1'b0}};
       bin_pre_reg <= {BIN_W{1'b0}};
       bin_shift_reg <= {BIN_W{1'b0}};
+      up_moved_reg <= {BIN_W{1'b0}};
       up_reg <= {PEAK_W{1'b0}};
     end else begin
       step_reg <= step_next;
@@ -355,8 +402,11 @@ module vrx_sync_detect (
       lead_pre_reg <= lead_pre_next;
       lead_shift_reg <= lead_shift_next;
       lead_held_reg <= lead_held_next;
+      kept_base_reg <= kept_base_next;
+      lead_kept_reg <= lead_kept_next;
       bin_pre_reg <= bin_pre_next;
       bin_shift_reg <= bin_shift_next;
+      up_moved_reg <= up_moved_next;
       up_reg <= up_next;
     end
   end
