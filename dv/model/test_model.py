@@ -48,6 +48,12 @@ CLOSE_PAIR = ("the packet's PAIR comes from a window whose OTHER lies within 1% 
               "or without it (PAIR 2) gives fractional peaks half a bin apart, so the strict "
               "model refuses the case", "MarginalDecision: down peak D1")
 KNOWN_ISSUES = {
+    "a late detection whose provisional window peaks on the later path while U followed the "
+    "earlier one is received":
+        ("the wrap of the first sync-word chirp splits the earlier path, so BIN_kept sits on "
+         "the later path while U followed the earlier one. The specification moves U' by "
+         "Q_kept - BIN_kept on the ground that U followed the strongest path, which moves it "
+         "3 bins too far and puts every header symbol a group low", "'header_error': 1"),
     "case echo_near_s1_sf7.json":
         ("the packet is now received, and with the case's LLR_SHIFT of 16 at M = 256 the "
          "median LLR is 127, outside the 15 to 70 that case checks ask for",
@@ -408,8 +414,8 @@ def header_groups():
             assert model.header_group(values)[0] == expected, length
 
 
-@check("header GROUP with a pair: Z_v = S_v + S'_v around 4v and 4v - D, S_v alone for "
-       "PAIR 0 and 1")
+@check("header GROUP with a pair: Z_v over the bins around 4v and 4v - D, each bin once, "
+       "S_v alone for PAIR 0 and 1")
 def header_pair_sums():
     power = group_power
     # Taps 0.71 and 1.0 at 4.3 samples: the stronger, later path sits in group v - 1, but
@@ -431,17 +437,29 @@ def header_pair_sums():
     assert model.header_group(power({40: 0.5, 36: 0.5, 32: 0.496}), 0.01, 4) == (10, {9, 10})
     assert model.header_group(power({40: 0.5, 36: 0.5, 32: 0.48}), 0.01, 4) == (10, {10})
 
-    # Against the sums written out bin by bin
+    # Up to D = 4 the spans overlap, and a bin in both counts once: bin 38 is 4v - 2 for
+    # v = 10 and 4v - D + 2 for D = 4, so group 9 with the later path at 33 wins
+    overlap = power({38: 1.0, 33: 0.7})
+    assert model.header_group(overlap, 0.0, 4)[0] == 9
+    assert model.header_group(overlap, 0.0, 5)[0] == 9
+    # At D = 2 the spans share 4v - 2 to 4v, and Z_v covers 4v - 4 to 4v + 2. Bin 39 counted
+    # twice would give group 10.
+    shared = power({39: 1.0, 42: 0.05, 45: 0.6, 46: 0.5})
+    assert model.header_group(shared, 0.01, 2) == (11, {11})
+
+    # Against the sums written out bin by bin over the set of bins of both spans
     rng = np.random.default_rng(35)
     for length in (128, 1024):
         count = length // 4
-        for pair in (2, 5, 17, 28):
+        for pair in (2, 3, 4, 5, 17, 28):
             for _ in range(10):
                 values = rng.exponential(size=length)
                 values[rng.integers(length)] += rng.uniform(0, 3 * length / 128)
-                sums = [sum(values[(4 * v + offset) % length]
-                            + values[(4 * v - pair + offset) % length]
-                            for offset in range(-2, 3)) for v in range(count)]
+                sums = []
+                for v in range(count):
+                    bins = {(4 * v + offset) % length for offset in range(-2, 3)}
+                    bins |= {(4 * v - pair + offset) % length for offset in range(-2, 3)}
+                    sums.append(sum(values[k] for k in bins))
                 expected = max(range(count), key=lambda v: (sums[v], -v))
                 assert model.header_group(values, 0.0, pair)[0] == expected, (length, pair)
 
@@ -1210,8 +1228,8 @@ def sync_trace(receiver):
 
 
 @check("an echo of 0.8 at 9.5 samples with the grid on the echo: PAIR 10 from the first "
-       "aligned window, 9 from the fine down window, and Q of the second sync-word window on the upper lobe of the split "
-       "first path")
+       "aligned window for the whole packet, and Q of the second sync-word window on the "
+       "upper lobe of the split first path")
 def echo_sync_word_by_bin():
     for det_log2k in (1, 2):
         case = echo_case(*NINE_SAMPLE_ECHO, m=128, det_log2k=det_log2k)
@@ -1219,9 +1237,11 @@ def echo_sync_word_by_bin():
         assert received_whole(case.receiver, sent), det_log2k
         assert not case.check_intent(), case.check_intent()
         assert received_whole(double_flavour(case), sent), det_log2k
-        # The fine down window, a sample from a chirp boundary, puts the echo 9 bins off
+        # The fine down window, a sample from a chirp boundary, puts the echo 9 bins off,
+        # and PAIR stays as the first aligned window decided it
         context = case.receiver.final_context
-        assert (context["down_pair"], context["pair"]) == (10, 9), det_log2k
+        assert context["pair"] == 10 and context["fine_window"].other == 9, \
+            (det_log2k, context["pair"], context["fine_window"].other)
 
         plan = case.plans[0]
         receiver = model.Receiver(plan.sf, plan.det_log2k, plan.par_thr, plan.s1, plan.s2,
@@ -1260,8 +1280,8 @@ ECHO_SPREADS = {64: 6, 128: 13, 256: 27}
 ECHO_COUNTS = {7: 24, 8: 24, 12: 8}
 
 
-@check("PAIR: max(|OTHER|, 1) from the first window accepted as preamble by its Q, kept for "
-       "the packet, refined by the fine down window, reset by a detection")
+@check("PAIR: max(|OTHER|, 1) from the first window accepted as preamble by its Q or held as "
+       "the first sync-word window, kept for the packet, reset by a detection")
 def pair_decisions():
     n_chips = 128
     receiver = model.Receiver(7, s1=16, s2=32)
@@ -1284,12 +1304,14 @@ def pair_decisions():
     context = sync_context(reference=10)
     assert receiver.sync_step(aligned_window([(0, 1.0), (5, 0.8)]), context) == "wait"
     assert context["preamble"] == 1 and context["pair"] == 0
-    # A provisional first window leaves it to the second of a "both" outcome
+    # A provisional first window decides it too, and the second of a "both" outcome keeps it
     context = sync_context(first=True)
     receiver.sync_step(aligned_window([(5, 1.0), (16, 0.9)]), context)
-    assert context["provisional"]["bin"] == 16 and context["pair"] == 0
-    assert receiver.sync_step(aligned_window([(4, 1.0), (17.25, 0.9)]), context) == "wait"
-    assert context["preamble"] == 2 and context["pair"] == 13, context["pair"]
+    assert context["provisional"]["bin"] == 16 and context["pair"] == 11
+    window = model.Window(dechirped_tones(n_chips, model.SIGMA_UP, [(4, 1.0), (15.25, 0.9)]), 0,
+                          n_chips, model.SIGMA_UP, pair=context["pair"])
+    assert window.lead == 11 and receiver.sync_step(window, context) == "wait"
+    assert context["preamble"] == 2 and context["pair"] == 11, context["pair"]
     # OTHER within the margin of 2 V_i = V_0 leaves the strict model both values
     context = sync_context(first=True)
     receiver.sync_step(aligned_window([(0, 1.0), (5, 0.5)]), context)
@@ -1309,10 +1331,60 @@ def pair_decisions():
         context = receiver.acquire(run, 0, 3.0, 2, captured)
         assert context["pair"] == 0 and context["pair_choices"] == {0}
 
-    # The fine down window's |OTHER| within one of PAIR replaces it
-    for pair, other, refined in ((4, 5, 5), (4, -3, 3), (4, 4, 4), (4, 6, 4), (4, 0, 4),
-                                 (2, -3, 3), (28, 27, 27), (1, 2, 1), (0, 5, 0)):
-        assert model.refined_pair(pair, other) == refined, (pair, other)
+
+@check("U' after a provisional first window that goes on to the down-chirps is U - R moved by "
+       "Q_kept - BIN_kept, and a \"both\" outcome takes U' from its second window")
+def provisional_u_move():
+    n_chips = 128
+    receiver = model.Receiver(7, s1=16, s2=32)
+
+    def provisional(tones, checker=receiver):
+        context = sync_context(first=True)
+        context["u_prime"] = -0.25
+        assert checker.sync_step(aligned_window(tones), context) == "wait"
+        assert context["provisional"] is not None
+        return context
+
+    def second(context, tones, checker=receiver):
+        window = model.Window(dechirped_tones(n_chips, model.SIGMA_UP, tones), 0, n_chips,
+                              model.SIGMA_UP, pair=context["pair"],
+                              pair_choices=context["pair_choices"])
+        return checker.sync_step(window, context)
+
+    # The later path at s1 and the earlier 11 bins above: U' moves by 11
+    context = provisional([(16, 1.0), (27, 0.9)])
+    assert context["provisional"]["bin"] == 27 and context["pair"] == 11
+    assert context["u_move"] == 0
+    assert second(context, [(32, 1.0), (43, 0.9)]) == "down"
+    assert context["u_move"] == 11 and receiver.aligned_peak(context) == 10.75
+    # BIN on the earlier path itself: no move
+    context = provisional([(16, 1.0), (12, 0.8)])
+    assert (context["provisional"]["bin"], context["pair"]) == (16, 4)
+    assert second(context, [(32, 1.0), (28, 0.8)]) == "down"
+    assert context["u_move"] == 0 and receiver.aligned_peak(context) == -0.25
+    # The move is signed modulo N: BIN at 124 and Q across bin 0 at 1 move by 5, not -123
+    wrapped = model.Receiver(7, s1=122, s2=32)
+    context = provisional([(124, 1.0), (1, 0.8)], wrapped)
+    assert (context["provisional"]["bin"], context["pair"]) == (1, 5)
+    assert second(context, [(34, 1.0), (39, 0.8)], wrapped) == "down"
+    assert context["u_move"] == 5
+    # A "both" outcome: the second window is the last preamble window and sets U'
+    context = provisional([(5, 1.0), (16, 0.9)])
+    assert second(context, [(4, 1.0), (15.25, 0.9)]) == "wait"
+    assert context["u_move"] == 0 and context["last_preamble"] is not None
+    # Two peaks within 1% give moves of 11 and 0: refused once the move is used
+    context = provisional([(5, 1.0), (16, 0.996)])
+    assert context["provisional"]["moves"] == {0, 11}, context["provisional"]["moves"]
+    try:
+        second(context, [(21, 1.0), (32, 0.9)])
+    except model.MarginalDecision:
+        pass
+    else:
+        raise AssertionError("no refusal of a move of 0 or 11 bins")
+    loose = model.Receiver(7, s1=16, s2=32, strict=False)
+    context = provisional([(5, 1.0), (16, 0.996)], loose)
+    assert second(context, [(21, 1.0), (32, 0.9)], loose) == "down"
+    assert context["u_move"] == 11
 
 
 # Start, carrier offset (bins), carrier phase (turns), clock offset (ppm), M and taps (delay,
@@ -1366,9 +1438,8 @@ def pair_packets():
         assert abs(record["f"] - foff) <= PAIR_F_TOLERANCE, (number, record["f"])
     # The first packet's second sync-word window splits the first path, the fourth and fifth
     # put the weaker path first and decide PAIR 4 and 5 from the later one
-    pairs = [pair_case(number).receiver.final_context for number in (0, 3, 4)]
-    assert [(c["down_pair"], c["pair"]) for c in pairs] == [(6, 5), (5, 5), (5, 5)], \
-        [(c["down_pair"], c["pair"]) for c in pairs]
+    pairs = [pair_case(number).receiver.final_context["pair"] for number in (0, 3, 4)]
+    assert pairs == [6, 5, 5], pairs
 
 
 @check("the fifth two-path packet as 16-QAM in capture mode meets the EVM target of -35 dB "
@@ -1381,6 +1452,136 @@ def pair_packet_evm():
     evm_db = 20 * math.log10(report[0][2])
     print(f"  EVM {evm_db:.1f} dB over 64 symbols")
     assert evm_db <= -35, evm_db
+
+
+# Late detections over two paths: lead-in, timing fraction, carrier offset (bins), carrier
+# phase (turns), taps (delay, gain) and the sample at which the ring starts, so that the
+# search begins inside preamble chirp 6 and the first aligned window is the first sync-word
+# chirp
+LATE_PACKETS = [
+    (185, 0.187, -9.070, 0.511, [(0, 0.676 - 0.140j), (4.257, 1.0)], 939),
+    (217, 0.808, 0.920, 0.286, [(0, -0.419 + 0.377j), (4.225, 1.0)], 957),
+    (238, 0.019, 12.450, 0.001, [(0, -0.623 + 0.262j), (3.610, 1.0)], 985),
+]
+
+
+def two_tap_case(lead_in, delay, foff, phase, taps, sf=7, m=64, ppm=0.0):
+    packet = {"lead_in": lead_in, "delay": delay, "foff": foff, "phase": phase, "ppm": ppm,
+              "mod": "QPSK", "m": m, "nsym": 1,
+              "taps": [[tap, complex(gain).real, complex(gain).imag] for tap, gain in taps]}
+    spec = {"name": "late", "build": "default", "max_cycles": 0, "sink_ready_pct": 100,
+            "seed": 1, "sf": sf, "bw": 0, "gap": 40, "tick_cycles": 40, "det_log2k": 1,
+            "cap_k": 2, "cap_thr": 64, "par_thr": 160, "sync_word": [16, 32], "gain": 256,
+            "nco_freq": 0, "llr_shift": 15, "amplitude": 1 << 21, "exact_channel": True,
+            "eq_capture": False, "tail": 2 * (1 << sf) + 100, "model_strict": True,
+            "packets": [packet]}
+    return gen_case.Case(spec)
+
+
+def late_receivers(number, receiver_class=model.Receiver):
+    """The late packet's case, and the strict, loose and double receivers run from the
+    ring's start sample on, each with its trace of aligned windows."""
+    *packet, start = LATE_PACKETS[number]
+    case = two_tap_case(*packet)
+    runs = []
+    for precision, strict in ((model.PRECISION_HARDWARE, True),
+                              (model.PRECISION_HARDWARE, False),
+                              (model.PRECISION_DOUBLE, False)):
+        receiver = receiver_class(7, 1, 160, 16, 32, 15, cap_k=2, cap_thr=64,
+                                  precision=precision, strict=strict)
+        trace = sync_trace(receiver)
+        receiver.run(case.ring[start:])
+        runs.append((receiver, trace))
+    return case, start, runs
+
+
+def late_packet_received(case, start, receiver):
+    sent = case.sent[0]
+    assert received_whole(receiver, sent), receiver.counters
+    record = [p for p in receiver.packets if p["good"]][0]
+    assert abs(record["f"] - sent["foff"]) <= PAIR_F_TOLERANCE, record["f"]
+    boundary = gen_case.intended_boundary(sent, 128) - start
+    assert abs(record["header_boundary"] - boundary) <= PAIR_TOLERANCE, \
+        (record["header_boundary"], boundary)
+
+
+class UnmovedReceiver(model.Receiver):
+    """U' left at U - R after a provisional first window, to show what the move is for."""
+
+    def aligned_peak(self, context):
+        if context["last_preamble"] is None:
+            return context["u_prime"]
+        return super().aligned_peak(context)
+
+
+@check("a late detection whose first aligned window is the first sync-word chirp: the "
+       "provisional window decides PAIR, and U' moves by Q_kept - BIN_kept")
+def late_detection_pair():
+    # Weaker path first: the search windows and the provisional window both peak on it, so
+    # PAIR 4 comes from OTHER = -4 and U' stays
+    case, start, runs = late_receivers(0)
+    for receiver, trace in runs:
+        assert receiver.detections[0]["windows"] == [0, 128]
+        assert [entry[:4] for entry in trace] == [(16, 16, 0, 0), (32, 32, 0, 1)], trace
+        context = receiver.final_context
+        assert (context["pair"], context["u_move"]) == (4, 0), (context["pair"],
+                                                                 context["u_move"])
+        late_packet_received(case, start, receiver)
+
+    # U on the later path and the earlier 4 bins above it in the provisional window: U'
+    # moves by 4, and left at U - R it puts every header symbol a group high
+    case, start, runs = late_receivers(1)
+    for receiver, trace in runs:
+        assert [entry[:4] for entry in trace] == [(16, 20, 0, 0), (32, 36, 0, 1)], trace
+        context = receiver.final_context
+        assert (context["pair"], context["u_move"]) == (4, 4), (context["pair"],
+                                                                 context["u_move"])
+        late_packet_received(case, start, receiver)
+    _, _, runs = late_receivers(1, UnmovedReceiver)
+    for receiver, _ in runs:
+        assert receiver.counters["header_error"] == 1 and receiver.counters["packet"] == 0
+
+
+@check("a late detection whose provisional window peaks on the later path while U followed "
+       "the earlier one is received")
+def late_detection_split():
+    # The wrap of the first sync-word chirp splits the earlier path into two lobes, so the
+    # later path 3.6 samples behind is the strongest bin there
+    case, start, runs = late_receivers(2)
+    for receiver, trace in runs:
+        assert [entry[:4] for entry in trace] == [(12, 15, 0, 0), (28, 32, 0, 1)], trace
+        assert abs(receiver.detections[0]["up_peak"] - 119.5) < 0.01
+        late_packet_received(case, start, receiver)
+
+
+@check("an SF 12 packet over 0.61 and 1.0 at 4.79 samples and -20 ppm is received, and its "
+       "header windows under PAIR 4 decode with each bin counted once")
+def union_sums_sf12():
+    case = two_tap_case(10945, 0.293, 444.42, 0.954, [(0, 0.572 - 0.215j), (4.790, 1.0)],
+                        sf=12, ppm=-20.0)
+    sent = case.sent[0]
+    assert received_whole(case.receiver, sent), case.receiver.counters
+    assert not case.check_intent(), case.check_intent()
+    assert received_whole(double_flavour(case), sent)
+    context = case.receiver.final_context
+    assert context["pair"] == 5 and abs(context["fine_window"].other) == 4, \
+        (context["pair"], context["fine_window"].other)
+
+    # Four of the symbols go a group low when the bins shared by the spans at D = 4 count
+    # twice
+    n_chips = 4096
+    values = tx.header_values(sent["header"], 12)
+    lost = []
+    for h, value in enumerate(values):
+        window = model.Window(case.ring, context["header_window"] + h * n_chips, n_chips,
+                              model.SIGMA_UP, context["header_nu"], pair=4)
+        assert model.header_group(window.power, model.MARGIN, 4) == (value, {value}), h
+        twice = [sum(window.power[(4 * v + offset) % n_chips]
+                     + window.power[(4 * v - 4 + offset) % n_chips] for offset in range(-2, 3))
+                 for v in range(n_chips // 4)]
+        if int(np.argmax(twice)) != value:
+            lost.append(h)
+    assert lost == [4, 5, 6, 7], lost
 
 
 @check("single echoes of 0.5 to 0.8 within the served spread: every packet received in both "
@@ -1458,7 +1659,8 @@ def sync_context(reference=0, preamble=0, limit=7, first=False, step=0):
     windows so far and the sync-word step given."""
     return {"reference_bin": reference, "reference_choices": {reference}, "first_window": first,
             "sync_step": step, "preamble": preamble, "preamble_limit": limit,
-            "last_preamble": None, "provisional": None, "pair": 0, "pair_choices": {0}}
+            "last_preamble": None, "provisional": None, "pair": 0, "pair_choices": {0},
+            "u_move": 0}
 
 
 def aligned_window(tones, n_chips=128):

@@ -360,25 +360,19 @@ def average_peak(first, fine_peaks, n_chips, log2_count=None):
 
 
 def header_group(power, margin=0.0, pair=0):
-    """GROUP of a header window: the v of the largest Z_v = S_v + S'_v, with
-    S_v = P[4v-2] + ... + P[4v+2] and, for PAIR D from 2 to 28, S'_v the same sum around
-    4v - D (indices modulo N), or of the largest S_v for any other PAIR, the lowest v on a
-    tie. Also returns every v whose sum lies within a relative margin of the largest."""
+    """GROUP of a header window and every v whose sum lies within a relative margin of the
+    largest. Without a pair (PAIR 0, 1, 29 to 31) the sum is S_v = P[4v-2] + ... + P[4v+2].
+    With PAIR D from 2 to 28 it is Z_v, the sum over the bins of S_v and of the same span
+    around 4v - D, each bin once: S_v + S'_v for D >= 5, and P[4v-D-2] + ... + P[4v+2] for
+    D <= 4, where the spans overlap. Indices are modulo N, and the lowest v wins a tie."""
     power = np.asarray(power, dtype=np.float64)
-    sums = sum(np.roll(power, 2 - offset)[::4] for offset in range(5))
+    offsets = set(range(-2, 3))
     if track.PATH_FIRST <= pair <= track.PATH_LAST:
-        sums = sums + sum(np.roll(power, pair + 2 - offset)[::4] for offset in range(5))
+        offsets |= set(range(-pair - 2, -pair + 3))
+    sums = sum(np.roll(power, -offset)[::4] for offset in sorted(offsets))
     group = int(np.argmax(sums))
     close = {int(v) for v in np.nonzero(sums >= (1 - margin) * sums[group])[0]}
     return group, close | {group}
-
-
-def refined_pair(pair, other):
-    """PAIR for the header windows: |OTHER| of the fine down window when it lies within
-    one of a pair distance."""
-    if pair >= track.PATH_FIRST and other and abs(abs(other) - pair) <= 1:
-        return abs(other)
-    return pair
 
 
 def round_half_away(x):
@@ -778,7 +772,8 @@ class Receiver:
                      "levels": levels, "captured": captured}
         self.detections.append(detection)
         return {"up_peak": up_peak, "alignment": rounded, "u_prime": up_peak - rounded,
-                "aligned": aligned, "preamble": 0, "preamble_limit": 9 - count, "sync_step": 0,
+                "u_move": 0, "aligned": aligned, "preamble": 0, "preamble_limit": 9 - count,
+                "sync_step": 0,
                 "reference_bin": 0, "reference_choices": {0}, "first_window": True,
                 "provisional": None, "levels": levels, "detection": detection,
                 "reference": windows[-1], "last_preamble": None,
@@ -903,6 +898,7 @@ class Receiver:
         kept = provisional["bin"] if provisional else None
         outcome = self.sync_outcome(context, peak, lead_bin, context["reference_bin"], kept)
         choices = {lead_bin}
+        moves = {signed_mod(lead_bin - peak, self.n_chips)}
         if self.strict:
             kept_choices = provisional["choices"] if provisional else {None}
             outcomes = {self.sync_outcome(context, k, q, reference, other)
@@ -912,10 +908,17 @@ class Receiver:
                 raise MarginalDecision(f"sync test: outcomes {sorted(outcomes)} within the "
                                        f"margin at {window.start}")
             choices = {item[1] for item in outcomes if len(item) > 1}
+            moves = {signed_mod(q - k, self.n_chips) for k, q in pairs}
         context["first_window"] = False
         context["provisional"] = None
 
         kind = outcome[0]
+        if kind == "down" and provisional and context["last_preamble"] is None:
+            # U' moves to the reference path of the pair that the provisional window decided
+            if len(provisional["moves"]) > 1:
+                raise MarginalDecision(f"U' moved by {sorted(provisional['moves'])} bins "
+                                       f"within the margin at {window.start}")
+            context["u_move"] = provisional["move"]
         if kind in ("preamble", "both"):
             if context["pair"] == track.PAIR_UNDECIDED:
                 self.decide_pair(window, context)
@@ -929,8 +932,12 @@ class Receiver:
             context["preamble"] += 1
             return "wait"
         if kind == "provisional":
+            if context["pair"] == track.PAIR_UNDECIDED:
+                self.decide_pair(window, context)
             context["sync_step"] = 1
-            context["provisional"] = {"bin": lead_bin, "choices": choices}
+            context["provisional"] = {"bin": lead_bin, "choices": choices,
+                                      "move": signed_mod(lead_bin - peak, self.n_chips),
+                                      "moves": moves}
             return "wait"
         if kind == "s1":
             context["sync_step"] = 1
@@ -938,8 +945,9 @@ class Receiver:
         return "down" if kind == "down" else "fail"
 
     def decide_pair(self, window, context):
-        """PAIR = max(|OTHER|, 1) from the first window accepted as preamble by its Q, with
-        the values of the bins and OTHERs within the margin."""
+        """PAIR = max(|OTHER|, 1) from the first window accepted as preamble by its Q or held
+        as the first sync-word window, with the values of the bins and OTHERs within the
+        margin."""
         context["pair"] = max(abs(window.other), track.PAIR_NONE)
         context["pair_choices"] = {context["pair"]}
         if self.strict:
@@ -1044,13 +1052,6 @@ class Receiver:
             c = whole + n_chips // 4 if context["positive"] else whole - n_chips // 4
         self.check_fine_peak(window, "fine down peak")
         context["fine_window"] = window
-        context["down_pair"] = context["pair"]
-        context["pair"] = refined_pair(context["pair"], window.other)
-        if self.strict:
-            context["pair_choices"] = {refined_pair(pair, other)
-                                       for pair in context["pair_choices"]
-                                       for peak in window.close_peaks()
-                                       for other in window.other_path(peak)[1]}
         header_window = first.start + 2 * n_chips - whole
         offset = self.header_offset(u_prime - whole)
         others = self.header_offset_others(u_prime - whole)
@@ -1095,8 +1096,8 @@ class Receiver:
 
     def evaluate(self, ring, a_j, u_prime, pair, edge=None, positive=None, whole=None,
                  offset=None):
-        """(f, t') from the windows at A_j taken afresh with the PAIR of the down windows,
-        with decisions forced where given."""
+        """(f, t') from the windows at A_j taken afresh with the packet's PAIR, with decisions
+        forced where given."""
         n_chips = self.n_chips
 
         def window(start, sigma, nu=0):
@@ -1124,7 +1125,6 @@ class Receiver:
             c = 0
         if offset is None:
             offset = self.header_offset(u_prime - whole)
-        pair = refined_pair(pair, down.other)
         header = window(a_j + (2 + self.padding_symbol()) * n_chips - whole, SIGMA_UP,
                         self.header_word(offset))
         return self.fine(offset, f_coarse, t_coarse, whole, self.fine_peak(down), c,
@@ -1160,7 +1160,7 @@ class Receiver:
             if shift:
                 last = context["last_preamble"]
                 if last is None:
-                    moved = context["u_prime"] + shift
+                    moved = context["u_prime"] + context["u_move"] + shift
                 else:
                     moved = signed_mod(self.fine_peak(Window(ring, last.start + shift,
                                                              self.n_chips, SIGMA_UP,
@@ -1168,7 +1168,7 @@ class Receiver:
                                        self.n_chips)
             try:
                 f_other, t_other = self.evaluate(ring, a_j + shift, moved,
-                                                 context["down_pair"], **forced)
+                                                 context["pair"], **forced)
             except IndexError:
                 continue
             t_other += context["alignment"] - shift
@@ -1178,10 +1178,11 @@ class Receiver:
                     f"from {f:.4f}, {t:.4f} with {forced or 'the other R'}")
 
     def aligned_peak(self, context):
-        """U' of the solution: the last aligned preamble window, else U - R."""
+        """U' of the solution: the last aligned preamble window, else U - R moved by
+        Q_kept - BIN_kept of a provisional first sync-word window."""
         window = context["last_preamble"]
         if window is None:
-            return context["u_prime"]
+            return context["u_prime"] + context["u_move"]
         return signed_mod(self.fine_peak(window), self.n_chips)
 
     # Header
