@@ -48,9 +48,18 @@ PROFILES = {
     "late": lambda spread: [[0, 1.0, 0.0], [spread, 0.7, 0.0]],
 }
 
-# e that the model must find, the earliest path's lead on the strongest
-ADVANCE = {"single": lambda spread: 0, "early": lambda spread: spread,
-           "late": lambda spread: 0}
+
+def advance(taps):
+    """e that the model must find: the earliest path's lead on the reference path. A weaker
+    path within 6 dB of the strongest forms a pair with it and is the reference path
+    itself when it comes first, so every profile here asks for e = 0."""
+    if not taps:
+        return 0
+    lead = gen_case.leading_delay([(delay, complex(re, im)) for delay, re, im in taps]) \
+        - min(delay for delay, _, _ in taps)
+    if lead != int(lead):
+        raise ValueError(f"a lead of {lead} samples gives no whole e")
+    return int(lead)
 
 
 def section(text, title):
@@ -134,7 +143,7 @@ def case_spec(sf, m, profile, ppm, spread, seed):
               "foff": settings["foff"], "ppm": ppm}
     if taps:
         packet["taps"] = taps
-    packet["advance"] = ADVANCE[profile](spread)
+    packet["advance"] = advance(taps)
 
     def samples(count):
         return settings["lead_in"] + tx.packet_length(sf, m, count) + longest \
