@@ -380,10 +380,10 @@ not the same in an up and a down window, because the phase between the two
 paths differs between them. The three-bin estimate follows the shape, so f,
 which averages an up and a down peak, can come out a bin off (an echo of 0.75
 at 0.7 samples in the opposite phase does this). The power centroid of the
-peak does not depend on that phase: it sits at the energy-weighted mean delay
-of the paths in both windows, so their average is f. We therefore keep the
-estimate of a window without a path pair within 1/8 bin of the centroid of the
-seven windowed bins around the peak,
+peak depends less on that phase and lies near the energy-weighted mean
+delay of the paths in both windows. We therefore keep the estimate of a window
+without a path pair within 1/8 bin of the centroid of the seven windowed bins
+around the peak,
 
 ``C = (sum_i i V[k+i]^2) / (sum_i V[k+i]^2)`` for i = -3 to 3,
 
@@ -398,6 +398,18 @@ the estimate. With noise it moves it toward the noisier C in about two
 aligned windows in five at the 90 % detection point of SF 7 (-5.5 dB), and the
 received single-path packets there carry an RMS error of f of 0.082 bin
 (``make lead-study``, 4,000 packets).
+
+C still moves with the phase between two close paths and with where they fall
+between bins, because the cross term of their overlapping lobes does not
+cancel. For the echo of 0.75 at 0.7 samples, whose energy-weighted mean delay
+is 0.25 samples, C lies from 0.11 bin on the far side of the stronger path to
+0.30 bin towards the echo. Over echoes of 0.3 to 0.75 of the stronger path up
+to three samples behind it, C lies up to 0.45 bin from the mean delay for
+echoes within a sample, up to 0.13 bin from 1.5 to 2.5 samples, and up to 0.69
+bin at three samples, where part of the echo's lobe falls outside the seven
+bins (``make centroid-study``, 64 phases of the echo and 8 fractions of the
+stronger path at L = 128). f and the timing of a packet without a pair follow
+the mean delay only to within this spread of C and the 1/8 bin of the limit.
 
 Leading path
 ~~~~~~~~~~~~

@@ -11,8 +11,10 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import centroid_study  # noqa: E402
 import vrx_channel as channel  # noqa: E402
 import vrx_model as model  # noqa: E402
+import vrx_track as track  # noqa: E402
 import vrx_tx as tx  # noqa: E402
 
 # Build name: NUM_CHANNELS, MAX_SF, INDEX_START
@@ -215,7 +217,7 @@ class Session:
                               "slip": "slip_at" in packet, "delay": packet.get("delay", 0.0),
                               "ppm": packet.get("ppm", 0.0),
                               "channel": "exact" if exact else "resampled",
-                              "leading": leading_delay(taps),
+                              "taps": taps, "leading": leading_delay(taps),
                               "f_tolerance": packet.get("f_tolerance"),
                               "offset_tolerance": packet.get("offset_tolerance"),
                               "advance": packet.get("advance"),
@@ -316,9 +318,13 @@ class Session:
                 problems.append(f"packet {sent['number']}: header {got['header']:x}, "
                                 f"sent {sent['header']:x}")
                 continue
+            pair = got.get("pair")
             allowed = intent_tolerance(sent, n_chips)
+            spread = centroid_bound(sent["taps"], n_chips, pair)
             if sent["offset_tolerance"] is not None:
                 allowed = sent["offset_tolerance"]
+            if spread:
+                allowed = max(allowed, intent_tolerance(sent, n_chips) + spread)
             # A packet may hold f to a tighter limit than the intent check's own
             f_allowed = allowed if sent["f_tolerance"] is None else min(allowed,
                                                                          sent["f_tolerance"])
@@ -327,7 +333,7 @@ class Session:
             if sent["advance"] is not None and got.get("advance") != sent["advance"]:
                 problems.append(f"packet {sent['number']}: e {got.get('advance')}, the "
                                 f"earliest path comes {sent['advance']} samples early")
-            boundary = intended_boundary(sent, n_chips)
+            boundary = intended_boundary(sent, n_chips, pair)
             if not sent["slip"] and abs(got["header_boundary"] - boundary) > allowed:
                 problems.append(f"packet {sent['number']}: header start "
                                 f"{got['header_boundary']:.3f}, sent {boundary:.3f}")
@@ -593,27 +599,67 @@ def intent_tolerance(sent, n_chips):
     return 0.05 + (padding_symbol + 1) * n_chips * abs(sent["ppm"]) * 1e-6
 
 
-def leading_delay(taps):
-    """Delay of the reference path that the receiver follows."""
+def pair_partners(taps, pair=None):
+    """The strongest path's delay and amplitude, and the (amplitude, delay) of the paths
+    that may form its pair. Without the packet's PAIR, a path within 6 dB of the strongest
+    2 to 28 samples from it forms one. A packet's PAIR D takes the paths whose distance
+    lies within one of D, as the leading offset does, and PAIR 1 takes none."""
+    strongest, amplitude = max(taps, key=lambda tap: abs(tap[1]))
+    others = [(abs(value), delay) for delay, value in taps if delay != strongest]
+    if pair is None or pair == track.PAIR_UNDECIDED:
+        return strongest, amplitude, [(value, delay) for value, delay in others
+                                      if 2 * value > abs(amplitude)
+                                      and 2 <= abs(delay - strongest) <= 28]
+    if track.PATH_FIRST <= pair <= track.PATH_LAST:
+        return strongest, amplitude, [(value, delay) for value, delay in others
+                                      if abs(abs(delay - strongest) - pair) <= 1]
+    return strongest, amplitude, []
+
+
+def merged_paths(taps, strongest):
+    """Paths that the seven bins of the power centroid take in with the strongest."""
+    return [(delay, value) for delay, value in taps
+            if abs(delay - strongest) <= model.CENTROID_REACH]
+
+
+def leading_delay(taps, pair=None):
+    """Delay of the reference path that the receiver follows, for the packet's PAIR when
+    it is known."""
     if not taps:
         return 0
-    strongest, amplitude = max(taps, key=lambda tap: abs(tap[1]))
-    # A path within 6 dB 2 to 28 samples from the strongest forms a pair with it, the
-    # largest such one, and the earlier path of the pair is the reference
-    partners = [(abs(value), delay) for delay, value in taps
-                if 2 * abs(value) > abs(amplitude) and 2 <= abs(delay - strongest) <= 28]
+    strongest, _, partners = pair_partners(taps, pair)
+    # The earlier path of the pair is the reference
     if partners:
         return min(strongest, max(partners)[1])
-    # Paths less than two samples apart merge into one peak, whose power centroid sits at
-    # their energy-weighted mean delay
-    merged = [(abs(value) ** 2, delay) for delay, value in taps if abs(delay - strongest) < 2]
-    return sum(energy * delay for energy, delay in merged) / sum(energy for energy, _ in merged)
+    # Without a pair each fraction is kept near the power centroid of the peak, whose
+    # energy-weighted mean delay is the intent
+    merged = merged_paths(taps, strongest)
+    energies = [abs(value) ** 2 for _, value in merged]
+    return sum(energy * delay for energy, (delay, _) in zip(energies, merged)) / sum(energies)
 
 
-def intended_boundary(sent, n_chips):
-    """Sample of the first header boundary as sent, through the delay and clock offset."""
-    return sent["start"] + (12 * n_chips + sent["delay"] + sent["leading"]) \
-        / (1 + sent["ppm"] * 1e-6)
+def centroid_bound(taps, n_chips, pair=None):
+    """How far f and the header start may lie from the mean delay of a peak without a pair
+    that merges several paths. The centroid limit keeps each fraction within 1/8 bin of C,
+    and C strays from the mean delay with the phase between the paths (Fractional estimate)
+    by up to what centroid_study finds for each echo."""
+    if not taps:
+        return 0.0
+    strongest, amplitude, partners = pair_partners(taps, pair)
+    echoes = [(delay, value) for delay, value in merged_paths(taps, strongest)
+              if delay != strongest]
+    if partners or not echoes:
+        return 0.0
+    return model.CENTROID_LIMIT + sum(
+        centroid_study.spread(n_chips, abs(value) / abs(amplitude), abs(delay - strongest))
+        for delay, value in echoes)
+
+
+def intended_boundary(sent, n_chips, pair=None):
+    """Sample of the first header boundary as sent, through the delay and clock offset, on
+    the reference path for the packet's PAIR when it is known."""
+    leading = sent["leading"] if pair is None else leading_delay(sent["taps"], pair)
+    return sent["start"] + (12 * n_chips + sent["delay"] + leading) / (1 + sent["ppm"] * 1e-6)
 
 
 def q8(value):

@@ -5,7 +5,7 @@ MODEL_BUILD ?= $(BUILD_ROOT)/model
 MODEL_CASES := $(filter-out dv/tests/cases/tb_%.json,$(wildcard dv/tests/cases/*.json))
 MODEL_SOURCES := $(wildcard $(MODEL_DIR)/*.py)
 
-.PHONY: test-model model-cases chain-bound lead-study
+.PHONY: test-model model-cases chain-bound lead-study centroid-study
 
 test-model:
 	mkdir -p $(MODEL_BUILD)
@@ -22,6 +22,10 @@ LEAD_PACKETS ?= 4000
 
 lead-study:
 	python3 $(MODEL_DIR)/test_model.py --lead-study -5.5 -5.07 --packets $(LEAD_PACKETS) --jobs 2
+
+# Power centroid of two close paths over the phase of the echo, against their mean delay
+centroid-study:
+	python3 $(MODEL_DIR)/centroid_study.py
 
 # Scheduler bounds over the chains of a packet (specification, Start bound)
 chain-bound:

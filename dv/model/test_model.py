@@ -15,6 +15,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import centroid_study  # noqa: E402
 import gen_case  # noqa: E402
 import vrx_channel as channel  # noqa: E402
 import vrx_model as model  # noqa: E402
@@ -32,21 +33,6 @@ results = []
 
 # Checks that fail for a reason the model cannot mend, with the reason and a text that their
 # failure must show. They run and print as KNOWN, and fail the run when they fail otherwise.
-STALE_ADVANCE = ("the case asks for the e of an earlier path of 0.7, which now forms a pair "
-                 "with the path of 1.0 and is the reference path itself, so the "
-                 "specification gives e = 0 (Earliest path). The case's advance predates "
-                 "the path pair", "the earliest path comes")
-CENTROID_PULL = ("a path within three samples of the strongest and not within 6 dB of it, or "
-                 "two near-equal paths two samples apart whose windowed lobes merge so that "
-                 "no bin two from the peak is a local maximum, leaves the packet without a "
-                 "pair. The centroid limit then keeps each fraction within 1/8 bin of a "
-                 "centroid that the other path pulls by up to half a sample, depending on "
-                 "the phase between the paths, and the header start lies further from the "
-                 "strongest path than the case allows", "header start")
-CLOSE_PAIR = ("the packet's PAIR comes from a window whose OTHER lies within 1% of a "
-              "threshold, 1 or 2 for a close echo, and D1 with the centroid limit (PAIR 1) "
-              "or without it (PAIR 2) gives fractional peaks half a bin apart, so the strict "
-              "model refuses the case", "MarginalDecision: down peak D1")
 KNOWN_ISSUES = {
     "a late detection whose provisional window peaks on the later path while U followed the "
     "earlier one is received":
@@ -55,19 +41,30 @@ KNOWN_ISSUES = {
          "Q_kept - BIN_kept on the ground that U followed the strongest path, which moves it "
          "3 bins too far and puts every header symbol a group low", "'header_error': 1"),
     "case echo_near_s1_sf7.json":
-        ("the packet is now received, and with the case's LLR_SHIFT of 16 at M = 256 the "
-         "median LLR is 127, outside the 15 to 70 that case checks ask for",
+        ("the packet is received with every bit right, F 0.009 bin from the sent offset and "
+         "the header start within its tolerance, but with the case's LLR_SHIFT of 16 at "
+         "M = 256 over half the LLRs saturate and the median is 127, outside the 15 to 70 "
+         "that case checks ask for. LLR_SHIFT 18 gives a median of 33",
          "15 <= typical <= 70"),
-    "case echo_set_sf7.json": CLOSE_PAIR,
-    "case track_drift_m64.json": CLOSE_PAIR,
+    "case echo_set_sf7.json":
+        ("the echo of 0.8 at 1.69 samples of channel 3's second packet gives an aligned "
+         "window whose OTHER lies within 1% of a threshold, so PAIR may be 1 or 2, and D1 "
+         "with the centroid limit (PAIR 1) and without it (PAIR 2) gives fractional peaks "
+         "0.58 bin apart. The strict model refuses seed 7000, and the set's generator takes "
+         "seed 7001 when it is run again", "MarginalDecision: down peak D1"),
+    "case track_drift_m64.json":
+        ("the echo of channel 0 is exactly 0.5, on the threshold of 2 V_i > V_0, so PAIR "
+         "may be 1 or 3, and D1 with the centroid limit (PAIR 1) and without it (PAIR 3) "
+         "gives fractional peaks 0.41 bin apart, which the strict model refuses. The "
+         "packet is received as intended when the decisions are taken as they fall",
+         "MarginalDecision: down peak D1"),
+    "case near_paths_sf7.json":
+        ("channel 2's paths of 1.0 and 0.9 two samples apart merge so that no bin two from "
+         "the peak is a local maximum, and the packet decides no pair. With the centroid "
+         "limit F lies 0.0205 bin from the sent offset, above the case's f_tolerance of "
+         "0.02, where the specification allows 1/8 bin and the spread of C for a peak "
+         "without a pair (Fractional estimate)", "packet 0: f 5.5205"),
 }
-for name in ("echo_set_sf8", "eq_capture", "near_paths_sf7", "near_paths_sf7_set", "pkt_sf9",
-             "pkt_sf9_snr", "sync_echo_sf7", "sync_echo_sf9"):
-    KNOWN_ISSUES[f"case {name}.json"] = CENTROID_PULL
-for sf, m in ((7, 64), (7, 128), (7, 256), (10, 64), (12, 64), (12, 128), (12, 256)):
-    for ppm in ("m20", "p20"):
-        KNOWN_ISSUES[f"case evm_sf{sf}_m{m}_early_{ppm}.json"] = STALE_ADVANCE
-
 
 def check(name):
     def register(function):
@@ -882,6 +879,48 @@ def centroid_limit():
     # An empty window leaves the estimate as it is
     window = model.Window(np.zeros(length, dtype=np.complex128), 0, length, model.SIGMA_UP)
     assert window.frac_code == 0 and window.frac_exact == 0
+
+
+@check("power centroid of two close paths moves with their phase: -0.11 to 0.30 bin for an echo "
+       "of 0.75 at 0.7 samples")
+def centroid_phase():
+    low, high = centroid_study.sweep(128, 0.75, 0.7)
+    assert abs(low + 0.110) < 0.005 and abs(high - 0.302) < 0.005, (low, high)
+    assert abs(centroid_study.mean_delay(0.75, 0.7) - 0.252) < 0.001
+    # A lone path gives C within 0.04 bin whatever its fraction, so the sweep stays there
+    low, high = centroid_study.sweep(128, 0.0, 1.0)
+    assert -0.04 <= low <= high <= 0.04, (low, high)
+    # Between 1.5 and 2.5 samples C stays within 0.13 bin of the mean delay, and at three
+    # samples the echo's lobe leaves the seven bins
+    for gain in centroid_study.GAINS:
+        for delay in (1.5, 2.0, 2.5):
+            assert centroid_study.spread(128, gain, delay) < 0.13, (gain, delay)
+    assert centroid_study.spread(128, 0.75, 3.0) > 0.6
+
+
+@check("intended header start: the earlier path of the packet's pair, else the mean delay of "
+       "the paths within three samples of the strongest, with 1/8 bin and the spread of C")
+def intended_reference():
+    echo = [(0, 1.0 + 0j), (1.6, 0.6 + 0j)]
+    mean = 0.36 * 1.6 / 1.36
+    # The taps alone give no pair under two samples, the packet's PAIR 2 does
+    assert abs(gen_case.leading_delay(echo) - mean) < 1e-9
+    assert gen_case.leading_delay(echo, 2) == 0
+    assert abs(gen_case.leading_delay(echo, 1) - mean) < 1e-9
+    assert gen_case.centroid_bound(echo, 128, 2) == 0.0
+    assert gen_case.centroid_bound(echo, 128, 1) == \
+        model.CENTROID_LIMIT + centroid_study.spread(128, 0.6, 1.6)
+    # The later path first: the earlier weaker one is the reference of the pair
+    later = [(0, 0.9 + 0j), (2, 1.0 + 0j)]
+    assert gen_case.leading_delay(later) == 0 and gen_case.leading_delay(later, 2) == 0
+    assert abs(gen_case.leading_delay(later, 1) - 2 / 1.81) < 1e-9
+    # Exactly 6 dB down at three samples: the taps give no pair, a packet's PAIR 3 does
+    edge = [(0, 1.0 + 0j), (3, 0.5 + 0j)]
+    assert abs(gen_case.leading_delay(edge) - 0.6) < 1e-9 and gen_case.leading_delay(edge, 3) == 0
+    # A path four samples away is outside the centroid, and a lone path needs no bound
+    assert gen_case.leading_delay([(0, 1.0 + 0j), (4, 0.3 + 0j)]) == 0
+    assert gen_case.centroid_bound([(0, 1.0 + 0j), (4, 0.3 + 0j)], 128) == 0.0
+    assert gen_case.centroid_bound([], 128) == 0.0 and gen_case.leading_delay([], 1) == 0
 
 
 @check("fractional delay of a chirp steps the dechirped phase by 2 pi delay at the wrap")

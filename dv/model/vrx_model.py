@@ -1242,7 +1242,7 @@ class Receiver:
                   "t_prime": context["t_prime"], "header_start": header_start,
                   "ofdm_base": context["ofdm_base"],
                   "header_boundary": context["header_boundary"], "edge": context["edge"],
-                  "detection": context["detection"]}
+                  "pair": context["pair"], "detection": context["detection"]}
         self.packets.append(record)
         if not good:
             self.counters["header_error"] += 1
