@@ -1417,7 +1417,7 @@ for the whole tracking rotation before its products. The bounds below leave
 capture mode out. It is a measurement mode, and with it the six-channel builds
 at MAX_SF 8 and 9 would miss the retransform chain by a few samples. The load ends at most
 ``4L + ceil(4L / 7)`` cycles after dispatch. The longest job is
-``T_max = max(T_CSS(2^MAX_SF), T_OFDM(256))``, 117,422 cycles at MAX_SF 12 and
+``T_max = max(T_CSS(2^MAX_SF), T_OFDM(256))``, 117,452 cycles at MAX_SF 12 and
 13,203 at MAX_SF 8 and 9. vrx_sync writes a channel's next job at most
 ``P = 2,048`` cycles after the last job of the link before it released the
 FFT, or after the link's abort record. For a held abort (see Paired jobs), P
@@ -1430,7 +1430,7 @@ A ready job of a channel at rate code r starts within
 
 ``B_start = 2 NUM_CHANNELS T_max 2^r``
 
-cycles, 1,878,752 for a 500 kHz channel in the default build, counting only
+cycles, 1,879,232 for a 500 kHz channel in the default build, counting only
 the cycles in which the job was eligible. The argument: a job passes a waiting
 job only with an earlier overwrite time. Every other channel holds at most
 ``2^r`` rings' worth of such windows, which is at most ``2^(r+1) T_max`` of
@@ -1520,19 +1520,19 @@ bound the time at which records come back:
      - 512
      - 256
    * - header windows
-     - 1,857
+     - 1,856
      - 512
      - 245
    * - jobs 0 with 1
-     - 2,111
+     - 2,109
      - 128
      - 128
    * - jobs 2 with 3
-     - 2,373
+     - 2,372
      - 199
      - 84
    * - payload windows
-     - 2,925
+     - 2,924
      - 512
      - 422
 
