@@ -43,8 +43,8 @@ evm-cases:
 path-sweep:
 	python3 dv/evm/path_sweep.py
 
-# Packets over the reported two-path channel, near-equal paths, weak single echoes and
-# echoes of 0.5 to 0.8 at each M. SYNC_ECHO_FLAGS sets the counts and --jobs.
+# Packets over the reported two-path channel, near-equal paths, weak single echoes, and
+# paths of 0.5 to 0.8 after or before 1.0 at each M. SYNC_ECHO_FLAGS sets the counts and --jobs.
 SYNC_ECHO_FLAGS ?=
 
 sync-echo-study:

@@ -5,10 +5,15 @@ import argparse
 import collections
 import concurrent.futures
 import json
+import os
 import pathlib
 import sys
 
-import numpy as np
+# One BLAS thread per process, because the pool already runs one process per job
+os.environ.setdefault("OMP_NUM_THREADS", "1")
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+
+import numpy as np  # noqa: E402
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
@@ -23,7 +28,8 @@ SERVED_SPREAD = {64: 6, 128: 13, 256: 27}
 SUBCARRIERS = (64, 128, 256)
 # Bound of the cases on f and the header start over an echo, in bins and samples
 OFFSET_BOUND = 0.3
-OUTCOMES = ("received", "received, zero LLRs", "bit errors", "sync word", "header", "other")
+OUTCOMES = ("received", "received, zero LLRs", "f off", "bit errors", "sync word", "header",
+            "other")
 
 
 def report_channel():
@@ -88,28 +94,37 @@ def single_echoes(sf, count, seed):
     return trials
 
 
-def strong_echo(rng, sf, m, number):
-    """1.0 and an echo of 0.5 to 0.8 at any phase, 0.5 samples to the spread served at M
-    behind it, any timing fraction and an offset within 0.24 N"""
+def strong_echo(rng, sf, m, number, order="echo"):
+    """1.0 and a path of 0.5 to 0.8 at any phase, 0.5 samples to the spread served at M
+    apart, any timing fraction and an offset within 0.24 N. The weaker path is the later
+    one in the echo order and the earlier one in the weak-first order."""
     n_chips = 1 << sf
-    echo = rng.uniform(0.5, 0.8) * np.exp(2j * np.pi * rng.uniform())
+    weak = rng.uniform(0.5, 0.8) * np.exp(2j * np.pi * rng.uniform())
     spread = rng.uniform(0.5, SERVED_SPREAD[m])
+    taps = [[0, 1.0, 0.0], [spread, float(weak.real), float(weak.imag)]]
+    if order == "weak-first":
+        taps = [[0, float(weak.real), float(weak.imag)], [spread, 1.0, 0.0]]
     return {"sf": sf, "m": m, "det_log2k": 1 + number % 2, "gap": 48,
             "lead_in": int(rng.integers(n_chips // 2, 3 * n_chips)),
             "delay": rng.uniform(), "foff": rng.uniform(-0.24, 0.24) * n_chips,
-            "phase": rng.uniform(), "nsym": 2,
-            "taps": [[0, 1.0, 0.0], [spread, float(echo.real), float(echo.imag)]]}
+            "phase": rng.uniform(), "nsym": 2, "taps": taps}
 
 
-def strong_echoes(sf, m, count, seed):
-    rng = np.random.default_rng([seed, sf, m])
-    return [strong_echo(rng, sf, m, number) for number in range(count)]
+def order_seed(seed, order):
+    """The echo order keeps the draws it had before the weak-first order was added"""
+    return [seed] if order == "echo" else [seed, 1]
 
 
-def strong_echo_case(name, seed, sf, channels, per_channel):
-    """Top-level case of strong echoes at one SF, the packets taking M = 64, 128 and 256
-    in turn over the channels. LLR_SHIFT 16 keeps the LLRs of M = 256 in range."""
-    rng = np.random.default_rng([seed, sf])
+def strong_echoes(sf, m, count, seed, order="echo"):
+    rng = np.random.default_rng(order_seed(seed, order) + [sf, m])
+    return [strong_echo(rng, sf, m, number, order) for number in range(count)]
+
+
+def strong_echo_case(name, seed, sf, channels, per_channel, order="echo"):
+    """Top-level case of two-path packets of one order at one SF, the packets taking
+    M = 64, 128 and 256 in turn over the channels. LLR_SHIFT 16 keeps the LLRs of M = 256
+    in range."""
+    rng = np.random.default_rng(order_seed(seed, order) + [sf])
     n_chips = 1 << sf
     # Search windows alone fill three quarters of the FFT's time. A transform below 256
     # points takes as long as one of 256, so SF 7 needs the longest gap.
@@ -122,7 +137,7 @@ def strong_echo_case(name, seed, sf, channels, per_channel):
         packets = []
         for number in range(per_channel):
             m = SUBCARRIERS[(channel * per_channel + number) % len(SUBCARRIERS)]
-            trial = strong_echo(rng, sf, m, number)
+            trial = strong_echo(rng, sf, m, number, order)
             packet = {key: trial[key] for key in ("lead_in", "delay", "foff", "phase", "taps")}
             packet.update({"mod": "QPSK", "m": m, "nsym": 1, "offset_tolerance": OFFSET_BOUND})
             packets.append(packet)
@@ -161,17 +176,19 @@ def spec_of(trial, seed):
             "exact_channel": True, "model_strict": False, "packets": [packet]}
 
 
-def outcome(receiver, bits):
-    """A zero LLR at a notch of the channel is an erasure, only a wrong sign is an error"""
+def outcome(receiver, bits, sent, n_chips):
+    """A zero LLR at a notch of the channel is an erasure, only a wrong sign is an error.
+    A packet received with f beyond OFFSET_BOUND counts apart."""
     good = [p for p in receiver.packets if p["good"]]
     if good:
         llrs = good[0].get("llrs", [])
         if len(llrs) != len(bits):
             return "other"
         values = np.concatenate(llrs)
-        sent = bits.reshape(-1)
-        if np.any((values != 0) & ((values < 0) != (sent == 1))):
+        if np.any((values != 0) & ((values < 0) != (bits.reshape(-1) == 1))):
             return "bit errors"
+        if offset_errors(receiver, sent, n_chips)[0] > OFFSET_BOUND:
+            return "f off"
         return "received, zero LLRs" if np.any(values == 0) else "received"
     counters = receiver.counters
     if counters["header_error"]:
@@ -203,12 +220,12 @@ def run_trial(arguments):
         receiver = model.Receiver(trial["sf"], trial["det_log2k"], 160, *SYNC_WORDS[trial["sf"]],
                                   15, precision=precision, strict=False)
         receiver.run(session.ring)
-        results[precision] = outcome(receiver, bits)
+        results[precision] = outcome(receiver, bits, session.sent[0], session.n_chips)
     try:
         strict = model.Receiver(trial["sf"], trial["det_log2k"], 160, *SYNC_WORDS[trial["sf"]],
                                 15)
         strict.run(session.ring)
-        results["strict"] = outcome(strict, bits)
+        results["strict"] = outcome(strict, bits, session.sent[0], session.n_chips)
         errors = offset_errors(strict, session.sent[0], session.n_chips)
     except model.MarginalDecision:
         results["strict"] = "refused"
@@ -224,14 +241,18 @@ def main():
     parser.add_argument("--strong", type=int, nargs=3, default=[300, 300, 100],
                         metavar=("SF7", "SF8", "SF12"),
                         help="packets with an echo of 0.5 to 0.8, at each M")
+    parser.add_argument("--weak-first", type=int, nargs=3, default=[300, 300, 100],
+                        metavar=("SF7", "SF8", "SF12"),
+                        help="packets whose first path is 0.5 to 0.8 of a later one, at each M")
     parser.add_argument("--seed", type=int, default=2700)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--show", action="store_true", help="print every packet's outcomes")
     parser.add_argument("--write-case", metavar="PATH",
                         help="write a top-level case on --seed or the first seed after it "
                         "instead")
-    parser.add_argument("--case-set", choices=("near", "strong"), default="near",
-                        help="near-path packets at SF7, or echoes of 0.5 to 0.8 at --case-sf")
+    parser.add_argument("--case-set", choices=("near", "strong", "weak-first"), default="near",
+                        help="near-path packets at SF7, or paths of 0.5 to 0.8 at --case-sf, "
+                        "later (strong) or earlier (weak-first) than 1.0")
     parser.add_argument("--case-sf", type=int, choices=(7, 8, 12), default=7)
     parser.add_argument("--case-size", type=int, nargs=2, default=[4, 8],
                         metavar=("CHANNELS", "PACKETS"), help="channels and packets of each")
@@ -244,8 +265,10 @@ def main():
         path = pathlib.Path(args.write_case)
         for seed in range(args.seed, args.seed + 100):
             try:
-                if args.case_set == "strong":
-                    spec = strong_echo_case(path.stem, seed, args.case_sf, *args.case_size)
+                if args.case_set in ("strong", "weak-first"):
+                    order = "echo" if args.case_set == "strong" else "weak-first"
+                    spec = strong_echo_case(path.stem, seed, args.case_sf, *args.case_size,
+                                            order)
                 else:
                     spec = near_paths_case(path.stem, seed, *args.case_size)
             except (model.MarginalDecision, ValueError) as error:
@@ -274,6 +297,10 @@ def main():
         for m in SUBCARRIERS:
             groups.append((f"echo of 0.5 to 0.8 SF{sf} M{m}", strong_echoes(sf, m, count,
                                                                              args.seed)))
+    for sf, count in zip((7, 8, 12), args.weak_first):
+        for m in SUBCARRIERS:
+            groups.append((f"weaker first path of 0.5 to 0.8 SF{sf} M{m}",
+                           strong_echoes(sf, m, count, args.seed, "weak-first")))
     with concurrent.futures.ProcessPoolExecutor(args.jobs) as pool:
         for name, trials in groups:
             if not trials:
@@ -288,8 +315,9 @@ def main():
                 if errors:
                     largest = [max(pair) for pair in zip(largest, errors)]
                     beyond += max(errors) > OFFSET_BOUND
-                if args.show:
-                    print(f"  {name}: {trial} {results}")
+                missed = set(results.values()) - {"received", "received, zero LLRs"}
+                if args.show or missed:
+                    print(f"  {name}: {trial} {results}", flush=True)
             print(f"{name}, {len(trials)} packets")
             for key in sorted(tallies):
                 counts = ", ".join(f"{tallies[key][value]} {value}"
