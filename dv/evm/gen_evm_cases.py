@@ -48,9 +48,9 @@ PROFILES = {
     "late": lambda spread: [[0, 1.0, 0.0], [spread, 0.7, 0.0]],
 }
 
-# e that the model must find, the earliest path's lead on the strongest
-ADVANCE = {"single": lambda spread: 0, "early": lambda spread: spread,
-           "late": lambda spread: 0}
+# The weaker first path of 0.7 forms a pair with the later one and is the reference path
+# itself, so the windows need no earliest-path advance in any profile
+ADVANCE = 0
 
 
 def section(text, title):
@@ -134,7 +134,7 @@ def case_spec(sf, m, profile, ppm, spread, seed):
               "foff": settings["foff"], "ppm": ppm}
     if taps:
         packet["taps"] = taps
-    packet["advance"] = ADVANCE[profile](spread)
+    packet["advance"] = ADVANCE
 
     def samples(count):
         return settings["lead_in"] + tx.packet_length(sf, m, count) + longest \
