@@ -315,7 +315,7 @@ def main():
                 if errors:
                     largest = [max(pair) for pair in zip(largest, errors)]
                     beyond += max(errors) > OFFSET_BOUND
-                missed = set(results.values()) - {"received", "received, zero LLRs"}
+                missed = set(results.values()) - {"received", "received, zero LLRs", "refused"}
                 if args.show or missed:
                     print(f"  {name}: {trial} {results}", flush=True)
             print(f"{name}, {len(trials)} packets")
