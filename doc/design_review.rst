@@ -1109,14 +1109,16 @@ and from the model.
        edge test and f comes out on the wrong side (SF 7, f = -31.954, start
        333.459, taps 1.0 and -0.747 + 0.286j at 24.682 samples; 2 of 400)
      - medium
-     - open: fix l once per packet, or refuse a solution whose windows led
-       on different paths
-     - open (README, Known issues)
+     - the path pair fixes the reference path once per packet (Review of the
+       path pair). The case of this row is received with f 0.12 bin off at
+       M = 256 in the model, and no count over many packets was made
+     - ``test-model`` (the five two-path packets), not this case itself
    * - T_CSS kept the three reads of the leading test, while 28 reads hold the
        buffer 25 cycles longer
      - medium
-     - T_CSS, T_max and B_start follow the measured release, 40 cycles after
-       the last bin, and the chain bounds are computed with it
+     - T_CSS, T_max and B_start follow the measured release, now 70 cycles
+       after the last bin with the 58 reads of the path tests, and the chain
+       bounds are computed with it
      - ``test-peak`` (release cycles), ``make chain-bound``, the start-bound
        assertion in ``test-top``
    * - the units document (Valetudinary-RX units) gave FRAC as 13 bits and
@@ -1139,9 +1141,9 @@ and from the model.
        when it leads, U' follows it while the stronger path takes the header
        groups two groups low (``evm_sf12_m64_early_m20``)
      - medium
-     - open: the model refuses the case at the threshold, and it is listed
-       as a known issue
-     - ``test-model`` (known issue)
+     - the path pair takes the earlier path of 0.7 as the reference path, so
+       e = 0 and the header sums count both paths (Review of the path pair)
+     - ``test-model`` (the case check of ``evm_sf12_m64_early_m20``)
 
 Review of the path pair
 -----------------------

@@ -44,14 +44,17 @@ SRAM macros.
   conditional block floating point.
 - Detection by peak-to-average ratio over two or four windows, alignment,
   sync-word check, and a fractional frequency and timing solution over plus
-  or minus B/4. The peak unit forms a three-bin complex-ratio fraction with
-  its bias correction on the leading path, the earliest path within 2.5 dB of
-  the strongest up to 28 samples before it, so that up and down windows over
-  an echo or two near-equal paths give the same path. The sync word is tested
-  by that leading bin and by the strongest bin. The solution takes a down
-  window and a header padding symbol that both start on a chirp boundary.
+  or minus B/4. Each packet decides once which pair of paths it sees (a second
+  path within 6 dB of the strongest, 2 to 28 samples from it), and every later
+  window measures the earlier path of the pair, whichever path is strongest in
+  it, so that up and down windows over an echo, a weaker first path or two
+  near-equal paths give the same path. The peak unit forms a three-bin
+  complex-ratio fraction with its bias correction on that path, kept within
+  1/8 bin of the power centroid in windows without a pair. The sync word is
+  tested by that leading bin and by the strongest bin. The solution takes a
+  down window and a header padding symbol that both start on a chirp boundary.
   Header windows remove the up-chirp peak's fraction, and each symbol is
-  decided from five-bin power groups. Header decode with CRC and field
+  decided from five-bin power sums over both paths of the pair. Header decode with CRC and field
   checks, and capture of a stronger preamble during the header.
 - Channel estimate from the two training symbols, transformed twice: the
   phase between the first pair gives the residual frequency, which is removed
@@ -221,40 +224,28 @@ weakness found by a test, a probe or a review, with its reason.
   samples is mapped to the nearer bin, so e can be half a sample short of the
   earliest path, which the window placement's budget does not count (design
   review).
-- A few clean packets over a single strong echo are still lost in the model
-  (`make sync-echo-study` with `--strong 1000 1000 300 --seed 3100`, about 2 in
-  2,300). An echo of 0.77 less than a sample behind the first path can pull U'
-  and the header peaks far enough that every header symbol is decided one
-  group high (`echo_close_header_sf7`), and with M = 256 an echo of 0.75 at
-  17.8 samples, near s1, can put both Q and BIN of the first sync-word window
-  on the echo within the preamble slack, so the sync word fails
-  (`echo_near_s1_sf7`). Both cases fail their intent in `test-top`, and their
-  lines in `dv/tests/known_failures.txt` name the miss. Received packets over
-  such echoes can also carry f up to 0.9 bin and the header start up to 0.6
-  sample off the sent values.
-- Near B/4 with an echo of 0.8 at 20 to 27 samples, the aligned windows can
-  keep l = 0 on the echo while D1 leads on the first path, so s misses the
-  edge test and f comes out on the wrong side (2 of 400 such packets in the
-  design review's model). Fixing l once per packet is not built (design
-  review).
-- Noise can pass the leading test at a far bin. At the 90 % detection point of
-  SF 7 (-5.5 dB) a noise offset near s1 ends the preamble early in about 1
-  detected packet in 400, and one in DF or header symbol h_p moves f by half
-  of it in about 1 received packet in 500, against 1 packet in 5,400 with the
-  strongest-bin tests (`make lead-study`, model, 6,000 packets). The packets
-  lost after detection are about as many as with the strongest-bin tests (122
-  against 121).
-- An earlier path near 3/4 of a stronger one and more than three samples
-  ahead of it passes the leading test in some windows and not others. When
-  the first aligned window takes it, U' follows the earlier path while the
-  stronger one takes the header groups two groups low, and the header is
-  lost. The strict model refuses `evm_sf12_m64_early_m20` and
-  `evm_sf12_m64_early_p20` (0.7 six samples ahead of 1.0) at that threshold,
-  which `test-model` lists as known issues. Taps of 0.8 and 1.0 five and a
-  half samples apart at SF7 put the up peak of the fine solution on the
-  earlier path and the down peak on the later one, so f comes out 2.75 bins
-  high and the header is lost (`test-model`, listed as a known issue, at 32
-  lead-ins and phases).
+- A few clean packets over two paths are still lost or received with F more
+  than 0.3 bin off in the model (`make sync-echo-study`, seed 2700): with an
+  echo of 0.5 to 0.8 behind the first path 3 to 5 of 2,500 at SF 7 and SF 8 and
+  1 to 2 of 800 at SF 12 at each M, with the weaker path first 3 to 14 of 2,500
+  at SF 7 and SF 8 and 1 to 5 of 800 at SF 12, and over two near-equal paths two
+  samples apart 1 to 4 of 2,000. Most of them were received by the rules before
+  the path pair. Five of them are top-level cases listed as known failures
+  (`pair_echo_offset_sf7`, `pair_weak_first_close_offset_sf7`,
+  `pair_weak_first_close_bits_sf7`, `pair_weak_first_header_loss_sf7`,
+  `pair_near_paths_bits_sf7`). Two paths less than a sample apart can show two
+  lobes two bins apart in the aligned windows, which decide a pair at distance
+  2, and f then comes out up to a bin off (5 of 400 with the weaker path first
+  in the design review's study).
+
+
+- The centroid limit raises the RMS error of f at the 90 % detection point of
+  SF 7 (-5.5 dB) from 0.064 to 0.082 bin, where noise makes the limit move the
+  estimate towards the noisier centroid (`make lead-study`, model, 3,673
+  detected packets of 4,000). The packets lost after detection fall from 78 to
+  57, and none has a wide f error, against 8 before.
+
+
 - A detection so late that its first aligned window holds the first
   sync-word chirp is taken as preamble when s1 lies within 31 bins above 0
   and its BIN lies within three bins of 0, which an echo whose delay is near
@@ -265,12 +256,20 @@ weakness found by a test, a probe or a review, with its reason.
 - Near B/4, two near-equal paths can move D1 or the leading offsets of U' and
   D1 apart, so that s misses the edge test and f comes out about N/2 off (6
   of 3,200 packets per tap order with f in [30, 32] bins at SF 7 in the
-  design review's model, before the leading test reached 28 bins). A wider
+  design review's model, before the path pair, not counted again since). A wider
   edge test with E1 and E2 compared over three bins is not built (design
   review).
-- A second path near 3/4 of the strongest, two or three samples earlier, can
-  pass the leading test in one window and fail it in another, so f can come
-  out off by half the path distance. No target counts how often.
+- A detection so late that its first aligned window holds the first sync-word
+  chirp decides the pair in that window and moves U' by its ``Q - BIN``. When
+  the wrap of that chirp splits the path that U followed, the move goes the
+  wrong way and the header is lost (taps -0.623 + 0.262j and 1.0 at 3.61
+  samples, search from inside the preamble, `test-model`, listed as a known
+  issue). The design review's study still lost 3 of 60 late packets in each
+  tap order.
+- The path pair covers two paths. With three paths of 0.5 to 1.0 within the
+  served spread, 23 of 300 packets at M = 64 and 31 of 300 at M = 256 were lost
+  or received with f off in the design review's study (87 and 133 before).
+
 - At 5 dB SNR the noise on the training symbols biases the reference of the
   drift readings by up to 0.26 sample, and the filtered slip decision follows
   the readings, so a window may sit 0.90 sample from its training position,
