@@ -158,9 +158,10 @@ same deadlines in ticks. The test plan names them.
 | Packets detected at the model's 90% point, 64 trials | SF7 59 at -5.5 dB, SF8 58 at -8.9 dB, both equal to the model's count and inside its counts at -0.5 and +0.5 dB | within 0.5 dB of the model | `test-frac` |
 | Post-equalization EVM at +-20 ppm, multipath within the prefix, 1,024 symbols, SF7, exact channel | -42.4 to -43.7 dB at M = 64 (6-sample spread, both tap orders), -42.2 to -43.5 dB at M = 128 (13 samples), -41.0 and -41.5 dB at M = 256 (20 samples), -40.3 and -40.7 dB at M = 256 (27 samples), -40.8 dB with a 0.02-bin residual | -35 dB or better | `evm-full` |
 | Post-equalization EVM, the same cases cut to 32 symbols, and across a slip and a repeat | -41.2 to -44.0 dB, and -45.7 and -46.1 dB over 124 symbols | -35 dB or better | `test-evm` |
-| Clean packets received over a single echo of 0.5 to 0.8 within the served spread (6, 13 and 27 samples at M = 64, 128 and 256), model | SF7 and SF8 300 of 300 at each M, SF12 100 of 100 at each M, both flavours | every packet | `sync-echo-study` |
-| Clean packets received over a single echo of 0.3 to 0.5 at 0.5 to 3 samples, model | SF7 200 of 200, SF9 100 of 100, SF12 40 of 40 | every packet | `sync-echo-study` |
-| Clean packets received over two near-equal paths two samples apart, f within +-20 bins, model | SF7 400 of 400 (two draws of 200), SF12 400 of 400 | every packet | `sync-echo-study` |
+| Clean packets received over an echo of 0.5 to 0.8 behind the first path, within the served spread (6, 13 and 27 samples at M = 64, 128 and 256), model, hardware and double flavours alike | SF7 2,497, 2,497 and 2,500 of 2,500 at M = 64, 128 and 256, SF8 2,496, 2,498 and 2,499 of 2,500, SF12 799, 798 and 800 of 800 (the others lost or with F more than 0.3 bin off) | every packet | `sync-echo-study` |
+| Clean packets received with the weaker path of 0.5 to 0.8 first, within the served spread, model | SF7 2,488, 2,492 and 2,497 of 2,500 at M = 64, 128 and 256, SF8 2,486, 2,494 and 2,496 of 2,500, SF12 795, 798 and 799 of 800 | every packet | `sync-echo-study` |
+| Clean packets received over a single echo of 0.3 to 0.5 at 0.5 to 3 samples, model | SF7 2,000 of 2,000, SF9 1,000 of 1,000, SF12 400 of 400 | every packet | `sync-echo-study` |
+| Clean packets received over two near-equal paths two samples apart, f within +-20 bins, model | SF7 1,996 of 2,000 at a quarter turn and 1,996 of 2,000 at any phase, SF12 1,999 of 2,000 | every packet | `sync-echo-study` |
 | Packets received over a single echo at the port | the two directed packets and 24 random packets at SF7 and SF8 (`echo_sync_word_sf7`, `echo_header_sf7`, `echo_set_sf7`, `echo_set_sf8`), 3 at SF12 (`echo_set_sf12`), LLRs as the model's | every packet | `test-top`, `test-top-full` |
 | Packets received over two near-equal paths two samples apart at the port, SF7, four channels | 32 of 32, LLRs as the model's | every packet | `test-top` (`near_paths_sf7_set`) |
 | Wrong window moves at 5 dB SNR in the model, 12 packets of 1,024 symbols, M = 64 to 256, +-20 ppm | 0.098% of symbols (the former single-reading rule 7.07%) | none set | `slip-study` |
