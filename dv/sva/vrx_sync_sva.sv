@@ -69,6 +69,7 @@ module vrx_sync_sva #(
   localparam int BIN = 1024;
   localparam int HALF_BIN = 512;
   localparam int LEAD_LAST = 28;
+  localparam int CENTROID_REACH = 3 * BIN + BIN / 8;
   localparam int DF_STEP_BELOW = 53;
   localparam int DF_STEP_ABOVE = 25;
 
@@ -93,11 +94,15 @@ module vrx_sync_sva #(
 
   // FRAC is l u plus an estimate within half a bin, with l = 0 or 2 to 28 and
   // u = +1 for an up-dechirp and -1 for a down-dechirp. Search windows keep l = 0.
+  // With l = 0 the centroid limit can move the estimate to 1/8 bin beyond a
+  // centroid of up to 3 bins.
   wire signed [`VRX_PK_FRAC_W-1:0] pk_frac = pk_record[`VRX_PK_FRAC];
   wire signed [`VRX_PK_FRAC_W:0] pk_lead = (pk_record[`VRX_PK_MODE] == `VRX_MODE_DOWN) ?
       -pk_frac : pk_frac;
   a_frac_legal :
   assert property (pk_valid |-> (pk_lead >= -HALF_BIN && pk_lead <= HALF_BIN) ||
+      (pk_record[`VRX_PK_TYPE] != `VRX_TYPE_SEARCH && pk_lead >= -CENTROID_REACH &&
+       pk_lead <= CENTROID_REACH) ||
       (pk_record[`VRX_PK_TYPE] != `VRX_TYPE_SEARCH && pk_lead >= 2 * BIN - HALF_BIN &&
        pk_lead <= LEAD_LAST * BIN + HALF_BIN))
   else
