@@ -387,12 +387,15 @@ cases use 64.
      - two near-equal paths two samples apart at SF7 (1.0 at delay 0 and
        0.9j at delay 2, and the mirror 0.9j at delay 0 and 1.0 at delay 2), on
        four channels with f fractions and timing fractions of (0, 0), (0.25,
-       0.25), (0.5, 0) and (0.875, 0.25), in capture mode. Every packet must
-       be received with the model's f within 0.02 bin of the sent one (the
-       requirements' noise-free bias, ``f_tolerance``), and F, T and the
-       equalized values must match the model. The specification gives F
-       only against the model (2^-6 bin) and the algorithm's error on a single
-       path. Capture mode is used because the null that the two paths leave
+       0.25), (0.5, 0) and (0.875, 0.25), in capture mode. F, T and the
+       equalized values must match the model. Every channel of the mirror, and
+       channels 0, 1 and 3 of ``near_paths_sf7``, whose packets form a pair,
+       must also be received with the model's f within 0.02 bin of the sent
+       one (``f_tolerance``). At an f
+       fraction of 0.5 the lobes of channel 2 merge and its packet forms no
+       pair, so its f is held only to the bound that the specification gives
+       for a peak without a pair (Fractional estimate), 0.29 bin for this
+       echo. Capture mode is used because the null that the two paths leave
        in the band takes some LLRs to zero, which the intent check would
        count as bit errors. The mirror misses its intent on one equalized
        symbol in the model (README, Known issues)
