@@ -436,10 +436,10 @@ cases use 64.
        packets the strict model accepts. Every packet must be received with
        its LLRs, f and the header start within 0.3 of the sent values
    * - ``echo_close_header_sf7``, ``echo_near_s1_sf7``
-     - an echo of 0.77 at 0.857 samples, whose header is decided one group
-       high, and an echo of 0.75 at 17.8 samples with M = 256, whose first
-       sync-word window falls on the echo near s1. Both lose their packet in
-       the model and are known failures
+     - an echo of 0.77 at 0.857 samples nearly opposite in phase, which
+       merges with the first path into one smeared peak, and an echo of 0.75
+       at 17.8 samples with M = 256, whose first sync-word window falls on the
+       echo near s1. Each packet must be received with its LLRs
    * - ``snr5_long_m64``
      - two channels at SF7, M = 64, QPSK, 1,024 symbols at 5 dB SNR, at +20
        and -20 ppm. Every LLR must match the model, except the symbols

@@ -26,6 +26,8 @@ TIMING_FRACTIONS = (0.0, 0.25, 0.5, 0.75)
 # Delay spread that the OFDM windows serve at each M
 SERVED_SPREAD = {64: 6, 128: 13, 256: 27}
 SUBCARRIERS = (64, 128, 256)
+# Ring of the default build (MAX_SF 12)
+RING_LEN = 6144
 # Bound of the cases on f and the header start over an echo, in bins and samples
 OFFSET_BOUND = 0.3
 OUTCOMES = ("received", "received, zero LLRs", "f off", "bit errors", "sync word", "header",
@@ -129,6 +131,11 @@ def strong_echo_case(name, seed, sf, channels, per_channel, order="echo"):
     # Search windows alone fill three quarters of the FFT's time. A transform below 256
     # points takes as long as one of 256, so SF 7 needs the longest gap.
     gap = -(-4 * channels * gen_case.job_cycles(sf) // (3 * n_chips * 8)) * 8
+    # At SF12 the ring's slack beyond a window must also hold one longest job and a
+    # quarter, or a window that waits behind its channel's own job is overwritten. The
+    # staggered starts below keep the channels' jobs apart, so this bound is per channel.
+    slack = RING_LEN - n_chips
+    gap = max(gap, -(-5 * gen_case.job_cycles(sf) // (4 * slack * 8)) * 8)
     spec = {"name": name, "build": "default", "max_cycles": 0, "sink_ready_pct": 100,
             "seed": seed, "sf": sf, "gap": gap, "sync_word": SYNC_WORDS[sf], "par_thr": 160,
             "gain": 256, "llr_shift": 16, "amplitude": 1700000, "exact_channel": True,

@@ -223,15 +223,11 @@ weakness found by a test, a probe or a review, with its reason.
   review).
 - A few clean packets over a single strong echo are still lost in the model
   (`make sync-echo-study` with `--strong 1000 1000 300 --seed 3100`, about 2 in
-  2,300). An echo of 0.77 less than a sample behind the first path can pull U'
-  and the header peaks far enough that every header symbol is decided one
-  group high (`echo_close_header_sf7`), and with M = 256 an echo of 0.75 at
-  17.8 samples, near s1, can put both Q and BIN of the first sync-word window
-  on the echo within the preamble slack, so the sync word fails
-  (`echo_near_s1_sf7`). Both cases fail their intent in `test-top`, and their
-  lines in `dv/tests/known_failures.txt` name the miss. Received packets over
-  such echoes can also carry f up to 0.9 bin and the header start up to 0.6
-  sample off the sent values.
+  2,300). Received packets over such echoes can also carry f up to 0.9 bin and
+  the header start up to 0.6 sample off the sent values. The path-pair cases
+  that show this (`pair_echo_offset_sf7`, `pair_weak_first_close_offset_sf7`,
+  `pair_weak_first_close_bits_sf7`, `pair_weak_first_header_loss_sf7` and
+  `pair_near_paths_bits_sf7`) are listed in `dv/tests/known_failures.txt`.
 - Near B/4 with an echo of 0.8 at 20 to 27 samples, the aligned windows can
   keep l = 0 on the echo while D1 leads on the first path, so s misses the
   edge test and f comes out on the wrong side (2 of 400 such packets in the
