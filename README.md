@@ -238,15 +238,11 @@ weakness found by a test, a probe or a review, with its reason.
   lobes two bins apart in the aligned windows, which decide a pair at distance
   2, and f then comes out up to a bin off (5 of 400 with the weaker path first
   in the design review's study).
-
-
 - The centroid limit raises the RMS error of f at the 90 % detection point of
   SF 7 (-5.5 dB) from 0.064 to 0.082 bin, where noise makes the limit move the
   estimate towards the noisier centroid (`make lead-study`, model, 3,673
   detected packets of 4,000). The packets lost after detection fall from 78 to
   57, and none has a wide f error, against 8 before.
-
-
 - A detection so late that its first aligned window holds the first
   sync-word chirp is taken as preamble when s1 lies within 31 bins above 0
   and its BIN lies within three bins of 0, which an echo whose delay is near
