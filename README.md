@@ -180,10 +180,12 @@ same deadlines in ticks. The test plan names them.
 
 The detection figures carry their 95% Clopper-Pearson intervals in the test
 plan. A figure marked `test-top-full`, `frac-full` or `evm-full` is run
-outside CI. The `test-top-full` and `evm-full` figures above come from this
-release's RTL. Of the `frac-full` figures, SF7 and SF8 and the SF9 bias come
-from this RTL, and the rest from the previous release's RTL (see Known
-issues). The synthesis figures come from `make synth` and the `.ci/run`
+outside CI. The `test-top-full`, `evm-full` and `frac-full` figures above come
+from the RTL before the path pair (commit bd82b4f), and of the `frac-full`
+figures only SF7 and SF8 and the SF9 bias from that RTL, the rest from the
+release before it (see Known issues). None of them has been run on this RTL.
+The `test-top`, `test-frac` and `test-evm` figures come from `.ci/run` on this
+RTL. The synthesis figures come from `make synth` and the `.ci/run`
 figures from a run from a clean clone, both on this release. The
 `gate-synth` and `gate-reset` figures come from the RTL before the filtered
 slip decision of vrx_sync.
@@ -214,8 +216,8 @@ weakness found by a test, a probe or a review, with its reason.
   at 20 ppm by up to 0.54 sample before the training windows, which no slip
   sees. The design review's model gave -31.2 dB over a whole packet for a
   single path at SF12, M = 64 and +20 ppm, and -34.3 dB for a 13-sample
-  spread at M = 128 and -20 ppm. On this RTL the six whole SF12 packets
-  that `evm-full` has run meet the target (`evm_sf12_m64_single_p20` and
+  spread at M = 128 and -20 ppm. On the RTL before the path pair the six whole
+  SF12 packets that `evm-full` ran met the target (`evm_sf12_m64_single_p20` and
   `_m20` at -46.6 and -46.4 dB, `evm_sf12_m128_early_m20` and `_p20` at
   -43.5 dB, `evm_sf12_m256_early_p20` and `_m20` at -41.8 and -41.1 dB),
   and the other SF12 cases have not been run whole. Re-timing from the last
@@ -279,9 +281,9 @@ weakness found by a test, a probe or a review, with its reason.
   boundaries is the likely cause (`test-top`). Its line in
   `dv/tests/known_failures.txt` names that miss.
 - The SF, M and spread matrix of EVM cases has not been run whole
-  (`evm-full`). On this RTL every SF7 and SF10 case and 6 of the 18 SF12
-  cases ran whole and met the target, and the strict model refuses
-  `evm_sf12_m64_early_p20` (above). `test-evm` runs the SF7 and SF10 cases
+  (`evm-full`). On the RTL before the path pair every SF7 and SF10 case and 6
+  of the 18 SF12 cases ran whole and met the target. On this RTL no case has
+  run whole. `test-evm` runs the SF7 and SF10 cases
   and one SF12 case per M on 32-symbol packets. `make path-sweep` (0 of 390
   single-path packets with a bit set) is a model study outside CI.
 - A path map from Hann-windowed bins, re-timing at the last header symbol
@@ -356,9 +358,11 @@ weakness found by a test, a probe or a review, with its reason.
   `cover_overrun_header` has no test and is waived with the stimulus it needs.
   Verilator's line points are statement blocks rather than source lines, and
   the cover properties of the other bound checkers are not counted.
-- `make frac-full` has not been rerun whole on this RTL. Its SF9 RMS and
-  detection and its SF 10 to 12 figures come from the previous release's RTL,
-  before the paired jobs, the output-merge turns and the 2^-24-turn tracking.
+- `make frac-full` has not been run on this RTL, whose peak unit limits the
+  fraction of unpaired windows by the power centroid. Its SF7, SF8 and SF9
+  bias figures come from the RTL before the path pair, and its SF9 RMS and
+  detection and its SF 10 to 12 figures from the release before that, before
+  the paired jobs, the output-merge turns and the 2^-24-turn tracking.
 - `.ci/run` misses its aim of half an hour. On this release it used 755
   CPU minutes on the 8-core machine (including the mutant baselines that
   timed out, above), and its longest parts are the top-level, fractional and
