@@ -40,31 +40,8 @@ KNOWN_ISSUES = {
          "the later path while U followed the earlier one. The specification moves U' by "
          "Q_kept - BIN_kept on the ground that U followed the strongest path, which moves it "
          "3 bins too far and puts every header symbol a group low", "'header_error': 1"),
-    "case echo_near_s1_sf7.json":
-        ("the packet is received with every bit right, F 0.009 bin from the sent offset and "
-         "the header start within its tolerance, but with the case's LLR_SHIFT of 16 at "
-         "M = 256 over half the LLRs saturate and the median is 127, outside the 15 to 70 "
-         "that case checks ask for. LLR_SHIFT 18 gives a median of 33",
-         "15 <= typical <= 70"),
-    "case echo_set_sf7.json":
-        ("the echo of 0.8 at 1.69 samples of channel 3's second packet gives an aligned "
-         "window whose OTHER lies within 1% of a threshold, so PAIR may be 1 or 2, and D1 "
-         "with the centroid limit (PAIR 1) and without it (PAIR 2) gives fractional peaks "
-         "0.58 bin apart. The strict model refuses seed 7000, and the set's generator takes "
-         "seed 7001 when it is run again", "MarginalDecision: down peak D1"),
-    "case track_drift_m64.json":
-        ("the echo of channel 0 is exactly 0.5, on the threshold of 2 V_i > V_0, so PAIR "
-         "may be 1 or 3, and D1 with the centroid limit (PAIR 1) and without it (PAIR 3) "
-         "gives fractional peaks 0.41 bin apart, which the strict model refuses. The "
-         "packet is received as intended when the decisions are taken as they fall",
-         "MarginalDecision: down peak D1"),
-    "case near_paths_sf7.json":
-        ("channel 2's paths of 1.0 and 0.9 two samples apart merge so that no bin two from "
-         "the peak is a local maximum, and the packet decides no pair. With the centroid "
-         "limit F lies 0.0205 bin from the sent offset, above the case's f_tolerance of "
-         "0.02, where the specification allows 1/8 bin and the spread of C for a peak "
-         "without a pair (Fractional estimate)", "packet 0: f 5.5205"),
 }
+
 
 def check(name):
     def register(function):
