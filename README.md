@@ -176,7 +176,7 @@ same deadlines in ticks. The test plan names them.
 | Gate-level reset from X in Icarus, small build netlist | every control output known after reset, ID register read back | every control output known | `gate-reset` |
 | Packet received end to end on the small build's netlist, LLRs against the model | not measured (the testbench build did not finish) | LLRs match the model | `gate-test` |
 | Layout of each unit at the small build: routed nets, router DRC, setup and hold slack at WC and BC | vrx_ingest (7,924 cells), vrx_ofdm (33,706) and vrx_fft (13,573): every net routed, 0 DRC, no negative setup or hold slack at WC or BC (Layout, Results). vrx_peak and vrx_sync have not been laid out on this RTL: vrx_peak passed the same checks at 34,002 cells on an earlier state of the path pair (commit 945c072, before the header sums counted each bin once), and vrx_sync (34,878) passed on the RTL before the path pair; vrx_sched (5,163) passes only without the 20 ps hold margin and fails hold repair in clock tree synthesis with it; vrx_regs failed hold in clock tree synthesis | every net routed, 0 DRC, no negative slack | `pnr` (`pnr-vrx_ingest`, `pnr-vrx_peak`, `pnr-vrx_sync`, `pnr-vrx_ofdm`, `pnr-vrx_fft`, `pnr-vrx_sched`, `pnr-vrx_regs`) |
-| `make lint elab test formal coverage mutants` from a clean clone, 8-core machine | lint, elab, formal (9 of 9), `make test` (14 of 14 targets: `test-top` 62 passed with the three listed known failures, `test-model` 211 passed with 3 known, `test-frac` 6 of 6, `test-evm` 48 passed) and coverage (99.9% of lines, 99.5% of branches, 86 of 87 cover points hit and 1 waived) passed, coverage after 104 minutes beside runs outside CI. In that run the mutant baselines of `test-ofdm`, `test-sync` and `test-sched` ran past the runner's 3,600 s wall-clock limit, because the mutant copies run in sessions of their own, which had been given the lowest CPU priority beside those runs, so the mutants failed and the run took 137 minutes. `make mutants` alone from the same clone then gave 32 of 32 (28 killed, 3 proved equivalent, 1 waived) in 97 minutes | about half an hour | `.ci/run` |
+| `make lint elab test formal coverage mutants` from a clean clone, 8-core machine | lint, elab, formal (9 of 9), `make test` (14 of 14 targets: `test-top` 73 passed with the six listed known failures, `test-model` 245 passed with 1 known, `test-frac` 6 of 6, `test-evm` 49 passed), coverage (99.9% of lines, 99.4% of branches, 86 of 87 cover points hit and 1 waived) and mutants (32 of 32: 28 killed, 3 proved equivalent, 1 waived) passed in 85 minutes, beside a layout run and a run of `test-model` outside CI | about half an hour | `.ci/run` |
 
 The detection figures carry their 95% Clopper-Pearson intervals in the test
 plan. A figure marked `test-top-full`, `frac-full` or `evm-full` is run
@@ -368,11 +368,11 @@ weakness found by a test, a probe or a review, with its reason.
   bias figures come from the RTL before the path pair, and its SF9 RMS and
   detection and its SF 10 to 12 figures from the release before that, before
   the paired jobs, the output-merge turns and the 2^-24-turn tracking.
-- `.ci/run` misses its aim of half an hour. On this release it used 755
-  CPU minutes on the 8-core machine (including the mutant baselines that
-  timed out, above), and its longest parts are the top-level, fractional and
-  EVM cases with coverage (61 to 65 minutes of wall time each, side by side)
-  and the mutants (97 minutes on four jobs when run alone). On two cores it
+- `.ci/run` misses its aim of half an hour. On this release it used 622
+  CPU minutes and 85 minutes of wall time on the 8-core machine, and its
+  longest parts are the top-level, fractional and EVM cases with coverage (55
+  to 57 minutes of wall time each, side by side) and the mutants (81 minutes
+  on four jobs beside the tests). On two cores it
   would take several hours, past the two-hour limit of a CI run. It has not
   been timed on an idle machine or on two cores.
 - A mutant whose copy fails to compile inside its test's own build (after
