@@ -80,9 +80,6 @@ DIRECTIONS = {"U": 1, "D": -1}
 PAIR_REACH = track.PATH_LAST
 LEAD_PEAK = 12000.0
 LEAD_WEAK = ((9, 0.3), (18, 0.25))
-# The model divides where the hardware shifts, which moves 4 V_i - 3 V_0 by less than 17.
-# A bin that is not exact in the model must lie further than this from the threshold.
-LEAD_SLACK = 24
 LEAD_TRIES = 40
 # Fractions of the two paths, tried in turn. Paths on their bins come last, because they
 # leave the fraction at q near 0.
@@ -90,9 +87,9 @@ LEAD_FRACTIONS = ((0.1, -0.2), (-0.25, 0.15), (0.3, 0.3), (-0.1, -0.35), (0.2, 0
 LEAD_ON_BIN = (0.0, 0.0)
 
 # Threshold windows: a second path at distance i with 4 V_i - 3 V_0 set exactly to the
-# margin, one above (passes), level and one below (both fail). On the side of the window's
-# direction every offset up to 28 is tested, and 29 is read but not tested. Paths on the
-# other side never lead. A nearer helper path that passes shows that the farthest wins.
+# margin at i = 2, one above (passes), level and one below (both fail). On the side of the
+# window's direction every offset up to 28 is tested, and 29 is read but not tested. Paths
+# on the other side never lead.
 THRESHOLD_MARGINS = (1, 0, -1)
 THRESHOLD_SETS = {
     64: {"peaks": (0, 1, 62, 63), "tested": (2, 3, 4, 7, 12, 20, 27, 28), "other": (2, 4, 28),
@@ -101,9 +98,7 @@ THRESHOLD_SETS = {
     4096: {"peaks": (0, 4095), "tested": (2, 28), "other": (), "untested": ()},
 }
 # A second path beyond 2 bins needs only 2 V_i > V_0, so the margins are tried at i = 2
-HELPERS = ()
 MARGIN_DISTANCES = (2,)
-HELPER_LENGTH = 64
 
 # Clamped estimates at q: the second path more than half a bin beyond q, away from the
 # peak at l = 28, whose next bin the pair comparison does not take, and more than half a
@@ -438,13 +433,12 @@ def step_smaller(real, imag, m, steps):
     (real, imag)[index][m % len(real)] += 2 * steps * sign
 
 
-def threshold_window(length, direction, side, distance, target, peak, helper, expected):
+def threshold_window(length, direction, side, distance, target, peak, expected):
     """A window whose second path sits distance bins from the peak on side (+1 above, -1
     below) with 4 V_i - 3 V_0 = target exactly, or None."""
     rng = np.random.default_rng(1000 * length + 100 * distance + 10 * peak + (target & 7)
                                 + 7 * direction)
     other = (peak + side * distance) % length
-    extra = [((peak + side * helper[0]) % length, helper[1])] if helper else []
     for fractions in LEAD_FRACTIONS + (LEAD_ON_BIN,):
         for _ in range(LEAD_TRIES // len(LEAD_FRACTIONS)):
             phases = rng.uniform(0, 2 * np.pi, 3)
@@ -453,12 +447,12 @@ def threshold_window(length, direction, side, distance, target, peak, helper, ex
             low, high = 0.3, 1.2
             for _ in range(30):
                 middle = (low + high) / 2
-                real, imag = two_paths(length, peak, [(other, middle)] + extra, fractions, phases)
+                real, imag = two_paths(length, peak, [(other, middle)], fractions, phases)
                 if gap_at(real, imag, peak, other) > 0:
                     high = middle
                 else:
                     low = middle
-            real, imag = two_paths(length, peak, [(other, high)] + extra, fractions, phases)
+            real, imag = two_paths(length, peak, [(other, high)], fractions, phases)
 
             # Both levels exact in the model, then 4 a - 3 b = target - gap with a steps of
             # |Y[q]| and b steps of |Y[k]|
@@ -475,8 +469,7 @@ def threshold_window(length, direction, side, distance, target, peak, helper, ex
             exact = exact_bins(real, imag)
             if not (exact[peak] and exact[other] and gap_at(real, imag, peak, other) == target):
                 continue
-            helped = not helper or gap_at(real, imag, peak, extra[0][0]) > LEAD_SLACK
-            if (single_peak(real, imag) == peak and helped and in_range(real, imag)
+            if (single_peak(real, imag) == peak and in_range(real, imag)
                     and model_lead(real, imag, peak, direction) == expected):
                 return real, imag
     return None
@@ -489,25 +482,20 @@ def threshold_windows(problems):
     cases = []
     for length, sets in THRESHOLD_SETS.items():
         for mode, direction in DIRECTIONS.items():
-            settings = [(direction, distance, target, None) for distance in sets["tested"]
+            settings = [(direction, distance, target) for distance in sets["tested"]
                         for target in (THRESHOLD_MARGINS if distance in MARGIN_DISTANCES
                                        else (1,))]
-            settings += [(direction, distance, 1, None) for distance in sets["untested"]]
-            settings += [(-direction, distance, 1, None) for distance in sets["other"]]
-            if length == HELPER_LENGTH:
-                settings += [(direction, distance, target, helper) for distance, helper in HELPERS
-                             for target in (1, -1)]
-            for side, distance, target, helper in settings:
+            settings += [(direction, distance, 1) for distance in sets["untested"]]
+            settings += [(-direction, distance, 1) for distance in sets["other"]]
+            for side, distance, target in settings:
                 tested = side == direction and distance <= PAIR_REACH
                 expected = distance if tested and (target > 0 or distance > 2) else 0
-                peaks = sets["peaks"] if helper is None else (sets["peaks"][0], length - 1)
-                for peak in peaks:
+                for peak in sets["peaks"]:
                     where = "up" if side > 0 else "down"
-                    label = f"_helper{helper[0]}" if helper else ""
-                    name = (f"threshold_{mode}_{where}{distance}{label}_m{target:+d}_k{peak}"
+                    name = (f"threshold_{mode}_{where}{distance}_m{target:+d}_k{peak}"
                             f"_L{length}")
                     found = threshold_window(length, direction, side, distance, target, peak,
-                                             helper, expected)
+                                             expected)
                     if found is None:
                         problems.append(f"{name}: no spectrum meets the margin")
                         continue
