@@ -175,7 +175,7 @@ same deadlines in ticks. The test plan names them.
 | Worst setup slack at the slow corner, 600 MHz, before placement | +270.8 ps (into the CORDIC of vrx_ofdm from its input shift register) | not negative | `synth` |
 | Gate-level reset from X in Icarus, small build netlist | every control output known after reset, ID register read back | every control output known | `gate-reset` |
 | Packet received end to end on the small build's netlist, LLRs against the model | not measured (the testbench build did not finish) | LLRs match the model | `gate-test` |
-| Layout of each unit at the small build: routed nets, router DRC, setup and hold slack at WC and BC | vrx_ingest (7,924 cells), vrx_peak (33,436, WC setup slack +68.1 ps), vrx_ofdm (33,706) and vrx_fft (13,573): every net routed, 0 DRC, no negative setup or hold slack at WC or BC (Layout, Results). vrx_sync has not been laid out on this RTL, and passed (34,878 cells) on the RTL before the path pair; vrx_sched (5,163) passes only without the 20 ps hold margin and fails hold repair in clock tree synthesis with it; vrx_regs failed hold in clock tree synthesis | every net routed, 0 DRC, no negative slack | `pnr` (`pnr-vrx_ingest`, `pnr-vrx_peak`, `pnr-vrx_sync`, `pnr-vrx_ofdm`, `pnr-vrx_fft`, `pnr-vrx_sched`, `pnr-vrx_regs`) |
+| Layout of each unit at the small build: routed nets, router DRC, setup and hold slack at WC and BC | vrx_ingest (7,924 cells), vrx_peak (33,436, WC setup slack +68.1 ps), vrx_sync (34,739, +46.4 ps), vrx_ofdm (33,706) and vrx_fft (13,573): every net routed, 0 DRC, no negative setup or hold slack at WC or BC (Layout, Results); vrx_sched (5,163) passes only without the 20 ps hold margin and fails hold repair in clock tree synthesis with it; vrx_regs failed hold in clock tree synthesis | every net routed, 0 DRC, no negative slack | `pnr` (`pnr-vrx_ingest`, `pnr-vrx_peak`, `pnr-vrx_sync`, `pnr-vrx_ofdm`, `pnr-vrx_fft`, `pnr-vrx_sched`, `pnr-vrx_regs`) |
 | `make lint elab test formal coverage mutants` from a clean clone, 8-core machine | lint, elab, formal (9 of 9), `make test` (14 of 14 targets: `test-top` 73 passed with the six listed known failures, `test-model` 245 passed with 1 known, `test-frac` 6 of 6, `test-evm` 49 passed), coverage (99.9% of lines, 99.4% of branches, 86 of 87 cover points hit and 1 waived) and mutants (32 of 32: 28 killed, 3 proved equivalent, 1 waived) passed in 85 minutes, beside a layout run and a run of `test-model` outside CI | about half an hour | `.ci/run` |
 
 The detection figures carry their 95% Clopper-Pearson intervals in the test
@@ -334,13 +334,10 @@ weakness found by a test, a probe or a review, with its reason.
   ideal clock, and `make pnr` has not passed. It lays each unit out at the
   small build (NUM_CHANNELS 1, MAX_SF 8), because even the small top is
   114,418 cells. `make pnr-vrx_ingest`, `make pnr-vrx_peak`,
-  `make pnr-vrx_ofdm` and `make pnr-vrx_fft` pass (every net routed, 0 DRC, no
-  negative slack at WC or BC, Layout, Results). The path pair grew vrx_peak
-  from 22,041 to 33,436 cells, and its worst setup slack at WC fell from
-  +174.6 to +68.1 ps. `make pnr-vrx_sync` has not been run whole on this RTL,
-  whose path pair added PAIR to the sync unit: its detailed routes were
-  stopped by the machine's memory beside other runs. It passed on the RTL
-  before the path pair.
+  `make pnr-vrx_sync`, `make pnr-vrx_ofdm` and `make pnr-vrx_fft` pass
+  (every net routed, 0 DRC, no negative slack at WC or BC, Layout, Results).
+  The path pair grew vrx_peak from 22,041 to 33,436 cells, and its worst setup
+  slack at WC fell from +174.6 to +68.1 ps.
   `make pnr-vrx_sched` passed without the 20 ps hold margin of the flow
   settings, but with it the hold repair in clock tree synthesis starts from
   569 failing endpoints (WNS -67.2 ps), inserts 1,180 buffers and stops on
