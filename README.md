@@ -162,7 +162,7 @@ same deadlines in ticks. The test plan names them.
 | Clean packets received with the weaker path of 0.5 to 0.8 first, within the served spread, model | SF7 2,488, 2,492 and 2,497 of 2,500 at M = 64, 128 and 256, SF8 2,486, 2,494 and 2,496 of 2,500, SF12 795, 798 and 799 of 800 | every packet | `sync-echo-study` |
 | Clean packets received over a single echo of 0.3 to 0.5 at 0.5 to 3 samples, model | SF7 2,000 of 2,000, SF9 1,000 of 1,000, SF12 400 of 400 | every packet | `sync-echo-study` |
 | Clean packets received over two near-equal paths two samples apart, f within +-20 bins, model | SF7 1,996 of 2,000 at a quarter turn and 1,996 of 2,000 at any phase, SF12 1,999 of 2,000 | every packet | `sync-echo-study` |
-| Packets received over a single echo at the port | the two directed packets and 24 random packets at SF7 and SF8 (`echo_sync_word_sf7`, `echo_header_sf7`, `echo_set_sf7`, `echo_set_sf8`), 3 at SF12 (`echo_set_sf12`), LLRs as the model's | every packet | `test-top`, `test-top-full` |
+| Packets received over two paths at the port, LLRs as the model's | the five directed two-path packets (`pair_split_sync_word_sf7`, `pair_echo_near_s1_sf7`, `pair_close_echo_header_sf7`, `pair_weak_first_header_sf7`, `pair_weak_first_offset_sf7`), `echo_sync_word_sf7`, `echo_header_sf7`, `echo_close_header_sf7`, `echo_near_s1_sf7`, 24 random packets with the echo behind and 12 with the weaker path first at SF7 and SF8 (`echo_set_sf7`, `echo_set_sf8`, `weak_first_set_sf7`, `weak_first_set_sf8`), and at SF12 `echo_one_sf12`, `weak_first_one_sf12` and the three packets of `echo_set_sf12` | every packet | `test-top` (`echo_set_sf12` in `test-top-full`) |
 | Packets received over two near-equal paths two samples apart at the port, SF7, four channels | 32 of 32, LLRs as the model's | every packet | `test-top` (`near_paths_sf7_set`) |
 | Wrong window moves at 5 dB SNR in the model, 12 packets of 1,024 symbols, M = 64 to 256, +-20 ppm | 0.098% of symbols (the former single-reading rule 7.07%) | none set | `slip-study` |
 | OFDM payload symbol with tracking, hand-off cycles | 1,393 at M = 64, 5,274 at M = 256 | 10,800 at M = 64 (eight 500 kHz channels) | `test-ofdm` |
