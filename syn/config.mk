@@ -37,3 +37,6 @@ export TNS_END_PERCENT = 100
 # Hold is repaired before detailed route, whose parasitics then take up to a
 # picosecond from some macro data inputs at BC, so the repair aims 20 ps high
 export HOLD_SLACK_MARGIN = 20
+# The hold repair may insert buffers up to half the instance count (see the script)
+export PRE_CTS_TCL = $(VRX_ROOT)/syn/pnr_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(VRX_ROOT)/syn/pnr_repair.tcl
