@@ -93,25 +93,30 @@ test: test-run
 # Layout, unit by unit at the small build, and the gate-level checks. The whole
 # block is too large for one layout on this machine. The datapaths are the same
 # at every size, but the channel selects and the address counters of the full
-# block are longer than here and are timed only by make synth. make -j2 pnr
-# runs two layouts at once. See syn/layout.rst.
-PNR_UNITS := vrx_sync vrx_ofdm vrx_regs vrx_sched vrx_ingest vrx_peak vrx_fft
+# block are longer than here and are timed only by make synth. make pnr runs
+# PNR_JOBS layouts at once, largest first, each on PNR_CORES cores. Two at once
+# need up to 20 GB. See syn/layout.rst.
+PNR_UNITS := vrx_sync vrx_ofdm vrx_peak vrx_fft vrx_regs vrx_ingest vrx_sched
 PNR_PARAMS := NUM_CHANNELS 1 MAX_SF 8
-PNR_CORES ?= 3
+PNR_JOBS ?= 2
+PNR_CORES ?= $(shell cores=$$(( $$(nproc) / $(PNR_JOBS) )); echo $$(( cores > 0 ? cores : 1 )))
 pnr_flow = TMPDIR=/tmp nice -n 10 make --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/pnr/$(1) DESIGN_NAME=$(1) \
   VERILOG_TOP_PARAMS="$(PNR_PARAMS)" NUM_CORES=$(PNR_CORES)
 
 .PHONY: pnr gate-synth gate-reset gate-test
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+pnr:
+	@$(MAKE) --no-print-directory -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS))
 	@python3 syn/pnr_report.py $(PNR_UNITS)
 
-# A failed step leaves its reports missing, which the report script fails on
+# A failed step leaves a nonzero flow.rc, which the report script fails on, so
+# reports left from an earlier run never pass a unit
 pnr-%:
 	@[ -n "$(FLOW_HOME)" ] || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p build/pnr/$* && echo "pnr: $* in build/pnr/$*/flow.log"
+	@mkdir -p build/pnr/$* && rm -f build/pnr/$*/flow.rc && echo "pnr: $* in build/pnr/$*/flow.log"
 	@-cd build/pnr/$* && $(call pnr_flow,$*) > flow.log 2>&1 \
-	  && $(call pnr_flow,$*) run RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl RUN_LOG_NAME_STEM=vrx_timing >> flow.log 2>&1
+	  && $(call pnr_flow,$*) run RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl RUN_LOG_NAME_STEM=vrx_timing >> flow.log 2>&1; \
+	  echo $$? > flow.rc
 
 gate-synth:
 	@[ -n "$(FLOW_HOME)" ] || { echo "gate: FLOW_HOME is not set"; exit 1; }

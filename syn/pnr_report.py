@@ -189,6 +189,11 @@ def check_layout(work, design):
     logs = work / "logs" / FLOW_DIR
     problems = []
 
+    # Reports of an earlier run stay in place when a step fails
+    status = read(work / "flow.rc").strip()
+    if status != "0":
+        raise ReportError(f"the flow stopped (exit {status}), see {work / 'flow.log'}")
+
     figures = {"cells": cell_count(reports / "synth_stat.txt")}
     figures["drc"] = route_violations(logs / "5_2_route.log")
     if figures["drc"]:
@@ -223,11 +228,27 @@ def check_layout(work, design):
     return figures, problems
 
 
+def top_units(top):
+    """Module names of the units instantiated in the top level."""
+    return set(re.findall(r"^\s*(vrx_\w+)\s+#\(", read(top), re.M))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", type=pathlib.Path, default=pathlib.Path("build/pnr"))
+    parser.add_argument("--top", type=pathlib.Path, default=pathlib.Path("rtl/vrx_top.v"))
     parser.add_argument("designs", nargs="+")
     args = parser.parse_args()
+
+    # Every unit of the block must be laid out
+    try:
+        left_out = sorted(top_units(args.top) - set(args.designs))
+    except ReportError as error:
+        print(f"pnr: {error}")
+        return 1
+    if left_out:
+        print(f"pnr: units of {args.top.name} not laid out: {' '.join(left_out)}")
+        return 1
 
     rows = ["design       cells   WC setup (WNS/TNS)   WC hold   BC setup (WNS/TNS)   BC hold"
             "   DRC  unrouted  minutes"]
