@@ -1,8 +1,10 @@
 // One-read one-write RAM wrapper. With VRX_ASAP7_MACROS defined, arrays over
 // 4,096 bits are tiled from asap7 fakeregfile macros, picked by the smallest
-// footprint including the placement halo. Smaller arrays, and every array
-// without the define, are a register array. A read and a write of one address in
-// one cycle return the old word.
+// footprint including the placement halo, and a narrow last column goes into a
+// register array. The macro write is registered and lands one cycle late, and a
+// bypass returns the registered word to a read of its address in that cycle.
+// Smaller arrays, and every array without the define, are a register array. A
+// read and a write of one address in one cycle return the old word.
 module vrx_ram_1r1w #(
     parameter DEPTH  = 64,
     parameter WIDTH  = 64,
@@ -69,11 +71,21 @@ module vrx_ram_1r1w #(
     end
   endfunction
 
+  // A last column narrower than the macro goes into registers when it is small enough
+  function integer macro_cols;
+    input integer kind;
+    begin
+      if (WIDTH % kind_width(kind) != 0 && DEPTH * (WIDTH % kind_width(kind)) <= REG_MAX_BITS)
+        macro_cols = WIDTH / kind_width(kind);
+      else macro_cols = (WIDTH + kind_width(kind) - 1) / kind_width(kind);
+    end
+  endfunction
+
   function integer tiling_area;
     input integer kind;
     begin
-      tiling_area = ((DEPTH + kind_depth(kind) - 1) / kind_depth(kind)) *
-          ((WIDTH + kind_width(kind) - 1) / kind_width(kind)) * kind_area(kind);
+      tiling_area = ((DEPTH + kind_depth(kind) - 1) / kind_depth(kind)) * macro_cols(kind) *
+          kind_area(kind);
     end
   endfunction
 
@@ -108,10 +120,17 @@ module vrx_ram_1r1w #(
       localparam TILE_WIDTH = kind_width(KIND);
       localparam TILE_AW = $clog2(TILE_DEPTH);
       localparam ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-      localparam COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+      localparam COLS = macro_cols(KIND);
       localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
       localparam PAD_W = COLS * TILE_WIDTH;
+      localparam MACRO_W = (PAD_W < WIDTH) ? PAD_W : WIDTH;
+      localparam REST_W = WIDTH - MACRO_W;
 
+      reg                   wr_en_reg;
+      reg  [    ADDR_W-1:0] wr_addr_reg;
+      reg  [   MACRO_W-1:0] wr_data_reg;
+      reg                   rd_hit_reg;
+      reg  [   MACRO_W-1:0] rd_bypass_reg;
       wire [     PAD_W-1:0] wr_data_padded;
       wire [   TILE_AW-1:0] tile_wr_addr;
       wire [   TILE_AW-1:0] tile_rd_addr;
@@ -119,26 +138,46 @@ module vrx_ram_1r1w #(
       wire [     ROW_W-1:0] rd_row;
       wire [PAD_W*ROWS-1:0] tile_rd_data;
       reg  [     ROW_W-1:0] rd_row_sel_reg;
-      reg  [     WIDTH-1:0] rd_data_mux;
+      reg  [   MACRO_W-1:0] rd_data_mux;
 
-      if (PAD_W > WIDTH) begin : g_pad
-        assign wr_data_padded = {{(PAD_W - WIDTH) {1'b0}}, wr_data};
+      // Write register. In a unit layout the write inputs come from input ports with
+      // 50 ps of minimum delay, too little for the macro hold behind its clock latency,
+      // so no macro pin is driven from them. There is no reset port, so the first
+      // cycle can write an undefined word, no worse than the contents at power-up.
+      always @(posedge clk) begin
+        wr_en_reg <= wr_en;
+        if (wr_en) begin
+          wr_addr_reg <= wr_addr;
+          wr_data_reg <= wr_data[MACRO_W-1:0];
+        end
+      end
+
+      // Bypass for a read that meets the registered write of its address
+      always @(posedge clk) begin
+        if (rd_en) begin
+          rd_hit_reg <= wr_en_reg && (wr_addr_reg == rd_addr);
+          rd_bypass_reg <= wr_data_reg;
+        end
+      end
+
+      if (PAD_W > MACRO_W) begin : g_pad
+        assign wr_data_padded = {{(PAD_W - MACRO_W) {1'b0}}, wr_data_reg};
       end else begin : g_nopad
-        assign wr_data_padded = wr_data;
+        assign wr_data_padded = wr_data_reg;
       end
 
       if (ROWS > 1) begin : g_rows
-        assign tile_wr_addr = wr_addr[TILE_AW-1:0];
+        assign tile_wr_addr = wr_addr_reg[TILE_AW-1:0];
         assign tile_rd_addr = rd_addr[TILE_AW-1:0];
-        assign wr_row = wr_addr[ADDR_W-1:TILE_AW];
+        assign wr_row = wr_addr_reg[ADDR_W-1:TILE_AW];
         assign rd_row = rd_addr[ADDR_W-1:TILE_AW];
       end else if (ADDR_W < TILE_AW) begin : g_short
-        assign tile_wr_addr = {{(TILE_AW - ADDR_W) {1'b0}}, wr_addr};
+        assign tile_wr_addr = {{(TILE_AW - ADDR_W) {1'b0}}, wr_addr_reg};
         assign tile_rd_addr = {{(TILE_AW - ADDR_W) {1'b0}}, rd_addr};
         assign wr_row = 1'b0;
         assign rd_row = 1'b0;
       end else begin : g_exact
-        assign tile_wr_addr = wr_addr;
+        assign tile_wr_addr = wr_addr_reg;
         assign tile_rd_addr = rd_addr;
         assign wr_row = 1'b0;
         assign rd_row = 1'b0;
@@ -150,18 +189,33 @@ module vrx_ram_1r1w #(
 
       always @* begin : p_read_mux
         integer r;
-        rd_data_mux = {WIDTH{1'b0}};
+        rd_data_mux = {MACRO_W{1'b0}};
         for (r = 0; r < ROWS; r = r + 1) begin
-          if (rd_row_sel_reg == r[ROW_W-1:0]) rd_data_mux = tile_rd_data[r*PAD_W+:WIDTH];
+          if (rd_row_sel_reg == r[ROW_W-1:0]) rd_data_mux = tile_rd_data[r*PAD_W+:MACRO_W];
         end
       end
 
-      assign rd_data = rd_data_mux;
+      if (REST_W > 0) begin : g_rest
+
+        // Last column in registers, written directly like the register array
+        reg [REST_W-1:0] rest_mem[0:DEPTH-1];
+        reg [REST_W-1:0] rest_rd_data_reg;
+
+        always @(posedge clk) begin
+          if (wr_en) rest_mem[wr_addr] <= wr_data[WIDTH-1:MACRO_W];
+          if (rd_en) rest_rd_data_reg <= rest_mem[rd_addr];
+        end
+
+        assign rd_data = {rest_rd_data_reg, rd_hit_reg ? rd_bypass_reg : rd_data_mux};
+
+      end else begin : g_full
+        assign rd_data = rd_hit_reg ? rd_bypass_reg : rd_data_mux;
+      end
 
       genvar r;
       genvar c;
       for (r = 0; r < ROWS; r = r + 1) begin : g_row
-        wire tile_wen = wr_en && (wr_row == r[ROW_W-1:0]);
+        wire tile_wen = wr_en_reg && (wr_row == r[ROW_W-1:0]);
         wire tile_ren = rd_en && (rd_row == r[ROW_W-1:0]);
         for (c = 0; c < COLS; c = c + 1) begin : g_col
           wire [TILE_WIDTH-1:0] tile_wd = wr_data_padded[c*TILE_WIDTH+:TILE_WIDTH];

@@ -1,8 +1,9 @@
 // One-port RAM wrapper. With VRX_ASAP7_MACROS defined, arrays over 4,096 bits are
-// tiled from asap7 fakeram macros. We pick the macro whose tiling has the
-// smallest footprint including the placement halo, pad the unused width and
-// decode the depth tiles. Smaller arrays, and every array without the define,
-// are a register array.
+// tiled from asap7 macros with the fewest macro bits, and then the smallest
+// footprint including the placement halo. A plain tiling pads one fakeram7 kind to
+// the width and decodes the depth tiles. A packed tiling puts several words in one
+// fakeregfile_128x64 row and writes one of them through the write mask. Smaller
+// arrays, and every array without the define, are a register array.
 module vrx_ram_sp #(
     parameter DEPTH  = 256,
     parameter WIDTH  = 32,
@@ -36,6 +37,12 @@ module vrx_ram_sp #(
   localparam KIND_64X25 = 7;
   localparam KIND_64X21 = 8;
   localparam KIND_COUNT = KIND_64X21 + 1;
+
+  // Packed tiling macro, fakeregfile_128x64
+  localparam REGFILE_DEPTH = 128;
+  localparam REGFILE_WIDTH = 64;
+  localparam REGFILE_AW = 7;
+  localparam PACK_MAX_LANES = 16;
 
   // Halo on each side of a macro, 0.1 um units
   localparam HALO = 20;
@@ -89,24 +96,73 @@ module vrx_ram_sp #(
     end
   endfunction
 
+  function integer tiling_count;
+    input integer kind;
+    begin
+      tiling_count = ((DEPTH + kind_depth(kind) - 1) / kind_depth(kind)) *
+          ((WIDTH + kind_width(kind) - 1) / kind_width(kind));
+    end
+  endfunction
+
+  function integer tiling_bits;
+    input integer kind;
+    begin
+      tiling_bits = tiling_count(kind) * kind_depth(kind) * kind_width(kind);
+    end
+  endfunction
+
   function integer tiling_area;
     input integer kind;
     begin
-      tiling_area = ((DEPTH + kind_depth(kind) - 1) / kind_depth(kind)) *
-          ((WIDTH + kind_width(kind) - 1) / kind_width(kind)) * kind_area(kind);
+      tiling_area = tiling_count(kind) * kind_area(kind);
     end
   endfunction
 
   function integer best_kind;
     input integer unused;
     integer kind;
+    integer bits;
+    integer best_bits;
     begin
       best_kind = 0;
       for (kind = 1; kind < KIND_COUNT; kind = kind + 1) begin
-        if (tiling_area(kind) < tiling_area(best_kind)) best_kind = kind;
+        bits = tiling_bits(kind);
+        best_bits = tiling_bits(best_kind);
+        if (bits < best_bits) best_kind = kind;
+        else if (bits == best_bits && tiling_area(kind) < tiling_area(best_kind)) best_kind = kind;
       end
     end
   endfunction
+
+  // Words per fakeregfile row, 64 / gcd(WIDTH, 64)
+  function integer packed_lanes;
+    input integer width;
+    integer step;
+    integer rest;
+    begin
+      packed_lanes = REGFILE_WIDTH;
+      rest = width;
+      for (step = 0; step < 6; step = step + 1) begin
+        if (rest % 2 == 0) begin
+          packed_lanes = packed_lanes / 2;
+          rest = rest / 2;
+        end
+      end
+    end
+  endfunction
+
+  // Packed tiling
+  localparam PACK_LANES = packed_lanes(WIDTH);
+  localparam PACK_COLS = PACK_LANES * WIDTH / REGFILE_WIDTH;
+  localparam PACK_ROWS = (DEPTH + PACK_LANES - 1) / PACK_LANES;
+  localparam PACK_BANKS = (PACK_ROWS + REGFILE_DEPTH - 1) / REGFILE_DEPTH;
+  localparam PACK_BITS = PACK_BANKS * PACK_COLS * REGFILE_DEPTH * REGFILE_WIDTH;
+
+  // A tie in bits keeps the plain tiling
+  localparam PLAIN_KIND = best_kind(0);
+  localparam PLAIN_BITS = tiling_bits(PLAIN_KIND);
+  localparam USE_PACKED =
+      (USE_MACROS && PACK_LANES <= PACK_MAX_LANES && PACK_BITS < PLAIN_BITS) ? 1 : 0;
 
   generate
     if (USE_MACROS == 0) begin : g_regs
@@ -123,9 +179,111 @@ module vrx_ram_sp #(
 
       assign rdata = rdata_reg;
 
+    end else if (USE_PACKED) begin : g_packed
+
+      localparam LANE_W = $clog2(PACK_LANES);
+      localparam LANE_SEL_W = (LANE_W > 0) ? LANE_W : 1;
+      localparam BANK_W = (PACK_BANKS > 1) ? $clog2(PACK_BANKS) : 0;
+      localparam BANK_SEL_W = (BANK_W > 0) ? BANK_W : 1;
+      localparam WIDE_W = LANE_W + REGFILE_AW + BANK_W;
+      localparam LINE_W = PACK_COLS * REGFILE_WIDTH;
+
+      wire [           WIDE_W-1:0] addr_wide;
+      wire [       LANE_SEL_W-1:0] lane;
+      wire [       REGFILE_AW-1:0] row;
+      wire [       BANK_SEL_W-1:0] bank;
+      wire [       PACK_LANES-1:0] lane_hot;
+      wire [LINE_W*PACK_BANKS-1:0] bank_rdata;
+      reg  [       BANK_SEL_W-1:0] bank_sel_reg;
+      reg  [       LANE_SEL_W-1:0] lane_sel_reg;
+      reg  [           LINE_W-1:0] line_rdata;
+      reg  [            WIDTH-1:0] rdata_mux;
+
+      // Address split into bank, row and lane
+      if (WIDE_W > ADDR_W) begin : g_widen
+        assign addr_wide = {{(WIDE_W - ADDR_W) {1'b0}}, addr};
+      end else begin : g_fit
+        assign addr_wide = addr;
+      end
+
+      if (LANE_W > 0) begin : g_lanes
+        assign lane = addr_wide[LANE_SEL_W-1:0];
+      end else begin : g_one_lane
+        assign lane = 1'b0;
+      end
+
+      assign row = addr_wide[LANE_W+:REGFILE_AW];
+
+      if (BANK_W > 0) begin : g_banks
+        assign bank = addr_wide[WIDE_W-1-:BANK_SEL_W];
+      end else begin : g_one_bank
+        assign bank = 1'b0;
+      end
+
+      genvar l;
+      for (l = 0; l < PACK_LANES; l = l + 1) begin : g_lane_hot
+        assign lane_hot[l] = (lane == l[LANE_SEL_W-1:0]);
+      end
+
+      // Read select, held with the macro outputs until the next read
+      always @(posedge clk) begin
+        if (en && !we) begin
+          bank_sel_reg <= bank;
+          lane_sel_reg <= lane;
+        end
+      end
+
+      always @* begin : p_read_mux
+        integer m;
+        integer k;
+        line_rdata = {LINE_W{1'b0}};
+        for (m = 0; m < PACK_BANKS; m = m + 1) begin
+          line_rdata = line_rdata |
+              (bank_rdata[m*LINE_W+:LINE_W] & {LINE_W{bank_sel_reg == m[BANK_SEL_W-1:0]}});
+        end
+        rdata_mux = {WIDTH{1'b0}};
+        for (k = 0; k < PACK_LANES; k = k + 1) begin
+          rdata_mux = rdata_mux |
+              (line_rdata[k*WIDTH+:WIDTH] & {WIDTH{lane_sel_reg == k[LANE_SEL_W-1:0]}});
+        end
+      end
+
+      assign rdata = rdata_mux;
+
+      // Banks of fakeregfile_128x64. Synthesis does not buffer nets that only reach
+      // macro pins, so we gate the row, the data and the mask with the bank select to
+      // keep each net on one bank (the ring row address would reach 240 pins otherwise).
+      genvar b;
+      genvar c;
+      for (b = 0; b < PACK_BANKS; b = b + 1) begin : g_bank
+        wire                  selected = (bank == b[BANK_SEL_W-1:0]);
+        wire                  bank_wen = en && we && selected;
+        wire                  bank_ren = en && !we && selected;
+        wire [REGFILE_AW-1:0] bank_row = row & {REGFILE_AW{selected}};
+        wire [     WIDTH-1:0] bank_wdata = wdata & {WIDTH{selected}};
+        wire [    LINE_W-1:0] line_wdata = {PACK_LANES{bank_wdata}};
+        wire [    LINE_W-1:0] line_mask;
+        for (l = 0; l < PACK_LANES; l = l + 1) begin : g_lane
+          assign line_mask[l*WIDTH+:WIDTH] = {WIDTH{selected && lane_hot[l]}};
+        end
+        for (c = 0; c < PACK_COLS; c = c + 1) begin : g_col
+          fakeregfile_128x64 u_macro (
+              .rclk     (clk),
+              .wclk     (clk),
+              .ren_in   (bank_ren),
+              .wen_in   (bank_wen),
+              .raddr_in (bank_row),
+              .waddr_in (bank_row),
+              .wdata_in (line_wdata[c*REGFILE_WIDTH+:REGFILE_WIDTH]),
+              .wmask_in (line_mask[c*REGFILE_WIDTH+:REGFILE_WIDTH]),
+              .rdata_out(bank_rdata[b*LINE_W+c*REGFILE_WIDTH+:REGFILE_WIDTH])
+          );
+        end
+      end
+
     end else begin : g_macros
 
-      localparam KIND = best_kind(0);
+      localparam KIND = PLAIN_KIND;
       localparam TILE_DEPTH = kind_depth(KIND);
       localparam TILE_WIDTH = kind_width(KIND);
       localparam TILE_AW = $clog2(TILE_DEPTH);
