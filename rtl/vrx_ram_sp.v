@@ -255,6 +255,7 @@ module vrx_ram_sp #(
       // keep each net on one bank (the ring row address would reach 240 pins otherwise).
       genvar b;
       genvar c;
+      genvar k;
       for (b = 0; b < PACK_BANKS; b = b + 1) begin : g_bank
         wire                  selected = (bank == b[BANK_SEL_W-1:0]);
         wire                  bank_wen = en && we && selected;
@@ -263,9 +264,18 @@ module vrx_ram_sp #(
         wire [     WIDTH-1:0] bank_wdata = wdata & {WIDTH{selected}};
         wire [    LINE_W-1:0] line_wdata = {PACK_LANES{bank_wdata}};
         wire [    LINE_W-1:0] line_mask;
+
+        // Synthesis merges equal gates, so one lane's mask would sit on one gate and
+        // load WIDTH pins (240 fF in the context RAM). We split it into four groups
+        // whose terms differ only in cycles that do not write the bank.
         for (l = 0; l < PACK_LANES; l = l + 1) begin : g_lane
-          assign line_mask[l*WIDTH+:WIDTH] = {WIDTH{selected && lane_hot[l]}};
+          wire       written = selected && lane_hot[l];
+          wire [3:0] terms = {written && en && we, written && we, written && en, written};
+          for (k = 0; k < WIDTH; k = k + 1) begin : g_bit
+            assign line_mask[l*WIDTH+k] = terms[k*4/WIDTH];
+          end
         end
+
         for (c = 0; c < PACK_COLS; c = c + 1) begin : g_col
           fakeregfile_128x64 u_macro (
               .rclk     (clk),
