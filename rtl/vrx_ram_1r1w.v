@@ -128,9 +128,9 @@ module vrx_ram_1r1w #(
 
       reg                   wr_en_reg;
       reg  [    ADDR_W-1:0] wr_addr_reg;
-      reg  [   MACRO_W-1:0] wr_data_reg;
+      reg  [     WIDTH-1:0] wr_data_reg;
       reg                   rd_hit_reg;
-      reg  [   MACRO_W-1:0] rd_bypass_reg;
+      reg  [     WIDTH-1:0] rd_bypass_reg;
       wire [     PAD_W-1:0] wr_data_padded;
       wire [   TILE_AW-1:0] tile_wr_addr;
       wire [   TILE_AW-1:0] tile_rd_addr;
@@ -142,13 +142,14 @@ module vrx_ram_1r1w #(
 
       // Write register. In a unit layout the write inputs come from input ports with
       // 50 ps of minimum delay, too little for the macro hold behind its clock latency,
-      // so no macro pin is driven from them. There is no reset port, so the first
-      // cycle can write an undefined word, no worse than the contents at power-up.
+      // so the macros and the register column are written from this register. There is
+      // no reset port, so the first cycle can write an undefined word, no worse than the
+      // contents at power-up.
       always @(posedge clk) begin
         wr_en_reg <= wr_en;
         if (wr_en) begin
           wr_addr_reg <= wr_addr;
-          wr_data_reg <= wr_data[MACRO_W-1:0];
+          wr_data_reg <= wr_data;
         end
       end
 
@@ -161,9 +162,9 @@ module vrx_ram_1r1w #(
       end
 
       if (PAD_W > MACRO_W) begin : g_pad
-        assign wr_data_padded = {{(PAD_W - MACRO_W) {1'b0}}, wr_data_reg};
+        assign wr_data_padded = {{(PAD_W - MACRO_W) {1'b0}}, wr_data_reg[MACRO_W-1:0]};
       end else begin : g_nopad
-        assign wr_data_padded = wr_data_reg;
+        assign wr_data_padded = wr_data_reg[MACRO_W-1:0];
       end
 
       if (ROWS > 1) begin : g_rows
@@ -197,16 +198,16 @@ module vrx_ram_1r1w #(
 
       if (REST_W > 0) begin : g_rest
 
-        // Last column in registers, written directly like the register array
+        // Last column in registers, written from the write register like the macros
         reg [REST_W-1:0] rest_mem[0:DEPTH-1];
         reg [REST_W-1:0] rest_rd_data_reg;
 
         always @(posedge clk) begin
-          if (wr_en) rest_mem[wr_addr] <= wr_data[WIDTH-1:MACRO_W];
+          if (wr_en_reg) rest_mem[wr_addr_reg] <= wr_data_reg[WIDTH-1:MACRO_W];
           if (rd_en) rest_rd_data_reg <= rest_mem[rd_addr];
         end
 
-        assign rd_data = {rest_rd_data_reg, rd_hit_reg ? rd_bypass_reg : rd_data_mux};
+        assign rd_data = rd_hit_reg ? rd_bypass_reg : {rest_rd_data_reg, rd_data_mux};
 
       end else begin : g_full
         assign rd_data = rd_hit_reg ? rd_bypass_reg : rd_data_mux;

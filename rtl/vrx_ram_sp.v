@@ -1,9 +1,10 @@
 // One-port RAM wrapper. With VRX_ASAP7_MACROS defined, arrays over 4,096 bits are
-// tiled from asap7 macros with the fewest macro bits, and then the smallest
-// footprint including the placement halo. A plain tiling pads one fakeram7 kind to
-// the width and decodes the depth tiles. A packed tiling puts several words in one
-// fakeregfile_128x64 row and writes one of them through the write mask. Smaller
-// arrays, and every array without the define, are a register array.
+// tiled from asap7 macros. A plain tiling pads one fakeram7 kind to the width and
+// decodes the depth tiles, and we pick the kind with the smallest footprint
+// including the placement halo. A packed tiling puts several words in one
+// fakeregfile_128x64 row and writes one of them through the write mask, and it
+// replaces the plain tiling where it needs fewer macro bits. Smaller arrays, and
+// every array without the define, are a register array.
 module vrx_ram_sp #(
     parameter DEPTH  = 256,
     parameter WIDTH  = 32,
@@ -121,15 +122,10 @@ module vrx_ram_sp #(
   function integer best_kind;
     input integer unused;
     integer kind;
-    integer bits;
-    integer best_bits;
     begin
       best_kind = 0;
       for (kind = 1; kind < KIND_COUNT; kind = kind + 1) begin
-        bits = tiling_bits(kind);
-        best_bits = tiling_bits(best_kind);
-        if (bits < best_bits) best_kind = kind;
-        else if (bits == best_bits && tiling_area(kind) < tiling_area(best_kind)) best_kind = kind;
+        if (tiling_area(kind) < tiling_area(best_kind)) best_kind = kind;
       end
     end
   endfunction
@@ -158,7 +154,7 @@ module vrx_ram_sp #(
   localparam PACK_BANKS = (PACK_ROWS + REGFILE_DEPTH - 1) / REGFILE_DEPTH;
   localparam PACK_BITS = PACK_BANKS * PACK_COLS * REGFILE_DEPTH * REGFILE_WIDTH;
 
-  // A tie in bits keeps the plain tiling
+  // The packed tiling is taken only where it saves macro bits over the plain one
   localparam PLAIN_KIND = best_kind(0);
   localparam PLAIN_BITS = tiling_bits(PLAIN_KIND);
   localparam USE_PACKED =
