@@ -94,8 +94,8 @@ test: test-run
 # block is too large for one layout on this machine. The datapaths are the same
 # at every size, but the channel selects and the address counters of the full
 # block are longer than here and are timed only by make synth. make pnr runs
-# PNR_JOBS layouts at once, largest first, each on PNR_CORES cores. Two at once
-# need up to 20 GB. See syn/layout.rst.
+# PNR_JOBS layouts at once, largest first, each on PNR_CORES cores, and then the
+# gate-level checks. Two layouts at once need up to 20 GB. See syn/layout.rst.
 PNR_UNITS := vrx_sync vrx_ofdm vrx_peak vrx_fft vrx_regs vrx_ingest vrx_sched
 PNR_PARAMS := NUM_CHANNELS 1 MAX_SF 8
 PNR_JOBS ?= 2
@@ -107,7 +107,11 @@ pnr_flow = TMPDIR=/tmp nice -n 10 make --no-print-directory -f $(FLOW_HOME)/Make
 .PHONY: pnr gate-synth gate-reset gate-test
 pnr:
 	@$(MAKE) --no-print-directory -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS))
-	@python3 syn/pnr_report.py $(PNR_UNITS)
+	@status=0; \
+	$(MAKE) --no-print-directory gate-reset || status=1; \
+	$(MAKE) --no-print-directory gate-test || status=1; \
+	python3 syn/pnr_report.py $(PNR_UNITS) || status=1; \
+	exit $$status
 
 # A failed step leaves a nonzero flow.rc, which the report script fails on, so
 # reports left from an earlier run never pass a unit
