@@ -95,12 +95,13 @@ test: test-run
 # at every size, but the channel selects and the address counters of the full
 # block are longer than here and are timed only by make synth. make pnr runs
 # PNR_JOBS layouts at once, largest first, each on PNR_CORES cores, and then the
-# gate-level checks. Two layouts at once need up to 20 GB. See syn/layout.rst.
+# gate-level checks. Two layouts at once need up to 20 GB. The flow's own make runs
+# without our job server, because its steps are not safe to run in parallel.
 PNR_UNITS := vrx_sync vrx_ofdm vrx_peak vrx_fft vrx_regs vrx_ingest vrx_sched
 PNR_PARAMS := NUM_CHANNELS 1 MAX_SF 8
 PNR_JOBS ?= 2
 PNR_CORES ?= $(shell cores=$$(( $$(nproc) / $(PNR_JOBS) )); echo $$(( cores > 0 ? cores : 1 )))
-pnr_flow = TMPDIR=/tmp nice -n 10 make --no-print-directory -f $(FLOW_HOME)/Makefile \
+pnr_flow = MAKEFLAGS= TMPDIR=/tmp nice -n 10 make --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/pnr/$(1) DESIGN_NAME=$(1) \
   VERILOG_TOP_PARAMS="$(PNR_PARAMS)" NUM_CORES=$(PNR_CORES)
 
