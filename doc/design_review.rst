@@ -1264,3 +1264,78 @@ previous rules lost or misread and that the change was made for.
      - low
      - s1 and s2 must lie more than six bins apart, as they must from 0
      - none (register rule)
+
+Review of the memory tiling and the layout flow
+-----------------------------------------------
+
+This reading covers the packed tiling of the one-port RAM wrapper, the register
+column and the registered write of the one-read one-write wrapper, the larger
+buffer allowance of the hold repair, and the order in which ``make pnr`` runs
+the layouts and the gate-level checks. The reviewer read the requirements, the
+changed plan, the layout and timing documents, the flow settings and the SDC,
+not the RTL, and built nothing. The reviewer recomputed the tilings of every
+wrapper at both builds and the budget (1,232,896 macro bits), and worked the
+same-address cases of the registered write through cycle by cycle without
+finding a fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - picking the tiling with the fewest macro bits changes the small build
+       (ring 768 x 20 from 3 ``fakeram7_256x32`` to 12 ``fakeram7_64x21``,
+       OFDM context from 2 ``fakeram7_128x64`` to 8 ``fakeram7_64x25``), so
+       units that passed their layouts (vrx_ofdm with +3.1 ps of setup slack)
+       would meet new macros, while the packed tiling itself is picked at no
+       size that is laid out
+     - medium
+     - the plain tiling is again picked by footprint, and the packed tiling
+       replaces it only where it saves macro bits. The small build keeps its
+       tilings, and the packed tiling is timed only by ``make synth`` and
+       simulated only by the RAM wrapper test on the macro models
+     - ``make synth``, ``test-ingest`` (``ram_macros``), ``make pnr``
+   * - the register column of the FIFOs (256 x 9 and 64 x 9 bits) was written
+       straight from the write inputs, so in the vrx_regs layout each of its
+       2,880 flip-flops would be a hold endpoint fed from an input port
+     - medium
+     - the column is written from the write register like the macros, and the
+       bypass covers the whole word
+     - ``test-ingest`` (``ram_macros``), ``make pnr-vrx_regs``
+   * - the read enables of the FIFO macros still come from input ports of
+       vrx_regs, with 50 ps of minimum input delay against a macro clock pin
+       about 220 ps down the tree
+     - low
+     - none in the RTL, because registering the read enable would change the
+       FIFO's fetch timing. The hold repair buffers these three pins
+     - ``make pnr-vrx_regs``
+   * - the plan gave the default buffer cap of the hold repair as about 1,030
+       (a fifth of the synthesized cells of vrx_sched), while the repair
+       counts instances after placement (1,180 buffers inserted before it
+       stopped), and gave no figure for vrx_regs
+     - low
+     - the cap is given as half the instance count, and the layout document
+       gives the hold buffers of each unit
+     - ``make pnr``
+   * - the plan said that the FFT RAM keeps 16 ``fakeram7_256x32``, while it
+       was 2 ``fakeram7_2048x39`` before
+     - low
+     - corrected: the full build now packs it into 16 ``fakeregfile_128x64``
+       (131,072 bits) and ``make synth`` times it
+     - ``make synth``
+   * - ``make gate-test`` had never finished, so adding it to ``make pnr``
+       would make a check that cannot run
+     - medium
+     - the netlist's cells are simulated from models written from the
+       Liberty files, compared cell by cell with the platform's models first,
+       and the top-level case finishes in about 11 minutes
+     - ``make gate-test``
+   * - two large layouts at once (vrx_sync and vrx_ofdm) could need about
+       20 GB on a machine of 23 GB
+     - low
+     - none beyond the order, largest first, and ``PNR_JOBS``. The layout
+       document gives the memory of two at once
+     - ``make pnr``
