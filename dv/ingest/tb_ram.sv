@@ -1,6 +1,6 @@
-// Random test of the RAM wrappers at the sizes used in the block
+// Directed and random test of the RAM wrappers at every size of the shipped builds
 module tb_ram;
-  localparam int Count = 8;
+  localparam int Count = 10;
 
   logic clk;
   initial clk = 1'b0;
@@ -11,9 +11,12 @@ module tb_ram;
   bit done[Count];
   string test_name = "ram";
 
+  // One-port shapes, with the words per macro row and per bank of the macro build
   ram_sp_check #(
       .DEPTH(49152),
-      .WIDTH(20)
+      .WIDTH(20),
+      .LANES(16),
+      .BANK_WORDS(2048)
   ) u_ring (
       .clk(clk),
       .errors(errors[0]),
@@ -22,7 +25,9 @@ module tb_ram;
   );
   ram_sp_check #(
       .DEPTH(768),
-      .WIDTH(20)
+      .WIDTH(20),
+      .LANES(16),
+      .BANK_WORDS(256)
   ) u_ring_small (
       .clk(clk),
       .errors(errors[1]),
@@ -31,7 +36,9 @@ module tb_ram;
   );
   ram_sp_check #(
       .DEPTH(4096),
-      .WIDTH(32)
+      .WIDTH(32),
+      .LANES(2),
+      .BANK_WORDS(256)
   ) u_fft (
       .clk(clk),
       .errors(errors[2]),
@@ -39,49 +46,80 @@ module tb_ram;
       .done(done[2])
   );
   ram_sp_check #(
-      .DEPTH(2048),
-      .WIDTH(48)
-  ) u_context (
+      .DEPTH(256),
+      .WIDTH(32),
+      .LANES(2),
+      .BANK_WORDS(64)
+  ) u_fft_small (
       .clk(clk),
       .errors(errors[3]),
       .checks(checks[3]),
       .done(done[3])
   );
   ram_sp_check #(
-      .DEPTH(64),
-      .WIDTH(20)
-  ) u_small (
+      .DEPTH(2048),
+      .WIDTH(48),
+      .LANES(4),
+      .BANK_WORDS(512)
+  ) u_context (
       .clk(clk),
       .errors(errors[4]),
       .checks(checks[4]),
       .done(done[4])
   );
-  ram_1r1w_check #(
+  ram_sp_check #(
       .DEPTH(256),
-      .WIDTH(73)
-  ) u_llr_fifo (
+      .WIDTH(48),
+      .LANES(4),
+      .BANK_WORDS(128)
+  ) u_context_small (
       .clk(clk),
       .errors(errors[5]),
       .checks(checks[5]),
       .done(done[5])
   );
-  ram_1r1w_check #(
+  ram_sp_check #(
       .DEPTH(64),
-      .WIDTH(73)
-  ) u_control_fifo (
+      .WIDTH(20),
+      .LANES(16),
+      .BANK_WORDS(32)
+  ) u_small (
       .clk(clk),
       .errors(errors[6]),
       .checks(checks[6]),
       .done(done[6])
   );
+
+  // Two-port shapes
   ram_1r1w_check #(
-      .DEPTH(32),
-      .WIDTH(16)
-  ) u_small_fifo (
+      .DEPTH(256),
+      .WIDTH(73),
+      .BANK_WORDS(128)
+  ) u_llr_fifo (
       .clk(clk),
       .errors(errors[7]),
       .checks(checks[7]),
       .done(done[7])
+  );
+  ram_1r1w_check #(
+      .DEPTH(64),
+      .WIDTH(73),
+      .BANK_WORDS(32)
+  ) u_control_fifo (
+      .clk(clk),
+      .errors(errors[8]),
+      .checks(checks[8]),
+      .done(done[8])
+  );
+  ram_1r1w_check #(
+      .DEPTH(32),
+      .WIDTH(16),
+      .BANK_WORDS(16)
+  ) u_small_fifo (
+      .clk(clk),
+      .errors(errors[9]),
+      .checks(checks[9]),
+      .done(done[9])
   );
 
   initial begin
@@ -92,7 +130,7 @@ module tb_ram;
     total_errors = errors.sum();
     min_checks   = checks.min() [0];
     if (total_errors != 0) begin
-      $display("TEST FAILED %s: %0d read mismatches", test_name, total_errors);
+      $display("TEST FAILED %s: %0d errors", test_name, total_errors);
       $fatal(1);
     end
     if (min_checks < 1000) begin
