@@ -8,9 +8,9 @@ block finds each packet, solves its frequency and timing offset from the chirps,
 decodes the header, demodulates the OFDM symbols and sends max-log LLRs out on
 one AXI4-Stream output. Everything runs on one 600 MHz clock. One FFT engine
 and one earliest-deadline-first scheduler serve all channels, the block holds
-exactly four general multipliers, and its RAMs hold 1,235,776 bits. The
-asap7 SRAM macros that hold them have fixed shapes and come to 2,277,376 bits,
-above the budget of 1.25 Mbit (``make synth``).
+exactly four general multipliers, and its RAMs hold 1,235,776 bits. The asap7
+build keeps 1,232,896 of them in SRAM macros, within the budget of 1.25 Mbit,
+and the other 2,880 in flip-flops (``make synth``).
 
 This document defines the waveform, the receive algorithm with its numeric
 formats, the scheduling rules and the error behaviour. What is seen at the

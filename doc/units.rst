@@ -36,13 +36,78 @@ cycle k + 2. It is the only place where two signals are multiplied and is
 instantiated exactly four times: in vrx_ingest (25 x 17), vrx_fft, vrx_peak and
 vrx_ofdm.
 
-``vrx_ram_sp`` (DEPTH, WIDTH): one port, ``en``, ``we``, ``addr``, ``wdata``,
-``rdata``; rdata is valid the cycle after a read with ``en`` high and holds until
-the next read. ``vrx_ram_1r1w`` (DEPTH, WIDTH): ``wr_en``, ``wr_addr``, ``wr_data``,
-``rd_en``, ``rd_addr``, ``rd_data`` with the same one-cycle read latency; a read
-and a write of one address in one cycle return the old word. Arrays over 4,096
-bits map onto the asap7 fakeram macros when ``VRX_ASAP7_MACROS`` is defined,
-and onto a register array otherwise.
+``vrx_ram_sp`` (DEPTH, WIDTH) has one port (``en``, ``we``, ``addr``,
+``wdata``, ``rdata``). Read data is valid the cycle after a read with ``en``
+high and holds until the next read. ``vrx_ram_1r1w`` (DEPTH, WIDTH) has a write
+port (``wr_en``, ``wr_addr``, ``wr_data``) and a read port (``rd_en``,
+``rd_addr``, ``rd_data``) with the same one-cycle read latency, and a read and
+a write of one address in one cycle return the old word. Both are register
+arrays without ``VRX_ASAP7_MACROS``, and so is any array of 4,096 bits or less.
+Above that size and with the define, they are tiled from the asap7 fakeram and
+fakeregfile macros, and the port behaviour stays exactly that of the register
+array.
+
+``vrx_ram_sp`` has two kinds of tiling. A plain tiling uses one fakeram7 kind,
+padded to the word width, in rows decoded from the upper address bits, and we
+take the kind with the smallest footprint including the 2 um halo. A packed
+tiling uses ``fakeregfile_128x64`` and places LANES = 64 / gcd(WIDTH, 64) words
+side by side in one row, so the row is LANES x WIDTH bits and exactly
+LANES x WIDTH / 64 macros wide. The lowest address bits pick the lane, the next
+seven the row and the rest the bank of 128 rows. A write sends the word to
+every lane and sets the mask of the addressed lane only, and only the
+addressed bank sees ``wen_in``. A read registers the bank and the lane, so the
+lane mux keeps its word for as long as the macro holds its output. The packed
+tiling replaces the plain one where it needs fewer macro bits, up to 16 lanes.
+In the ring, for example, 16 words of 20 bits fill five macros, and 24 banks
+hold its 983,040 bits with no padding, where 24 ``fakeram7_2048x39`` would
+hold 1,916,928. The budget of 1.25 Mbit counts macro bits, so this is what
+brings the default build within it.
+
+Synthesis does not buffer a net that reaches only macro pins, so the packed
+tiling gates the row address, the write data and the mask with the bank select,
+and splits each lane's mask over four gates. Each net then stays within one
+bank. The packed tiling drives the macros straight from the wrapper inputs.
+This is safe only because every user drives ``en``, ``we``, ``addr`` and
+``wdata`` from registers with no path from an input port of its unit, which
+must stay true.
+
+``vrx_ram_1r1w`` picks its fakeregfile by footprint. When the macro width leaves
+a narrow last column and DEPTH x its width is at most 4,096 bits, that column
+is a register array, and otherwise it is padded. The 73-bit FIFOs of the output
+merge, for example, keep 64 bits in macros and 9 in registers. Macros and
+register column are written one cycle late from a register of ``wr_en``,
+``wr_addr`` and ``wr_data``. In a unit layout the write inputs come from input
+ports with 50 ps of minimum input delay, while the macro clock pin sits about
+220 ps down the clock tree and asks for 50 ps of hold, so no macro pin may be
+driven from them. A read in the cycle in which the registered write lands on
+its address would get the old word, so the wrapper registers a hit flag and a
+copy of the registered word and returns that copy instead.
+
+.. list-table:: Tilings picked at the shipped builds
+   :header-rows: 1
+
+   * - Instance
+     - Default build (``make synth``)
+     - Small build (``make gate-synth``, ``make pnr``)
+   * - ``u_ingest.u_ring``
+     - 49,152 x 20, 120 ``fakeregfile_128x64`` (packed, 16 lanes)
+     - 768 x 20, 3 ``fakeram7_256x32``
+   * - ``u_fft.u_ram``
+     - 4,096 x 32, 16 ``fakeregfile_128x64`` (packed, 2 lanes)
+     - 256 x 32, 1 ``fakeram7_256x32``
+   * - ``u_ofdm.u_ctx_ram``
+     - 2,048 x 48, 12 ``fakeregfile_128x64`` (packed, 4 lanes)
+     - 256 x 48, 2 ``fakeram7_128x64``
+   * - ``u_regs.u_out_merge.u_llr_fifo.u_ram``
+     - 256 x 73, 2 ``fakeregfile_128x64`` and 256 x 9 in registers
+     - as in the default build
+   * - ``u_regs.u_out_merge.u_ctl_fifo.u_ram``
+     - 64 x 73, 1 ``fakeregfile_64x64`` and 64 x 9 in registers
+     - as in the default build
+
+The packed tiling is picked only at the default build, so no unit layout
+contains it. It is timed by ``make synth`` before placement and simulated on
+the macro models by the RAM wrapper test of ``make test-ingest``.
 
 Job descriptor
 --------------
