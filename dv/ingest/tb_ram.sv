@@ -11,7 +11,8 @@ module tb_ram;
   bit done[Count];
   string test_name = "ram";
 
-  // One-port shapes, with the words per macro row and per bank of the macro build
+  // One-port shapes, with the words per macro row and per macro bank or tile. Shapes held in one
+  // macro or in registers take a smaller bank, so that the edge steps still have edges to cross.
   ram_sp_check #(
       .DEPTH(49152),
       .WIDTH(20),
@@ -27,7 +28,7 @@ module tb_ram;
       .DEPTH(768),
       .WIDTH(20),
       .LANES(16),
-      .BANK_WORDS(256)
+      .BANK_WORDS(64)
   ) u_ring_small (
       .clk(clk),
       .errors(errors[1]),
@@ -71,7 +72,7 @@ module tb_ram;
       .DEPTH(256),
       .WIDTH(48),
       .LANES(4),
-      .BANK_WORDS(128)
+      .BANK_WORDS(64)
   ) u_context_small (
       .clk(clk),
       .errors(errors[5]),
