@@ -94,34 +94,26 @@ test: test-run
 # block is too large for one layout on this machine. The datapaths are the same
 # at every size, but the channel selects and the address counters of the full
 # block are longer than here and are timed only by make synth. make pnr runs
-# the three large units one after another and, beside them, the four small ones,
-# each layout on PNR_CORES cores, and then the gate-level checks. A large route
-# takes up to 12 GB, so two of them must not meet on a 24 GB machine. The flow's
-# own make runs without our job server, because its steps are not safe to run in
+# the layouts one after another on PNR_CORES cores (all by default) and then the
+# gate-level checks. A detailed route takes up to 12 GB on four cores (9.5 GB
+# in vrx_regs), so two at once do not fit on a 24 GB machine. The flow's own
+# make runs without our job server, because its steps are not safe to run in
 # parallel. See syn/layout.rst.
-PNR_LARGE := vrx_sync vrx_ofdm vrx_peak
-PNR_SMALL := vrx_fft vrx_regs vrx_ingest vrx_sched
-PNR_UNITS := $(PNR_LARGE) $(PNR_SMALL)
+PNR_UNITS := vrx_sync vrx_ofdm vrx_peak vrx_fft vrx_regs vrx_ingest vrx_sched
 PNR_PARAMS := NUM_CHANNELS 1 MAX_SF 8
-PNR_CORES ?= $(shell cores=$$(( $$(nproc) / 2 )); echo $$(( cores > 0 ? cores : 1 )))
+PNR_CORES ?= $(shell nproc)
 pnr_flow = MAKEFLAGS= TMPDIR=/tmp nice -n 10 make --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/build/pnr/$(1) DESIGN_NAME=$(1) \
   VERILOG_TOP_PARAMS="$(PNR_PARAMS)" NUM_CORES=$(PNR_CORES)
 
 .PHONY: pnr gate-synth gate-reset gate-test
 pnr:
-	@$(MAKE) --no-print-directory -j2 pnr-large pnr-small
+	@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit; done
 	@status=0; \
 	$(MAKE) --no-print-directory gate-reset || status=1; \
 	$(MAKE) --no-print-directory gate-test || status=1; \
 	python3 syn/pnr_report.py $(PNR_UNITS) || status=1; \
 	exit $$status
-
-.PHONY: pnr-large pnr-small
-pnr-large pnr-small:
-	@for unit in $(if $(filter pnr-large,$@),$(PNR_LARGE),$(PNR_SMALL)); do \
-	  $(MAKE) --no-print-directory pnr-$$unit; \
-	done
 
 # A failed step leaves a nonzero flow.rc, which the report script fails on, so
 # reports left from an earlier run never pass a unit

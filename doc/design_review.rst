@@ -1336,6 +1336,7 @@ finding a fault.
    * - two large layouts at once (vrx_sync and vrx_ofdm) could need about
        20 GB on a machine of 23 GB
      - low
-     - none beyond the order, largest first, and ``PNR_JOBS``. The layout
-       document gives the memory of two at once
+     - measured: a detailed route of vrx_sync took 12.0 GB and one of
+       vrx_peak 11.1 GB and one of vrx_regs 9.5 GB on four cores, so
+       ``make pnr`` runs the layouts one after another
      - ``make pnr``
