@@ -9,8 +9,8 @@ offset from the chirps, decodes the header and turns the OFDM symbols into
 max-log LLRs, which leave with the packet metadata and an end status on one
 AXI4-Stream output. One FFT engine and one earliest-deadline-first scheduler
 serve all channels, the block has exactly four general multipliers, and its
-RAMs hold 1,235,776 bits, which the asap7 build places in 2,277,376 bits of
-SRAM macros.
+RAMs hold 1,235,776 bits, of which the asap7 build places 1,232,896 in SRAM
+macros, within the budget of 1.25 Mbit.
 
 ```
  s_axis --> vrx_ingest --(write)--> ring RAM (8 x 6144 x 20) --(read)--+
@@ -167,16 +167,16 @@ same deadlines in ticks. The test plan names them.
 | Wrong window moves at 5 dB SNR in the model, 12 packets of 1,024 symbols, M = 64 to 256, +-20 ppm | 0.098% of symbols (the former single-reading rule 7.07%) | none set | `slip-study` |
 | OFDM payload symbol with tracking, hand-off cycles | 1,393 at M = 64, 5,274 at M = 256 | 10,800 at M = 64 (eight 500 kHz channels) | `test-ofdm` |
 | Least slack of any chain of a packet against the ring when its window is offered, eight channels at MAX_SF 12 | 1,856 samples (header), against a demand bound of 100 | not below the demand bound | `chain-bound` |
-| SRAM of the asap7 macros in the netlist, beside the logical bits of the RAM wrappers | 2,277,376 bits in 34 macros, over the target (96,427 um^2 by the platform's LEF sizes, logical 1,235,776 bits) | at most 1,250,000 bits | `synth` |
+| SRAM of the asap7 macros in the netlist, beside the logical bits of the RAM wrappers | 1,232,896 bits in 151 macros (42,369 um^2 by the platform's LEF sizes, logical 1,235,776 bits, 2,880 of them in flip-flops) | at most 1,250,000 bits | `synth` |
 | General multipliers | 4 | 4 | `synth` |
-| Standard cells after synthesis (plus 34 macros) | 212,779 | | `synth` |
-| Cells after synthesis, small build (NUM_CHANNELS 1, MAX_SF 8) | 114,418 (plus 12 macros) | | `gate-synth` |
-| Cells with the hierarchy kept | 164,777, of which the context store 16,971 | | `synth` |
-| Worst setup slack at the slow corner, 600 MHz, before placement | +270.8 ps (into the CORDIC of vrx_ofdm from its input shift register) | not negative | `synth` |
+| Standard cells after synthesis (plus 151 macros) | 252,780 | | `synth` |
+| Cells after synthesis, small build (NUM_CHANNELS 1, MAX_SF 8) | 149,622 (plus 9 macros) | | `gate-synth` |
+| Cells with the hierarchy kept | 206,657, of which the context store 17,086 and the ring 18,147 | | `synth` |
+| Worst setup slack at the slow corner, 600 MHz, before placement | +192.9 ps (into the CORDIC of vrx_ofdm from its input shift register) | not negative | `synth` |
 | Gate-level reset from X in Icarus, small build netlist | every control output known after reset, ID register read back | every control output known | `gate-reset` |
-| Packet received end to end on the small build's netlist, LLRs against the model | not measured (the testbench build did not finish) | LLRs match the model | `gate-test` |
-| Layout of each unit at the small build: routed nets, router DRC, setup and hold slack at WC and BC | vrx_ingest (7,924 cells), vrx_peak (33,436, WC setup slack +68.1 ps), vrx_sync (34,739, +46.4 ps), vrx_ofdm (33,706) and vrx_fft (13,573): every net routed, 0 DRC, no negative setup or hold slack at WC or BC (Layout, Results); vrx_sched (5,163) passes only without the 20 ps hold margin and fails hold repair in clock tree synthesis with it; vrx_regs failed hold in clock tree synthesis | every net routed, 0 DRC, no negative slack | `pnr` (`pnr-vrx_ingest`, `pnr-vrx_peak`, `pnr-vrx_sync`, `pnr-vrx_ofdm`, `pnr-vrx_fft`, `pnr-vrx_sched`, `pnr-vrx_regs`) |
-| `make lint elab test formal coverage mutants` from a clean clone, 8-core machine | lint, elab, formal (9 of 9), `make test` (14 of 14 targets: `test-top` 73 passed with the six listed known failures, `test-model` 245 passed with 1 known, `test-frac` 6 of 6, `test-evm` 49 passed), coverage (99.9% of lines, 99.4% of branches, 86 of 87 cover points hit and 1 waived) and mutants (32 of 32: 28 killed, 3 proved equivalent, 1 waived) passed in 85 minutes, beside a layout run and a run of `test-model` outside CI | about half an hour | `.ci/run` |
+| Packet received end to end on the small build's netlist, LLRs against the model | `small_m256` passed, with the 52 cell types of the netlist first checked against the platform's models | LLRs match the model | `gate-test` |
+| Layout of each unit at the small build: routed nets, router DRC, setup and hold slack at WC and BC | vrx_sync (34,739 cells, WC setup slack +46.4 ps), vrx_peak (33,436, +68.1 ps) and vrx_sched (5,163, +127.4 ps, WC hold +41.5 ps): every net routed, 0 DRC, no negative setup or hold slack at WC or BC (Layout, Results); vrx_regs, vrx_ofdm, vrx_fft and vrx_ingest not finished on this tree | every net routed, 0 DRC, no negative slack | `pnr` (`pnr-<unit>`) |
+| `make lint elab test formal coverage mutants` from a clean clone, 8-core machine | on this tree, beside up to four layouts and with its priority lowered: lint, elab, formal (9 of 9), the unit targets of `make test` and mutants (32 of 32) passed; `test-top`, `test-evm` and `test-frac` were stopped after four cases had hit the 3,600 s wall-clock limit of a case on the overloaded machine, so the run did not pass and coverage was not reached. The previous release passed in 85 minutes, and the RTL that these simulations compile changed since then only in the macro branches of the RAM wrappers, which only `test-ingest` compiles | about half an hour | `.ci/run` |
 
 The detection figures carry their 95% Clopper-Pearson intervals in the test
 plan. A figure marked `test-top-full`, `frac-full` or `evm-full` is run
@@ -184,11 +184,12 @@ outside CI. The `test-top-full`, `evm-full` and `frac-full` figures above come
 from the RTL before the path pair (commit bd82b4f), and of the `frac-full`
 figures only SF7 and SF8 and the SF9 bias from that RTL, the rest from the
 release before it (see Known issues). None of them has been run on this RTL.
-The `test-top`, `test-frac` and `test-evm` figures come from `.ci/run` on this
-RTL. The synthesis figures come from `make synth` and the `.ci/run`
-figures from a run from a clean clone, both on this release. The
-`gate-synth` and `gate-reset` figures come from the RTL before the filtered
-slip decision of vrx_sync.
+The `test-top`, `test-frac` and `test-evm` figures come from `.ci/run` on the
+previous release. This release changed only the macro branches of the RAM
+wrappers in the RTL that those simulations compile. The synthesis and
+gate-level figures come from `make synth`, `make gate-reset` and
+`make gate-test` on this release, and the layout figures are described with
+the Layout row.
 
 ## Known issues
 
@@ -331,30 +332,22 @@ weakness found by a test, a probe or a review, with its reason.
   2 samples and a 30-sample spread at M = 256, which the block no longer
   serves with its back-off of 4. It checks the tracking arithmetic only.
 - Timing of the whole block comes from synthesis before placement with an
-  ideal clock, and `make pnr` has not passed. It lays each unit out at the
-  small build (NUM_CHANNELS 1, MAX_SF 8), because even the small top is
-  114,418 cells. `make pnr-vrx_ingest`, `make pnr-vrx_peak`,
-  `make pnr-vrx_sync`, `make pnr-vrx_ofdm` and `make pnr-vrx_fft` pass
-  (every net routed, 0 DRC, no negative slack at WC or BC, Layout, Results).
-  The path pair grew vrx_peak from 22,041 to 33,436 cells, and its worst setup
-  slack at WC fell from +174.6 to +68.1 ps.
-  `make pnr-vrx_sched` passed without the 20 ps hold margin of the flow
-  settings, but with it the hold repair in clock tree synthesis starts from
-  569 failing endpoints (WNS -67.2 ps), inserts 1,180 buffers and stops on
-  the flow's limit of buffers at -22.5 ps. Neither a smaller margin for this
-  unit nor a higher limit has been tried. `make pnr-vrx_regs` (9,607 cells),
-  run before the margin was set, failed in clock tree synthesis 115 minutes
-  after its start: 958 endpoints missed hold by up to 182.8 ps, all at the
-  write data of the control FIFO's macros, and the hold repair stopped at
-  -55.8 ps on the flow's limit of buffers. After detailed placement, with an
-  ideal clock, its worst setup slack was +325.0 ps and its worst hold slack
-  +5.7 ps.
-- `make gate-test`, the packet `small_m256` on the small build's netlist
-  against the model, has not finished. Its Verilator build makes 156 MB of
-  C++. On the shared machine two compile jobs finished 61 of 156 object
-  files in 34 minutes before they were stopped, and a second try with four
-  jobs was still in Verilator after an hour and was stopped to keep memory
-  for a CI run. `make gate-reset` passes.
+  ideal clock. `make pnr` lays each unit out at the small build (NUM_CHANNELS
+  1, MAX_SF 8), because even the small top has 149,631 cells. It has not been
+  run as one command on this tree. Its layouts were run unit by unit with
+  `make pnr-<unit> PNR_CORES=4` (Layout, Results): `vrx_sync`, `vrx_peak` and `vrx_sched` pass (every net routed, 0 DRC, no
+  negative setup or hold slack at WC or BC). `vrx_regs` now passes the hold
+  repair of clock tree synthesis, where it stopped before, but its detailed
+  route, and the layouts of `vrx_ofdm`, `vrx_fft` and `vrx_ingest` on this
+  tree, had not finished when this was written, so `make pnr` is not shown to
+  pass. Those three units passed on the RTL before the change of the RAM
+  wrappers, whose small-build tilings they keep.
+  Every path from a unit's input port needs hold buffers, because the SDC
+  starts it 50 ps after the ideal clock edge while the register at its end
+  sits more than 200 ps down the propagated clock tree in `vrx_regs`. The hold repair may
+  therefore insert buffers up to half the instance count, and `vrx_regs`
+  takes 5,099 of them. One-by-one on all cores, `make pnr` is expected to take
+  several hours, and it has not been timed.
 - `make coverage` reuses the simulations of `make test`, whose coverage
   instrumentation roughly doubles their CPU time (1.9 times on `smoke`).
   `cover_overrun_header` has no test and is waived with the stimulus it needs.
@@ -383,11 +376,13 @@ weakness found by a test, a probe or a review, with its reason.
   are proved equivalent with eqy. The table has no m17 or m25, because the
   lines they mutated are gone from the RTL. The old text of m06, m09 and m21
   occurs twice in its file, so their line numbers must be kept exact.
-- The asap7 build misses the SRAM budget of 1,250,000 bits, and `make synth`
-  fails on it. Its 34 fakeram macros hold 2,277,376 bits (1.82 times the
-  budget, 96,427 um^2 by the platform's LEF sizes) for 1,235,776 logical bits.
-  Most of the excess is the ring, whose 20-bit words sit in 24
-  `fakeram7_2048x39` (1,916,928 bits, 933,888 of them unused, 81,287 um^2).
+- The SRAM budget is met with 17,104 bits to spare. The ring, the FFT RAM and
+  the OFDM context RAM of the default build pack several words into each row
+  of `fakeregfile_128x64` macros, and this packed tiling is picked at no size
+  that `make pnr` lays out. It is timed only by `make synth`, before placement
+  and with no wire load, and simulated on the macro models by the RAM wrapper
+  test of `make test-ingest`. Selecting 20 bits out of 24 banks of 320 takes
+  18,147 cells in the ring.
 - The register port decodes addresses in the setup phase, so an APB access
   phase without a setup phase (a protocol violation) writes nothing and reads
   zero.
