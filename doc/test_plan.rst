@@ -29,7 +29,9 @@ Unit tests
        saturation), disabled and absent channels, samples dropped from the
        disabling write while the channel is still active (``disable``),
        interleaving, read and write collisions, the index wrap, timestamp
-       captures, reset in traffic, and the RAM wrappers on the macro models
+       captures, reset in traffic, and the RAM wrappers at every shape of both
+       builds, with and without the macro models: directed lane, bank-edge,
+       held-data and same-address sequences, then random traffic
    * - ``test-sched``
      - vrx_sched
      - EDF order and ties, readiness, the index wrap, overwrite aborts,
