@@ -338,9 +338,10 @@ weakness found by a test, a probe or a review, with its reason.
   `make pnr-<unit> PNR_CORES=4` (Layout, Results): `vrx_sync`, `vrx_peak` and `vrx_sched` pass (every net routed, 0 DRC, no
   negative setup or hold slack at WC or BC). `vrx_regs` now passes the hold
   repair of clock tree synthesis, where it stopped before, but its detailed
-  route, and the layouts of `vrx_ofdm`, `vrx_fft` and `vrx_ingest` on this
-  tree, had not finished when this was written, so `make pnr` is not shown to
-  pass. Those three units passed on the RTL before the change of the RAM
+  route, and the layouts of `vrx_ofdm` and `vrx_fft` on this tree, had not
+  finished when this was written, and the layout of `vrx_ingest` was ended by
+  the kernel for want of memory in its detailed route, which ran beside three
+  other layouts. So `make pnr` is not shown to pass. Those three units passed on the RTL before the change of the RAM
   wrappers, whose small-build tilings they keep.
   Every path from a unit's input port needs hold buffers, because the SDC
   starts it 50 ps after the ideal clock edge while the register at its end
