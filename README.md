@@ -175,7 +175,7 @@ same deadlines in ticks. The test plan names them.
 | Worst setup slack at the slow corner, 600 MHz, before placement | +192.9 ps (into the CORDIC of vrx_ofdm from its input shift register) | not negative | `synth` |
 | Gate-level reset from X in Icarus, small build netlist | every control output known after reset, ID register read back | every control output known | `gate-reset` |
 | Packet received end to end on the small build's netlist, LLRs against the model | `small_m256` passed, with the 52 cell types of the netlist first checked against the platform's models | LLRs match the model | `gate-test` |
-| Layout of each unit at the small build: routed nets, router DRC, setup and hold slack at WC and BC | vrx_sync (34,739 cells, WC setup slack +46.4 ps), vrx_peak (33,436, +68.1 ps) and vrx_sched (5,163, +127.4 ps, WC hold +41.5 ps): every net routed, 0 DRC, no negative setup or hold slack at WC or BC (Layout, Results); vrx_regs and vrx_ofdm not finished on this tree, vrx_fft and vrx_ingest ended for want of memory beside other layouts | every net routed, 0 DRC, no negative slack | `pnr` (`pnr-<unit>`) |
+| Layout of each unit at the small build: routed nets, router DRC, setup and hold slack at WC and BC | vrx_sync (34,739 cells, WC setup slack +46.4 ps), vrx_ofdm (33,706, +3.1 ps), vrx_peak (33,436, +68.1 ps), vrx_regs (26,310, +211.3 ps, BC hold +13.6 ps) and vrx_sched (5,163, +127.4 ps): every net routed, 0 DRC, no negative setup or hold slack at WC or BC (Layout, Results); vrx_fft and vrx_ingest ended for want of memory beside other layouts on this tree | every net routed, 0 DRC, no negative slack | `pnr` (`pnr-<unit>`) |
 | `make lint elab test formal coverage mutants` from a clean clone, 8-core machine | on this tree, beside up to four layouts and with its priority lowered: lint, elab, formal (9 of 9), the unit targets of `make test` and mutants (32 of 32) passed; `test-top`, `test-evm` and `test-frac` were stopped after four cases had hit the 3,600 s wall-clock limit of a case on the overloaded machine, so the run did not pass and coverage was not reached. The previous release passed in 85 minutes, and the RTL that these simulations compile changed since then only in the macro branches of the RAM wrappers, which only `test-ingest` compiles | about half an hour | `.ci/run` |
 
 The detection figures carry their 95% Clopper-Pearson intervals in the test
@@ -335,13 +335,11 @@ weakness found by a test, a probe or a review, with its reason.
   ideal clock. `make pnr` lays each unit out at the small build (NUM_CHANNELS
   1, MAX_SF 8), because even the small top has 149,631 cells. It has not been
   run as one command on this tree. Its layouts were run unit by unit with
-  `make pnr-<unit> PNR_CORES=4` (Layout, Results): `vrx_sync`, `vrx_peak` and `vrx_sched` pass (every net routed, 0 DRC, no
-  negative setup or hold slack at WC or BC). `vrx_regs` now passes the hold
-  repair of clock tree synthesis, where it stopped before, but its detailed
-  route and that of `vrx_ofdm` on this tree had not finished when this was
-  written, and the layouts of `vrx_ingest` and `vrx_fft` were ended by the
-  kernel for want of memory in their detailed routes, which ran beside the
-  other layouts. So `make pnr` is not shown to pass. Those three units passed on the RTL before the change of the RAM
+  `make pnr-<unit> PNR_CORES=4` (Layout, Results): `vrx_sync`, `vrx_ofdm`, `vrx_peak`, `vrx_regs` and `vrx_sched` pass (every
+  net routed, 0 DRC, no negative setup or hold slack at WC or BC). The layouts
+  of `vrx_ingest` and `vrx_fft` on this tree were ended by the kernel for want
+  of memory in their detailed routes, which ran beside other layouts, so
+  `make pnr` is not shown to pass. Those three units passed on the RTL before the change of the RAM
   wrappers, whose small-build tilings they keep.
   Every path from a unit's input port needs hold buffers, because the SDC
   starts it 50 ps after the ideal clock edge while the register at its end
