@@ -339,7 +339,7 @@ weakness found by a test, a probe or a review, with its reason.
   net routed, 0 DRC, no negative setup or hold slack at WC or BC). The layouts
   of `vrx_ingest` and `vrx_fft` on this tree were ended by the kernel for want
   of memory in their detailed routes, which ran beside other layouts, so
-  `make pnr` is not shown to pass. Those three units passed on the RTL before the change of the RAM
+  `make pnr` is not shown to pass. Both units passed on the RTL before the change of the RAM
   wrappers, whose small-build tilings they keep.
   Every path from a unit's input port needs hold buffers, because the SDC
   starts it 50 ps after the ideal clock edge while the register at its end
