@@ -48,7 +48,9 @@ macros, within the budget of 1.25 Mbit.
   path within 6 dB of the strongest, 2 to 28 samples from it), and every later
   window measures the earlier path of the pair, whichever path is strongest in
   it, so that up and down windows over an echo, a weaker first path or two
-  near-equal paths give the same path. The peak unit forms a three-bin
+  near-equal paths give the same path in most packets (paths closer than two
+  samples, a pair that the first window misses and a third path still lead
+  some astray, see Known issues). The peak unit forms a three-bin
   complex-ratio fraction with its bias correction on that path, kept within
   1/8 bin of the power centroid in windows without a pair. The sync word is
   tested by that leading bin and by the strongest bin. The solution takes a
@@ -62,7 +64,8 @@ macros, within the budget of 1.25 Mbit.
   and then the common phase of every payload symbol with a shift-add CORDIC
   whose angles are kept in 2^-24 turn,
   sample slip and repeat when the filtered drift passes 5/8 sample, and OFDM windows
-  placed from the earliest path seen in the down-chirp spectrum. Max-log LLRs
+  placed from the earliest path seen in the down-chirp spectrum two or more
+  bins below the leading bin. Max-log LLRs
   scaled by the channel gain, 8 bits each, with a register-set scaling.
 - Earliest-deadline-first scheduling with preemption of search jobs, an
   overwrite guard, and output-space reservation, so a stalled sink delays only
@@ -120,7 +123,7 @@ top-level cases, `make frac-full` and `make evm-full` run the full statistics,
 sinc resampler, `make evm-cases` writes the SF, M and spread matrix of EVM cases
 from the specification's served spreads, `make path-sweep` counts the false
 paths of the model's earliest-path map on a single path, `make sync-echo-study` counts the
-model's packet outcomes over two-path channels, `make chain-bound` evaluates the specification's chain bounds,
+model's packet outcomes over two- and three-path channels, also by payload EVM, `make chain-bound` evaluates the specification's chain bounds,
 and `make synth` synthesizes the default build and times it at the slow
 corner. `make pnr` lays out each unit at the small build with the stock
 OpenROAD flow and checks routing and timing at both corners
@@ -160,6 +163,9 @@ same deadlines in ticks. The test plan names them.
 | Post-equalization EVM, the same cases cut to 32 symbols, and across a slip and a repeat | -41.2 to -44.0 dB, and -45.7 and -46.1 dB over 124 symbols | -35 dB or better | `test-evm` |
 | Clean packets received over an echo of 0.5 to 0.8 behind the first path, within the served spread (6, 13 and 27 samples at M = 64, 128 and 256), model, hardware and double flavours alike | SF7 2,497, 2,497 and 2,500 of 2,500 at M = 64, 128 and 256, SF8 2,496, 2,498 and 2,499 of 2,500, SF12 799, 798 and 800 of 800 (the others lost or with F more than 0.3 bin off) | every packet | `sync-echo-study` |
 | Clean packets received with the weaker path of 0.5 to 0.8 first, within the served spread, model | SF7 2,488, 2,492 and 2,497 of 2,500 at M = 64, 128 and 256, SF8 2,486, 2,494 and 2,496 of 2,500, SF12 795, 798 and 799 of 800 | every packet | `sync-echo-study` |
+| Clean packets over an echo of 0.5 to 0.8 behind the first path, taps of unit power 0.5 samples to the served spread apart, f within 0.23 N, 0 or +-20 ppm, scored by payload EVM, model | lost, f more than 4N/(9M) bins off, or above the EVM floor: SF7 1, 0 and 11 of 5,000 at M = 64, 128 and 256, SF8 2, 1 and 11 of 5,000, SF12 4, 7 and 10 of 1,000 | none | `sync-echo-study` (`--multipath 5000 5000 1000`) |
+| The same with the weaker path of 0.5 to 0.8 first, model | SF7 89, 4 and 12 of 5,000, SF8 95, 0 and 15 of 5,000, SF12 38, 6 and 10 of 1,000 | none | `sync-echo-study` (`--multipath 5000 5000 1000`) |
+| The same over three paths of 0.5 to 1.0, model | SF7 464, 667 and 723 of 5,000, SF8 321, 574 and 639 of 5,000, SF12 123, 125 and 167 of 1,000 | none | `sync-echo-study` (`--multipath 5000 5000 1000`) |
 | Clean packets received over a single echo of 0.3 to 0.5 at 0.5 to 3 samples, model | SF7 2,000 of 2,000, SF9 1,000 of 1,000, SF12 400 of 400 | every packet | `sync-echo-study` |
 | Clean packets received over two near-equal paths two samples apart, f within +-20 bins, model | SF7 1,996 of 2,000 at a quarter turn and 1,996 of 2,000 at any phase, SF12 1,999 of 2,000 | every packet | `sync-echo-study` |
 | Packets received over two paths at the port, LLRs as the model's | the five directed two-path packets (`pair_split_sync_word_sf7`, `pair_echo_near_s1_sf7`, `pair_close_echo_header_sf7`, `pair_weak_first_header_sf7`, `pair_weak_first_offset_sf7`), `echo_sync_word_sf7`, `echo_header_sf7`, `echo_close_header_sf7`, `echo_near_s1_sf7`, 24 random packets with the echo behind and 12 with the weaker path first at SF7 and SF8 (`echo_set_sf7`, `echo_set_sf8`, `weak_first_set_sf7`, `weak_first_set_sf8`), and at SF12 `echo_one_sf12`, `weak_first_one_sf12` and the three packets of `echo_set_sf12` | every packet | `test-top` (`echo_set_sf12` in `test-top-full`) |
@@ -223,6 +229,28 @@ weakness found by a test, a probe or a review, with its reason.
   -43.5 dB, `evm_sf12_m256_early_p20` and `_m20` at -41.8 and -41.1 dB),
   and the other SF12 cases have not been run whole. Re-timing from the last
   header symbol is not built (design review).
+- Clean packets over two or three paths within the served spread are not all
+  received with an f and OFDM windows that let the payload meet the -35 dB
+  EVM target of the requirements. In the model (`make sync-echo-study` with
+  `--multipath 5000 5000 1000`, seed 2700, one payload symbol per packet,
+  scored against -35 dB or 3 dB above an ideal one-tap equalizer on the
+  10-bit ring where that is higher), 0 to 11 of 5,000 packets per SF and M
+  at SF 7 and 8 and 4 to 10 of 1,000 at SF 12 are lost, off in f by more than
+  4N/(9M) bins or above the floor with an echo of 0.5 to 0.8 behind the
+  first path. With the weaker path first that is 89 and 95 of 5,000 at M = 64
+  at SF 7 and 8 and 38 of 1,000 at SF 12, nearly all with every OFDM window
+  a sample or more late for an earlier path one to two samples ahead, and 0
+  to 15 at M = 128 and 256. With three paths of 0.5 to 1.0 it is 321 to 723 of
+  5,000 (6 to 15 %) at SF 7 and 8 and 123 to 167 of 1,000 at SF 12. The
+  design review gives the causes (faults of the path pair over close and
+  third paths): the centroid limit that holds an unpaired merged peak near
+  the mean delay, the bins next to the peak that EARLY leaves out, a pair at
+  distance 2 decided from the shape of one merged peak, PAIR decided from
+  the first aligned window alone, and a third path that moves the leading
+  offset from window to window. The eight `paths_*` EVM cases and the
+  `multipath_*_set_*` cases show them at the port and are listed as known
+  failures (`test-evm`, `evm-full`), and `test-model` lists the eight
+  `paths_*` packets. No rule of the specification has changed for them.
 - One window decides e, so at low SNR a noise bin above 1/8 of the peak
   gives a false e, up to the limit of M/8 - M/64 - 1. A path between two
   samples is mapped to the nearer bin, so e can be half a sample short of the
@@ -266,9 +294,6 @@ weakness found by a test, a probe or a review, with its reason.
   samples, search from inside the preamble, `test-model`, listed as a known
   issue). The design review's study still lost 3 of 60 late packets in each
   tap order.
-- The path pair covers two paths. With three paths of 0.5 to 1.0 within the
-  served spread, 23 of 300 packets at M = 64 and 31 of 300 at M = 256 were lost
-  or received with f off in the design review's study (87 and 133 before).
 
 - At 5 dB SNR the noise on the training symbols biases the reference of the
   drift readings by up to 0.26 sample, and the filtered slip decision follows
