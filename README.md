@@ -251,6 +251,15 @@ weakness found by a test, a probe or a review, with its reason.
   `multipath_*_set_*` cases show them at the port and are listed as known
   failures (`test-evm`, `evm-full`), and `test-model` lists the eight
   `paths_*` packets. No rule of the specification has changed for them.
+- Four of the `paths_*` EVM cases measure EVM at the port without the value
+  compare against the model. Their packets are received with f 0.23 to 1.04
+  bins off and their payloads are lost on both sides (+3.3 to +4.1 dB). The
+  pilot sums of such symbols nearly cancel, so the rounding of the FFT and of
+  H, which the specification leaves to the algorithm, turns the port's
+  values up to 4.2 degrees from the model's, although the tracking of the
+  RTL computes the specified angles of its own pilot products (S bit-exact,
+  every data rotation within 0.40 of its bound, read by a scratch print of
+  the RTL's tracking values, not a committed test).
 - One window decides e, so at low SNR a noise bin above 1/8 of the peak
   gives a false e, up to the limit of M/8 - M/64 - 1. A path between two
   samples is mapped to the nearer bin, so e can be half a sample short of the
