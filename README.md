@@ -251,6 +251,12 @@ weakness found by a test, a probe or a review, with its reason.
   `multipath_*_set_*` cases show them at the port and are listed as known
   failures (`test-evm`, `evm-full`), and `test-model` lists the eight
   `paths_*` packets. No rule of the specification has changed for them.
+- The three-path `multipath_three_set_*` cases measure EVM at the port
+  without the value compare against the model, because at a deep null of the
+  channel (|H| 0.02 to 0.09 of its mean) the FFT's rounding through 1/H moved
+  single equalized values up to 103 LSB from the model's, past the
+  interface's tolerance, while every other value, F and the header matched.
+  Their EVM at the port lies within 0.8 dB of the model's.
 - Four of the `paths_*` EVM cases measure EVM at the port without the value
   compare against the model. Their packets are received with f 0.23 to 1.04
   bins off and their payloads are lost on both sides (+3.3 to +4.1 dB). The
