@@ -169,6 +169,8 @@ same deadlines in ticks. The test plan names them.
 | Clean packets received over a single echo of 0.3 to 0.5 at 0.5 to 3 samples, model | SF7 2,000 of 2,000, SF9 1,000 of 1,000, SF12 400 of 400 | every packet | `sync-echo-study` |
 | Clean packets received over two near-equal paths two samples apart, f within +-20 bins, model | SF7 1,996 of 2,000 at a quarter turn and 1,996 of 2,000 at any phase, SF12 1,999 of 2,000 | every packet | `sync-echo-study` |
 | Packets received over two paths at the port, LLRs as the model's | the five directed two-path packets (`pair_split_sync_word_sf7`, `pair_echo_near_s1_sf7`, `pair_close_echo_header_sf7`, `pair_weak_first_header_sf7`, `pair_weak_first_offset_sf7`), `echo_sync_word_sf7`, `echo_header_sf7`, `echo_close_header_sf7`, `echo_near_s1_sf7`, 24 random packets with the echo behind and 12 with the weaker path first at SF7 and SF8 (`echo_set_sf7`, `echo_set_sf8`, `weak_first_set_sf7`, `weak_first_set_sf8`), and at SF12 `echo_one_sf12`, `weak_first_one_sf12` and the three packets of `echo_set_sf12` | every packet | `test-top` (`echo_set_sf12` in `test-top-full`) |
+| Clean packets over two and three paths at the port, capture mode, EVM | the eight `paths_*` packets: none at -35 dB, each with the model's outcome (F 0.23 to 1.33 bins off, windows a sample or more late for the earliest path, or the header lost). `multipath_*_set_sf7` and `_sf8`: 48 of 48 packets received with the model's F and header, 47 at -38.5 to -48.9 dB and one at -30.2 dB (model -30.7 dB, ring floor of that channel -33.3 dB) | every packet at -35 dB or better | `test-evm` |
+| The same at SF12, three channels of two packets per set | weaker path first: 6 of 6 received as in the model, one at -13.6 dB (model -13.6 dB); echo: 4 of 6 and three paths: 5 of 6 received, where the model receives 6 of 6 (Known issues) | every packet at -35 dB or better | `evm-full` |
 | Packets received over two near-equal paths two samples apart at the port, SF7, four channels | 32 of 32, LLRs as the model's | every packet | `test-top` (`near_paths_sf7_set`) |
 | Wrong window moves at 5 dB SNR in the model, 12 packets of 1,024 symbols, M = 64 to 256, +-20 ppm | 0.098% of symbols (the former single-reading rule 7.07%) | none set | `slip-study` |
 | OFDM payload symbol with tracking, hand-off cycles | 1,393 at M = 64, 5,274 at M = 256 | 10,800 at M = 64 (eight 500 kHz channels) | `test-ofdm` |
@@ -181,7 +183,7 @@ same deadlines in ticks. The test plan names them.
 | Worst setup slack at the slow corner, 600 MHz, before placement | +192.9 ps (into the CORDIC of vrx_ofdm from its input shift register) | not negative | `synth` |
 | Gate-level reset from X in Icarus, small build netlist | every control output known after reset, ID register read back | every control output known | `gate-reset` |
 | Packet received end to end on the small build's netlist, LLRs against the model | `small_m256` passed, with the 52 cell types of the netlist first checked against the platform's models | LLRs match the model | `gate-test` |
-| Layout of each unit at the small build: routed nets, router DRC, setup and hold slack at WC and BC | vrx_sync (34,739 cells, WC setup slack +46.4 ps), vrx_ofdm (33,706, +3.1 ps), vrx_peak (33,436, +68.1 ps), vrx_regs (26,310, +211.3 ps, BC hold +13.6 ps) and vrx_sched (5,163, +127.4 ps): every net routed, 0 DRC, no negative setup or hold slack at WC or BC (Layout, Results); vrx_fft and vrx_ingest ended for want of memory beside other layouts on this tree | every net routed, 0 DRC, no negative slack | `pnr` (`pnr-<unit>`) |
+| Layout of each unit at the small build: routed nets, router DRC, setup and hold slack at WC and BC | vrx_sync (34,739 cells, WC setup slack +46.4 ps), vrx_ofdm (33,706, +3.1 ps), vrx_peak (33,436, +68.1 ps), vrx_regs (26,310, +211.3 ps, BC hold +13.6 ps), vrx_sched (5,163, +127.4 ps), vrx_fft (13,573, +267.4 ps) and vrx_ingest (7,924, +130.6 ps, BC hold +9.6 ps): every net routed, 0 DRC, no negative setup or hold slack at WC or BC (Layout, Results) | every net routed, 0 DRC, no negative slack | `pnr` (`pnr-<unit>`) |
 | `make lint elab test formal coverage mutants` from a clean clone, 8-core machine | on this tree, beside up to four layouts and with its priority lowered: lint, elab, formal (9 of 9), the unit targets of `make test` and mutants (32 of 32) passed; `test-top`, `test-evm` and `test-frac` were stopped after four cases had hit the 3,600 s wall-clock limit of a case on the overloaded machine, so the run did not pass and coverage was not reached. The previous release passed in 85 minutes, and the RTL that these simulations compile changed since then only in the macro branches of the RAM wrappers, which only `test-ingest` compiles | about half an hour | `.ci/run` |
 
 The detection figures carry their 95% Clopper-Pearson intervals in the test
@@ -375,12 +377,14 @@ weakness found by a test, a probe or a review, with its reason.
   ideal clock. `make pnr` lays each unit out at the small build (NUM_CHANNELS
   1, MAX_SF 8), because even the small top has 149,631 cells. It has not been
   run as one command on this tree. Its layouts were run unit by unit with
-  `make pnr-<unit> PNR_CORES=4` (Layout, Results): `vrx_sync`, `vrx_ofdm`, `vrx_peak`, `vrx_regs` and `vrx_sched` pass (every
-  net routed, 0 DRC, no negative setup or hold slack at WC or BC). The layouts
-  of `vrx_ingest` and `vrx_fft` on this tree were ended by the kernel for want
-  of memory in their detailed routes, which ran beside other layouts, so
-  `make pnr` is not shown to pass. Both units passed on the RTL before the change of the RAM
-  wrappers, whose small-build tilings they keep.
+  `make pnr-<unit> PNR_CORES=4` (Layout, Results), and all seven pass (every
+  net routed, 0 DRC, no negative setup or hold slack at WC or BC).
+  `vrx_sync` and `vrx_peak` ran on the tree before the change of the RAM
+  wrappers, with synthesized netlists identical to this tree's. A second
+  layout of `vrx_peak` on this tree was ended by the kernel for want of
+  memory in its detailed route beside a CI run, and one of `vrx_sync` was
+  stopped to give that run the machine. So the layouts, and not
+  `make pnr` as one command, are shown to pass.
   Every path from a unit's input port needs hold buffers, because the SDC
   starts it 50 ps after the ideal clock edge while the register at its end
   sits more than 200 ps down the propagated clock tree in `vrx_regs`. The hold repair may
