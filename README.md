@@ -194,8 +194,7 @@ figures only SF7 and SF8 and the SF9 bias from that RTL, the rest from the
 release before it (see Known issues). None of them has been run on this RTL.
 The `test-top`, `test-frac` and `test-evm` figures come from `.ci/run` on this
 release, and those of the `paths_*` and `multipath_*` cases from their own runs
-of `dv/evm/run_evm.py --case` on this RTL. This release changed only the macro branches of the RAM
-wrappers in the RTL that those simulations compile. The synthesis and
+of `dv/evm/run_evm.py --case` on this RTL. The synthesis and
 gate-level figures come from `make synth`, `make gate-reset` and
 `make gate-test` on this release, and the layout figures are described with
 the Layout row.
